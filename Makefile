@@ -1,0 +1,40 @@
+# Allemande-MXP build, lint and test targets.
+SHELL := /bin/bash
+ROOT := $(abspath .)
+BUILD := $(ROOT)/build
+JOBS ?= $(shell nproc)
+export JOBS
+
+# Shipped builds: every rtl/<top>.f, linted with <top> as its top module
+BUILDS := $(basename $(notdir $(wildcard rtl/*.f)))
+
+# Tests: each dv/<area>/test.mk adds its targets to TESTS
+TESTS :=
+include $(sort $(wildcard dv/*/test.mk))
+
+.PHONY: all lint lint-verilator lint-slang test elab clean
+
+all: lint test elab
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@set -e; for b in $(BUILDS); do \
+	  echo "verilator -Wall $$b"; \
+	  verilator --lint-only -Wall --top-module $$b -f rtl/$$b.f rtl/lint.vlt; \
+	done
+
+lint-slang:
+	@set -e; for b in $(BUILDS); do \
+	  echo "slang $$b"; \
+	  slang --top $$b -f rtl/$$b.f -Weverything --error-limit 50 -q; \
+	done
+
+test:
+	@scripts/run_tests $(TESTS)
+
+elab:
+	@set -e; for b in $(filter am_top,$(BUILDS)) ; do scripts/elab $$b; done
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,359 @@
+// Frame map, geometry and inter-unit types shared by every Allemande-MXP unit.
+package am_pkg;
+
+  // WORD AND LANE GEOMETRY
+  localparam int unsigned WORD_BITS = 256;
+  localparam int unsigned WORD_BYTES = 32;
+  localparam int unsigned LANE_BITS = 64;
+  localparam int unsigned LANES = 4;
+  localparam int unsigned LANE_W = 2;
+  localparam int unsigned PORTS = 2;
+
+  // OTU4 AND ODU FRAME
+  localparam int unsigned ROWS = 4;
+  localparam int unsigned OTU_COLS = 4080;
+  localparam int unsigned ODU_COLS = 3824;
+  localparam int unsigned OTU_FRAME_BYTES = ROWS * OTU_COLS;
+  localparam int unsigned ODU_FRAME_BYTES = ROWS * ODU_COLS;
+  localparam int unsigned OTU_BEATS = 510;
+  localparam int unsigned ODU_WORDS = 478;
+  localparam int unsigned PAYLOAD_WORDS = 477;
+  localparam int unsigned BEAT_W = 9;
+  localparam int unsigned WORD_W = 9;
+  localparam int unsigned FEC_WORDS_PER_ROW = 8;
+
+  // Row starts as (beat or word, lane); odd rows start at lane 2
+  localparam logic [ROWS-1:0][BEAT_W-1:0] OTU_ROW_BEAT = {9'd382, 9'd255, 9'd127, 9'd0};
+  localparam logic [ROWS-1:0][WORD_W-1:0] ODU_ROW_WORD = {9'd358, 9'd239, 9'd119, 9'd0};
+  localparam logic [ROWS-1:0][LANE_W-1:0] ROW_LANE = {2'd2, 2'd0, 2'd2, 2'd0};
+
+  // OVERHEAD LANE BYTES (byte k of a lane sits at bits [63-8k -: 8])
+  localparam int unsigned OH_FAS0 = 0;
+  localparam int unsigned OH_FAS2 = 2;
+  localparam int unsigned OH_MFAS = 3;
+  localparam int unsigned OH_SM_TTI = 4;
+  localparam int unsigned OH_SM_BIP = 5;
+  localparam int unsigned OH_SM_STAT = 6;
+  localparam int unsigned OH_OPU = 7;
+  localparam logic [23:0] FAS_PATTERN = 24'hF6F628;
+  localparam int unsigned FAS_BITS = 24;
+
+  // BYTE PATTERNS
+  localparam logic [7:0] AIS_BYTE = 8'hFF;
+  localparam logic [7:0] OCI_BYTE = 8'h66;
+  localparam logic [7:0] LCK_BYTE = 8'h55;
+
+  // MONITORING LEVELS
+  localparam int unsigned LEVELS = 7;
+  localparam int unsigned LEVEL_PM = 0;
+  localparam int unsigned TTI_BYTES = 64;
+  localparam int unsigned TTI_SAPI_DAPI_BYTES = 32;
+
+  typedef enum logic [1:0] {
+    MODE_TRANSPARENT = 2'd0,
+    MODE_SOURCE      = 2'd1,
+    MODE_SINK        = 2'd2,
+    MODE_BOTH        = 2'd3
+  } am_level_mode_e;
+
+  typedef enum logic [2:0] {
+    STAT_NO_SOURCE = 3'b000,
+    STAT_NORMAL    = 3'b001,
+    STAT_IAE       = 3'b010,
+    STAT_LCK       = 3'b101,
+    STAT_OCI       = 3'b110,
+    STAT_AIS       = 3'b111
+  } am_stat_e;
+
+  typedef enum logic [1:0] {
+    MAINT_NONE = 2'd0,
+    MAINT_AIS  = 2'd1,
+    MAINT_OCI  = 2'd2,
+    MAINT_LCK  = 2'd3
+  } am_maint_e;
+
+  // FEC
+  localparam int unsigned FEC_CODEWORDS = 16;
+  localparam int unsigned RS_N = 255;
+  localparam int unsigned RS_K = 239;
+  localparam int unsigned RS_PARITY = 16;
+  localparam int unsigned RS_T = 8;
+  localparam logic [8:0] GF_POLY = 9'h11D;
+
+  // SCRAMBLER (1 + x + x^3 + x^12 + x^16, all-ones at the MFAS byte)
+  localparam logic [15:0] SCRAMBLER_SEED = 16'hFFFF;
+
+  // MULTIPLEXING
+  localparam int unsigned SLOTS = 80;
+  localparam int unsigned CONTEXTS = 80;
+  localparam int unsigned SLOT_W = 7;
+  localparam int unsigned CTX_W = 7;
+  localparam int unsigned MF_FRAMES = 80;
+  localparam int unsigned MF_W = 7;
+  localparam int unsigned CM_W = 16;
+  localparam int unsigned CM_FRAC_W = 16;
+  localparam int unsigned FILL_W = 12;
+  localparam logic [7:0] JC_CRC_POLY = 8'h0D;
+
+  typedef enum logic [2:0] {
+    ODU0    = 3'd0,
+    ODU1    = 3'd1,
+    ODU2    = 3'd2,
+    ODU2E   = 3'd3,
+    ODU3    = 3'd4,
+    ODUFLEX = 3'd5
+  } am_odu_kind_e;
+
+  // AMP carrier geometry
+  localparam int unsigned CARRIER_SLOTS_MAX = 16;
+
+  // TRIBUTARY BUFFER
+  localparam int unsigned TBUF_WORDS = 2048;
+  localparam int unsigned TBUF_PAGE_WORDS = 4;
+  localparam int unsigned TBUF_PAGES = 512;
+  localparam int unsigned TBUF_PAGE_W = 9;
+  localparam int unsigned TBUF_PAGES_PER_SLOT = 5;
+  localparam int unsigned TBUF_POOL_PAGES = 112;
+  localparam int unsigned TBUF_CAP_PAGES = 16;
+  localparam int unsigned TBUF_BANKS = 8;
+  localparam int unsigned TBUF_RD_LATENCY = 4;  // accepted read to data, in cycles
+
+  // STREAM TYPES
+
+  // Line beat, framed: index 0..509 within the OTU4 frame
+  typedef struct packed {
+    logic oof;
+    logic lof;
+    logic oom;
+    logic lom;
+  } am_align_t;
+
+  typedef struct packed {
+    am_align_t align;
+    logic [BEAT_W-1:0] index;
+    logic [WORD_BITS-1:0] data;
+  } am_beat_t;
+
+  // ODU4 frame word: index 0..477; mfas is the OTU MFAS of the frame
+  typedef struct packed {
+    logic sf;
+    logic [7:0] mfas;
+    logic [WORD_W-1:0] index;
+    logic [WORD_BITS-1:0] data;
+  } am_odu_word_t;
+
+  // Word of one context's LO ODU stream; sof marks word 0 of its frame
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    logic sof;
+    logic [WORD_BITS-1:0] data;
+  } am_ctx_word_t;
+
+  // Cm that governs the next multiframe of one context
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    logic [CM_W-1:0]  cm;
+  } am_cm_evt_t;
+
+  // Backward values from a port's receiver to the same port's transmitter,
+  // one update per received frame (valid qualifies bei counts)
+  typedef struct packed {
+    logic sm_bdi;
+    logic sm_biae;
+    logic [3:0] sm_bei;
+    logic [LEVELS-1:0] bdi;
+    logic [LEVELS-1:0][3:0] bei;
+  } am_back_t;
+
+  // TABLES
+
+  typedef struct packed {
+    logic valid;
+    logic [CTX_W-1:0] ctx;
+  } am_slot_entry_t;
+
+  typedef struct packed {
+    logic enable;
+    am_odu_kind_e kind;
+    logic sub;  // AMP sub-tributary of parent
+    logic [CTX_W-1:0] parent;
+    logic [SLOT_W-1:0] slot_count;  // ODU4 slots (direct) or carrier slots (sub)
+    logic [SLOT_W-1:0] first_slot;  // lowest ODU4 slot or lowest carrier slot
+    logic [CARRIER_SLOTS_MAX-1:0] carrier_slots;  // sub: carrier slot mask
+    logic [CM_W+CM_FRAC_W-1:0] cm_nominal;  // words per multiframe, UQ16.16
+  } am_ctx_cfg_t;
+
+  typedef struct packed {
+    logic bank;
+    logic is_ctx;
+    logic [CTX_W-1:0] index;
+    am_slot_entry_t slot;
+    am_ctx_cfg_t cfg;
+  } am_tbl_wr_t;
+
+  // UNIT CONFIGURATION, STATUS AND EVENTS
+  // Each unit owns its own section below.
+
+  // Overhead TTI byte write, broadcast by am_csr.
+  // level 0 is SM, 1 is PM, 2 to 7 are TCM1 to TCM6.
+  typedef struct packed {
+    logic port;
+    logic expected;  // 0 transmit TTI (64 bytes), 1 expected SAPI/DAPI (32 bytes)
+    logic [2:0] level;
+    logic [5:0] index;
+    logic [7:0] data;
+  } am_tti_wr_t;
+
+  typedef struct packed {
+    logic tim;
+    logic bdi;
+    logic ais;
+    logic oci;
+    logic lck;
+    logic ltc;
+    logic iae;
+    logic biae;
+  } am_defects_t;
+
+  // SECTION am_lrx
+  typedef struct packed {
+    logic [15:0] lof_frames;  // persistence of OOF before LOF, and of IF before clear
+    logic [15:0] lom_frames;
+    logic [15:0] los_cycles;  // clk cycles without rx valid that declare LOS
+  } am_lrx_cfg_t;
+
+  typedef struct packed {
+    am_align_t align;
+    logic los;
+    logic [7:0] offset;  // bit offset in force
+  } am_lrx_status_t;
+
+  typedef struct packed {
+    logic oof_entry;
+    logic fas_error;
+    logic mfas_error;
+  } am_lrx_evt_t;
+  // END am_lrx
+
+  // SECTION am_fecd
+  typedef struct packed {
+    logic bypass;  // pass data uncorrected, still count
+  } am_fecd_cfg_t;
+
+  typedef struct packed {
+    logic [5:0] bytes;  // corrected bytes
+    logic [8:0] ones;  // corrected 1 to 0 bits
+    logic [8:0] zeros;  // corrected 0 to 1 bits
+    logic [4:0] uncorrectable;  // codewords
+  } am_fecd_evt_t;
+  // END am_fecd
+
+  // SECTION am_ohm
+  typedef struct packed {
+    logic [LEVELS-1:0][1:0] mode;  // am_level_mode_e per level, PM first
+    logic [LEVELS:0] tim_enable;    // SM is bit LEVELS
+    logic [7:0] persist_frames;     // frames for defect entry and exit
+  } am_ohm_cfg_t;
+
+  typedef struct packed {
+    logic server_fail;
+    am_defects_t sm;
+    logic [LEVELS-1:0] level_active;
+    am_defects_t [LEVELS-1:0] level;
+  } am_ohm_status_t;
+
+  typedef struct packed {
+    logic [3:0] sm_bip;
+    logic [3:0] sm_bei;
+    logic [LEVELS-1:0][3:0] bip;
+    logic [LEVELS-1:0][3:0] bei;
+  } am_ohm_evt_t;
+  // END am_ohm
+
+  // SECTION am_ltx
+  typedef struct packed {
+    logic enable;
+    am_maint_e maint;
+    logic [LEVELS-1:0][1:0] mode;
+    logic [LEVELS:0][2:0] stat;  // transmitted STAT per level, SM ignores it
+  } am_ltx_cfg_t;
+
+  typedef struct packed {
+    logic underrun;
+    logic overrun;
+  } am_ltx_evt_t;
+  // END am_ltx
+
+  // SECTION am_gmx
+  typedef struct packed {
+    logic [15:0] ais_idle_cycles;  // ingress silence that turns a context to ODU-AIS
+  } am_gmx_cfg_t;
+
+  typedef struct packed {
+    logic bank;
+    logic switch_pending;
+    logic [MF_W-1:0] mf_index;
+  } am_gmx_status_t;
+  // END am_gmx
+
+  // SECTION am_gdm
+  typedef struct packed {
+    logic bank;
+    logic bank_locked;
+    logic [MF_W-1:0] mf_index;
+  } am_gdm_status_t;
+
+  typedef struct packed {
+    logic jc_error;
+    logic [CTX_W-1:0] ctx;
+  } am_gdm_evt_t;
+  // END am_gdm
+
+  // SECTION am_tbuf
+  typedef struct packed {
+    logic overflow;
+    logic underflow;
+    logic [CTX_W-1:0] ctx;
+  } am_tbuf_evt_t;
+  // END am_tbuf
+
+  // SECTION am_pace
+  typedef struct packed {
+    logic underflow;
+    logic [CTX_W-1:0] ctx;
+  } am_pace_evt_t;
+  // END am_pace
+
+  // SECTION am_csr
+  localparam int unsigned AXIL_ADDR_W = 16;
+  localparam int unsigned AXIL_DATA_W = 32;
+  // END am_csr
+
+  // FUNCTIONS
+
+  // JC3 over JC1 and JC2, x^8 + x^3 + x^2 + 1, MSB first, zero seed
+  function automatic logic [7:0] jc_crc8(input logic [15:0] cm);
+    logic [7:0] crc;
+    crc = 8'h00;
+    for (int i = 15; i >= 0; i--) begin
+      if (crc[7] ^ cm[i]) begin
+        crc = {crc[6:0], 1'b0} ^ JC_CRC_POLY;
+      end else begin
+        crc = {crc[6:0], 1'b0};
+      end
+    end
+    return crc;
+  endfunction
+
+  // Byte k (0 = first on the line) of a word
+  function automatic logic [7:0] word_byte(input logic [WORD_BITS-1:0] word, input int unsigned k);
+    return word[WORD_BITS-1-8*k-:8];
+  endfunction
+
+  // Lane k (0 = bits 255:192) of a word
+  function automatic logic [LANE_BITS-1:0] word_lane(input logic [WORD_BITS-1:0] word,
+                                                     input int unsigned k);
+    return word[WORD_BITS-1-LANE_BITS*k-:LANE_BITS];
+  endfunction
+
+endpackage
