@@ -1,0 +1,12 @@
+package am_tb_pkg;
+  import am_pkg::*;
+
+  `include "am_tb_util.svh"
+  `include "am_tb_model.svh"
+  `include "am_tb_traffic.svh"
+  `include "am_tb_scoreboard.svh"
+  `include "am_tb_monitor.svh"
+  `include "am_tb_framer.svh"
+  `include "am_tb_axil.svh"
+  `include "am_tb_env.svh"
+endpackage
