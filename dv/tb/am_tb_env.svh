@@ -90,17 +90,17 @@ class am_tb_env;
   // Pins start from known values before the first edge
   function void start();
     axil.idle();
-    ctl_vif.rst_n <= 1'b0;
+    ctl_vif.rst_n   <= 1'b0;
     ctl_vif.pm_tick <= 1'b0;
-    ing_vif.tvalid <= 1'b0;
-    ing_vif.tdata <= '0;
-    ing_vif.tdest <= '0;
-    ing_vif.tuser <= 1'b0;
-    egr_vif.tready <= 1'b0;
+    ing_vif.tvalid  <= 1'b0;
+    ing_vif.tdata   <= '0;
+    ing_vif.tdest   <= '0;
+    ing_vif.tuser   <= 1'b0;
+    egr_vif.tready  <= 1'b0;
     for (int p = 0; p < PORTS; p++) begin
       line_vif[p].tx_ready <= 1'b0;
       line_vif[p].rx_valid <= 1'b0;
-      line_vif[p].rx_data <= '0;
+      line_vif[p].rx_data  <= '0;
     end
   endfunction
 
@@ -108,8 +108,8 @@ class am_tb_env;
     am_tb_lo_stream stream;
     real rate;
     stream = new(ctx);
-    rate = am_tb_line_code::cm_nominal(kind) / 65536.0 * LINE_RATE /
-        (MF_FRAMES * OTU_BEATS) * (1.0 + ppm * 1.0e-6);
+    rate = am_tb_line_code::cm_nominal(kind) / 65536.0 * LINE_RATE / (MF_FRAMES * OTU_BEATS) *
+        (1.0 + ppm * 1.0e-6);
     clients[ctx] = new(stream, rate);
     active[ctx] = 1;
     ingress.add(clients[ctx]);
@@ -148,7 +148,7 @@ class am_tb_env;
       line_vif[p].tx_ready <= tx_gearbox[p].next_ready();
       valid = rx_gearbox[p].step(channel[p], cycle_count, LINE_RATE, data);
       line_vif[p].rx_valid <= valid;
-      line_vif[p].rx_data <= data;
+      line_vif[p].rx_data  <= data;
     end
 
     // INGRESS
@@ -176,8 +176,12 @@ class am_tb_env;
         if (ctl_vif.egr_fill[c] > fill_max[1][c]) fill_max[1][c] = ctl_vif.egr_fill[c];
         if (!active[c] && (ctl_vif.ing_fill[c] != 0 || ctl_vif.egr_fill[c] != 0)) begin
           scoreboard.fill_errors++;
-          scoreboard.error($sformatf("fill of idle ctx %0d moved (ingress %0d, egress %0d)", c,
-                                     ctl_vif.ing_fill[c], ctl_vif.egr_fill[c]));
+          scoreboard.error($sformatf(
+                           "fill of idle ctx %0d moved (ingress %0d, egress %0d)",
+                           c,
+                           ctl_vif.ing_fill[c],
+                           ctl_vif.egr_fill[c]
+                           ));
         end
       end
     end
@@ -212,7 +216,7 @@ class am_tb_env;
   // cycle after rst_n rises and must return its reset value
   task reset_dut(int unsigned cycles, bit [15:0] address, bit [31:0] expected);
     bit [31:0] data;
-    bit [1:0] resp;
+    bit [ 1:0] resp;
     ctl_vif.rst_n <= 1'b0;
     axil.idle();
     for (int p = 0; p < PORTS; p++) begin
@@ -225,8 +229,13 @@ class am_tb_env;
     ctl_vif.rst_n <= 1'b1;
     axil.read(address, data, resp);
     if (data != expected || resp != 2'b00) begin
-      scoreboard.error($sformatf("first read after reset of %04h: %08h resp %0d, expected %08h",
-                                 address, data, resp, expected));
+      scoreboard.error($sformatf(
+                       "first read after reset of %04h: %08h resp %0d, expected %08h",
+                       address,
+                       data,
+                       resp,
+                       expected
+                       ));
     end
   endtask
 

@@ -24,9 +24,9 @@ class am_tb_framer;
     last_bip = 8'd0;
     frame = new[OTU_FRAME_BYTES];
     foreach (streams[c]) begin
-      streams[c] = null;
+      streams[c]  = null;
       cm_force[c] = 0;
-      cm_next[c] = 0;
+      cm_next[c]  = 0;
       position[c] = 0;
     end
     am_tb_rs::build();
@@ -104,7 +104,8 @@ class am_tb_framer;
 
     // FEC AND SCRAMBLER
     for (int r = 0; r < ROWS; r++) begin
-      for (int c = 0; c < FEC_CODEWORDS; c++) am_tb_rs::encode(frame, OTU_COLS * r + c, FEC_CODEWORDS);
+      for (int c = 0; c < FEC_CODEWORDS; c++)
+      am_tb_rs::encode(frame, OTU_COLS * r + c, FEC_CODEWORDS);
     end
     for (int b = 3; b < OTU_FRAME_BYTES; b++) frame[b] ^= am_tb_line_code::keystream[b];
 

@@ -25,12 +25,23 @@ class am_tb_tables;
   function bit [31:0] cfg0_word(bit bank, int c);
     am_ctx_cfg_t entry;
     entry = contexts[bank][c];
-    return {1'b0, 7'(entry.first_slot), 1'b0, 7'(entry.slot_count), 1'b0, 7'(entry.parent),
-            3'b000, entry.sub, 3'(entry.kind), entry.enable};
+    return {
+      1'b0,
+      7'(entry.first_slot),
+      1'b0,
+      7'(entry.slot_count),
+      1'b0,
+      7'(entry.parent),
+      3'b000,
+      entry.sub,
+      3'(entry.kind),
+      entry.enable
+    };
   endfunction
 
   // Direct context on a list of slots, the lowest first
-  function void add_direct(bit bank, int c, am_odu_kind_e kind, int slots[$], bit [31:0] cm_nominal);
+  function void add_direct(bit bank, int c, am_odu_kind_e kind, int slots[$],
+                           bit [31:0] cm_nominal);
     am_ctx_cfg_t entry;
     int lowest;
     lowest = SLOTS;
@@ -44,7 +55,7 @@ class am_tb_tables;
     contexts[bank][c] = entry;
     foreach (slots[i]) begin
       slot[bank][slots[i]].valid = 1'b1;
-      slot[bank][slots[i]].ctx = CTX_W'(c);
+      slot[bank][slots[i]].ctx   = CTX_W'(c);
     end
   endfunction
 endclass

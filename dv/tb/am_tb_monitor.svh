@@ -150,7 +150,7 @@ class am_tb_line_monitor;
       have_previous = 1;
       return;
     end
-    window = {previous, data};
+    window   = {previous, data};
     previous = data;
     take_beat(window[2*WORD_BITS-1-offset-:WORD_BITS]);
   endfunction
@@ -265,7 +265,7 @@ class am_tb_line_monitor;
     end
 
     // MULTIFRAME
-    mf_byte = frame[3*OTU_COLS+OH_OPU];
+    mf_byte  = frame[3*OTU_COLS+OH_OPU];
     mf_index = int'(mf_byte[6:0]);
     if (mf_index >= MF_FRAMES) begin
       mf_errors++;
@@ -295,13 +295,14 @@ class am_tb_line_monitor;
       mf_started = 1;
     end
     if (announced_valid && announced_bank != mf_byte[7]) bank_errors++;
-    announced_bank = mf_byte[7];
+    announced_bank  = mf_byte[7];
     announced_valid = 1;
 
     // JC, PLACED BY THE ANNOUNCED BANK
     for (int c = 0; c < CONTEXTS; c++) begin
-      if (tables.direct(announced_bank, c) &&
-          int'(tables.contexts[announced_bank][c].first_slot) == mf_index) begin
+      if (tables.direct(
+              announced_bank, c
+          ) && int'(tables.contexts[announced_bank][c].first_slot) == mf_index) begin
         bit [15:0] cm;
         cm = {frame[OH_OPU], frame[OTU_COLS+OH_OPU]};
         if (frame[2*OTU_COLS+OH_OPU] != am_tb_line_code::jc_crc(cm)) begin

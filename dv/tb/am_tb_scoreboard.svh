@@ -32,10 +32,10 @@ class am_tb_scoreboard;
       streams[c] = null;
       ais_allowed[c] = 1;
       for (int p = 0; p < PORTS; p++) begin
-        cm_sum[p][c] = 0;
+        cm_sum[p][c]  = 0;
         cm_data[p][c] = 0;
-        cm_min[p][c] = 1 << 30;
-        cm_max[p][c] = -1;
+        cm_min[p][c]  = 1 << 30;
+        cm_max[p][c]  = -1;
       end
       for (int s = 0; s < SINKS; s++) begin
         next_seq[s][c] = 0;
@@ -102,8 +102,9 @@ class am_tb_scoreboard;
     if (is_ais(data)) begin
       ais_words[sink][ctx]++;
       if (started[sink][ctx] && !resync[sink][ctx] && !ais_allowed[ctx]) begin
-        error($sformatf("%s: ODU-AIS word after data had started (next seq %0d)", where,
-                        next_seq[sink][ctx]));
+        error($sformatf(
+              "%s: ODU-AIS word after data had started (next seq %0d)", where, next_seq[sink][ctx]
+              ));
       end
       return;
     end
@@ -111,14 +112,14 @@ class am_tb_scoreboard;
     seq = id_lane[55:24];
     if (id_lane[63:56] != 8'(8'h80 | ctx)) begin
       data_errors++;
-      error($sformatf("%s: word with identity byte %02h (seq field %0d)", where, id_lane[63:56],
-                      seq));
+      error($sformatf("%s: word with identity byte %02h (seq field %0d)", where, id_lane[63:56], seq
+            ));
       return;
     end
     if (seq >= streams[ctx].next_seq) begin
       data_errors++;
-      error($sformatf("%s: seq %0d was never written (next written %0d)", where, seq,
-                      streams[ctx].next_seq));
+      error($sformatf(
+            "%s: seq %0d was never written (next written %0d)", where, seq, streams[ctx].next_seq));
       return;
     end
     if (!started[sink][ctx]) begin
@@ -131,8 +132,8 @@ class am_tb_scoreboard;
     end else if (resync[sink][ctx]) begin
       if (seq < next_seq[sink][ctx]) begin
         order_errors++;
-        error($sformatf("%s: seq %0d repeated after resync (next %0d)", where, seq,
-                        next_seq[sink][ctx]));
+        error($sformatf(
+              "%s: seq %0d repeated after resync (next %0d)", where, seq, next_seq[sink][ctx]));
       end
       resync[sink][ctx] = 0;
     end else if (seq != next_seq[sink][ctx]) begin
@@ -143,8 +144,14 @@ class am_tb_scoreboard;
     expected = streams[ctx].word(seq);
     if (data !== expected) begin
       data_errors++;
-      error($sformatf("%s seq %0d (word %0d of its frame): data %h, expected %h", where, seq,
-                      seq % ODU_WORDS, data, expected));
+      error($sformatf(
+            "%s seq %0d (word %0d of its frame): data %h, expected %h",
+            where,
+            seq,
+            seq % ODU_WORDS,
+            data,
+            expected
+            ));
     end
     if (sof_known && sof != ((seq % ODU_WORDS) == 0)) begin
       error($sformatf("%s seq %0d: frame start flag %0b", where, seq, sof));
@@ -160,8 +167,8 @@ class am_tb_scoreboard;
     if (cm < cm_min[port][ctx]) cm_min[port][ctx] = cm;
     if (cm > cm_max[port][ctx]) cm_max[port][ctx] = cm;
     if (data_positions != cm) begin
-      error($sformatf("line%0d ctx %0d: %0d data positions under Cm %0d", port, ctx,
-                      data_positions, cm));
+      error($sformatf(
+            "line%0d ctx %0d: %0d data positions under Cm %0d", port, ctx, data_positions, cm));
     end
   endfunction
 endclass

@@ -50,7 +50,8 @@ module tb_selftest;
     mismatches = 0;
     for (int v = 0; v < RS_VECTORS; v++) begin
       for (int k = 0; k < RS_N; k++) codeword[k] = file_bytes[v*RS_N+k];
-      if (!am_tb_rs::syndromes_zero(codeword, 0, 1)) fail($sformatf("reedsolo vector %0d: syndromes", v));
+      if (!am_tb_rs::syndromes_zero(codeword, 0, 1))
+        fail($sformatf("reedsolo vector %0d: syndromes", v));
       for (int k = RS_K; k < RS_N; k++) codeword[k] = 8'd0;
       am_tb_rs::encode(codeword, 0, 1);
       for (int k = RS_K; k < RS_N; k++) if (codeword[k] != file_bytes[v*RS_N+k]) mismatches++;
@@ -122,7 +123,8 @@ module tb_selftest;
         fail($sformatf("monitor %0d reports errors on a clean line", p));
       end
       foreach (contexts[i]) begin
-        if (scoreboard.words[p][contexts[i]] == 0) fail($sformatf("no words of ctx %0d on %0d", contexts[i], p));
+        if (scoreboard.words[p][contexts[i]] == 0)
+          fail($sformatf("no words of ctx %0d on %0d", contexts[i], p));
       end
     end
 
@@ -145,13 +147,18 @@ module tb_selftest;
     end
     wait_frames(3);
     if (monitor[1].fec_bad_codewords - bad_before != injected) begin
-      fail($sformatf("%0d bad codewords for %0d single-bit errors",
-                     monitor[1].fec_bad_codewords - bad_before, injected));
+      fail($sformatf(
+           "%0d bad codewords for %0d single-bit errors",
+           monitor[1].fec_bad_codewords - bad_before,
+           injected
+           ));
     end
     if (monitor[1].sm_bip_errors - bip_before > injected ||
         monitor[1].sm_bip_errors == bip_before) begin
-      fail($sformatf("%0d BIP-8 mismatches for %0d bit errors",
-                     monitor[1].sm_bip_errors - bip_before, injected));
+      fail(
+          $sformatf(
+          "%0d BIP-8 mismatches for %0d bit errors", monitor[1].sm_bip_errors - bip_before, injected
+          ));
     end
     $display("RESULT injected_bit_errors %0d", injected);
     $display("RESULT codewords_flagged %0d", monitor[1].fec_bad_codewords - bad_before);
@@ -163,7 +170,8 @@ module tb_selftest;
     bad_before = monitor[1].fec_bad_codewords;
     wait_frames(170);
     if (monitor[1].fec_bad_codewords != bad_before) fail("codeword errors after the error window");
-    if (monitor[0].fec_bad_codewords != 0 || monitor[0].sm_bip_errors != 0) fail("transmit side errors");
+    if (monitor[0].fec_bad_codewords != 0 || monitor[0].sm_bip_errors != 0)
+      fail("transmit side errors");
 
     // RESULTS
     monitor[0].report("tx");

@@ -1,11 +1,26 @@
 # Top-level tests and the environment self-test
-TOP_TB := +incdir+dv/tb rtl/common/am_pkg.sv dv/tb/am_tb_if.sv dv/tb/am_tb_pkg.sv
+TOP_TB := +incdir+dv/tb dv/tb/am_tb_if.sv dv/tb/am_tb_pkg.sv
 
-TESTS += test-top-tb-selftest
+# The buffer probes need the integrated top; the empty shell builds without them
+ifneq ($(wildcard rtl/am_top.f),)
+TOP_RTL := -f rtl/am_top.f $(wildcard rtl/sim/*.sv) +define+AM_TB_TBUF_PROBE
+else
+TOP_RTL := rtl/common/am_pkg.sv rtl/am_top.sv
+endif
+
+TOP_BENCH := $(TOP_RTL) $(TOP_TB) dv/top/am_top_tests.sv dv/tb/tb_top.sv
+
+TESTS += test-top-tb-selftest test-top-odu0-p0 test-top-odu0-p1
 
 test-top-tb-selftest:
 	@mkdir -p build/sim/top-tb-selftest
 	@python3 dv/top/rs_vectors.py build/sim/top-tb-selftest/rs_vectors.hex 8
-	@scripts/vsim top-tb-selftest tb_selftest $(TOP_TB) dv/tb/tb_selftest.sv
+	@scripts/vsim top-tb-selftest tb_selftest rtl/common/am_pkg.sv $(TOP_TB) dv/tb/tb_selftest.sv
 
-.PHONY: test-top-tb-selftest
+test-top-odu0-p0:
+	@SEED=3 scripts/vsim top-odu0-p0 tb_top $(TOP_BENCH) -- +TEST=odu0 +PORT=0
+
+test-top-odu0-p1:
+	@SEED=5 scripts/vsim top-odu0-p1 tb_top $(TOP_BENCH) -- +TEST=odu0 +PORT=1
+
+.PHONY: test-top-tb-selftest test-top-odu0-p0 test-top-odu0-p1
