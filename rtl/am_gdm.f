@@ -1,0 +1,4 @@
+rtl/common/am_pkg.sv
+rtl/gmx/am_gmx_tbl.sv
+rtl/gdm/am_gdm_dec.sv
+rtl/gdm/am_gdm.sv

@@ -1,0 +1,4 @@
+rtl/common/am_pkg.sv
+rtl/gmx/am_gmx_tbl.sv
+rtl/gmx/am_gmx_cm.sv
+rtl/gmx/am_gmx.sv

@@ -1,0 +1,452 @@
+// GMP demapper of one receive port, with multiframe, bank and JC tracking.
+// verilog_format: off
+// Both ports demap alike, so PORT only names the instance.
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-parameter"
+// verilog_format: on
+module am_gdm
+  import am_pkg::*;
+#(
+    parameter bit PORT = 1'b0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // ODU4 FROM OVERHEAD MONITOR
+    input logic         ohm_gdm_valid,
+    input am_odu_word_t ohm_gdm_word,
+    input logic         ohm_gdm_sf,
+
+    // TABLES
+    input logic       csr_tbl_wr_valid,
+    input am_tbl_wr_t csr_tbl_wr,
+    input logic       gmx_gdm_bank,
+
+    // DEMAPPED CONTEXTS
+    output logic                        gdm_tbuf_valid,
+    output am_ctx_word_t                gdm_tbuf_word,
+    output logic                        gdm_pace_cm_valid,
+    output am_cm_evt_t                  gdm_pace_cm,
+    output logic         [CONTEXTS-1:0] gdm_ctx_sf,
+
+    // STATUS AND EVENTS
+    output am_gdm_status_t gdm_csr_status,
+    output logic           gdm_csr_evt_valid,
+    output am_gdm_evt_t    gdm_csr_evt
+);
+
+  localparam logic [WORD_W-1:0] ROW2_WORD = ODU_ROW_WORD[1];
+  localparam logic [WORD_W-1:0] ROW3_WORD = ODU_ROW_WORD[2];
+  localparam logic [WORD_W-1:0] ROW4_WORD = ODU_ROW_WORD[3];
+  localparam logic [MF_W-1:0] LAST_MF = MF_W'(MF_FRAMES - 1);
+  localparam logic [SLOT_W-1:0] LAST_SLOT = SLOT_W'(SLOTS - 1);
+  localparam logic [1:0] AGREE_FRAMES = 2'd3;
+
+  // Slot of payload word 0 in each frame of the multiframe, (477 f) mod 80
+  function automatic logic [MF_FRAMES-1:0][SLOT_W-1:0] frame_slot_table();
+    logic [MF_FRAMES-1:0][SLOT_W-1:0] table_out;
+    int unsigned slot;
+    slot = 0;
+    for (int unsigned f = 0; f < MF_FRAMES; f++) begin
+      table_out[f] = SLOT_W'(slot);
+      slot = (slot + PAYLOAD_WORDS) % SLOTS;
+    end
+    return table_out;
+  endfunction
+
+  localparam logic [MF_FRAMES-1:0][SLOT_W-1:0] FRAME_SLOT = frame_slot_table();
+
+  function automatic logic [MF_W-1:0] mf_inc(input logic [MF_W-1:0] mf);
+    return (mf == LAST_MF) ? '0 : mf + 1'b1;
+  endfunction
+
+  // TABLE COPY
+  am_slot_entry_t [1:0][SLOTS-1:0] tbl_slot;
+  am_gmx_ctx_t [1:0][CONTEXTS-1:0] tbl_ctx;
+
+  am_gmx_tbl u_tbl (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .csr_tbl_wr_valid(csr_tbl_wr_valid),
+      .csr_tbl_wr      (csr_tbl_wr),
+      .tbl_slot        (tbl_slot),
+      .tbl_ctx         (tbl_ctx)
+  );
+
+  // INPUT REGISTER
+  logic in_valid_q;
+  logic in_sf_q;
+  logic [WORD_W-1:0] idx;
+  logic [WORD_BITS-1:0] cur;
+  logic sf_q;
+  logic fail;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_valid_q <= 1'b0;
+      in_sf_q <= 1'b0;
+      idx <= '0;
+      cur <= '0;
+      sf_q <= 1'b1;
+    end else begin
+      in_valid_q <= ohm_gdm_valid;
+      sf_q <= ohm_gdm_sf;
+      if (ohm_gdm_valid) begin
+        in_sf_q <= ohm_gdm_word.sf;
+        idx <= ohm_gdm_word.index;
+        cur <= ohm_gdm_word.data;
+      end
+    end
+  end
+
+  assign fail = sf_q || (in_valid_q && in_sf_q);
+
+  // PAYLOAD EXTRACTION
+  logic [WORD_BITS-LANE_BITS-1:0] prev_q;  // last three lanes of the previous word
+  logic [WORD_BITS-1:0] payload;
+
+  always_comb begin
+    if (idx <= ROW2_WORD) begin
+      payload = {prev_q, cur[255:192]};
+    end else if (idx == ROW2_WORD + 1'b1) begin
+      payload = {prev_q[191:128], prev_q[63:0], cur[255:128]};
+    end else if (idx < ROW3_WORD) begin
+      payload = {prev_q[127:0], cur[255:128]};
+    end else if (idx == ROW3_WORD) begin
+      payload = {prev_q[127:0], cur[191:64]};
+    end else if (idx < ROW4_WORD) begin
+      payload = {prev_q[63:0], cur[255:64]};
+    end else if (idx == ROW4_WORD) begin
+      payload = {prev_q[63:0], cur[255:128], cur[63:0]};
+    end else begin
+      payload = cur;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prev_q <= '0;
+    end else if (in_valid_q) begin
+      prev_q <= cur[WORD_BITS-LANE_BITS-1:0];
+    end
+  end
+
+  // MULTIFRAME AND BANK
+  logic [MF_W-1:0] mf_q;
+  logic [MF_W-1:0] mf_next_q;
+  logic [SLOT_W-1:0] slot_q;
+  logic frame_bad_q;
+  logic [MF_W-1:0] prev_index_q;
+  logic prev_index_ok_q;
+  logic bank_rx_q;
+  logic bank_next_q;
+  logic cand_q;
+  logic [1:0] agree_q;
+  logic locked_q;
+  logic hold_q;
+  logic [7:0] jc1_q;
+  logic [7:0] jc2_q;
+  logic [7:0] jc3_q;
+
+  logic at_mf_byte;
+  logic [7:0] mf_byte;
+  logic [MF_W-1:0] rx_index;
+  logic maint;
+  logic frame_bad;
+  logic index_in_range;
+  logic frame_good;
+  logic [1:0] agree_new;
+  logic cand_new;
+
+  assign at_mf_byte = in_valid_q && (idx == ROW4_WORD);
+  assign mf_byte = cur[135:128];
+  assign rx_index = mf_byte[MF_W-1:0];
+  // ODU4 AIS, OCI or LCK fill the whole row 4 overhead lane
+  assign maint = (cur[191:128] == {8{AIS_BYTE}}) || (cur[191:128] == {8{OCI_BYTE}})
+      || (cur[191:128] == {8{LCK_BYTE}});
+  assign frame_bad = frame_bad_q || fail;
+  assign index_in_range = (rx_index <= LAST_MF);
+  assign frame_good = !frame_bad && !maint && prev_index_ok_q && (rx_index == mf_inc(prev_index_q));
+
+  always_comb begin
+    if (frame_good && (agree_q != '0) && (mf_byte[7] == cand_q)) begin
+      cand_new  = cand_q;
+      agree_new = (agree_q == AGREE_FRAMES) ? agree_q : agree_q + 1'b1;
+    end else if (frame_good) begin
+      cand_new  = mf_byte[7];
+      agree_new = 2'd1;
+    end else begin
+      cand_new  = cand_q;
+      agree_new = '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mf_q <= '0;
+      mf_next_q <= '0;
+      slot_q <= '0;
+      frame_bad_q <= 1'b1;
+      prev_index_q <= '0;
+      prev_index_ok_q <= 1'b0;
+      jc1_q <= '0;
+      jc2_q <= '0;
+      jc3_q <= '0;
+    end else if (in_valid_q) begin
+      if (idx == '0) begin
+        mf_q <= mf_next_q;
+        slot_q <= FRAME_SLOT[mf_next_q];
+        frame_bad_q <= fail;
+        jc1_q <= cur[199:192];
+      end else begin
+        slot_q <= (slot_q == LAST_SLOT) ? '0 : slot_q + 1'b1;
+        frame_bad_q <= frame_bad;
+      end
+      if (idx == ROW2_WORD) begin
+        jc2_q <= cur[71:64];
+      end
+      if (idx == ROW3_WORD) begin
+        jc3_q <= cur[199:192];
+      end
+      if (idx == ROW4_WORD) begin
+        prev_index_q <= rx_index;
+        prev_index_ok_q <= !frame_bad && !maint && index_in_range;
+        mf_next_q <= (!frame_bad && !maint && index_in_range) ? mf_inc(rx_index) : mf_inc(mf_q);
+      end
+    end
+  end
+
+  // Bank acceptance: 3 agreeing good frames; a failed port follows the transmit bank
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_rx_q <= 1'b0;
+      bank_next_q <= 1'b0;
+      cand_q <= 1'b0;
+      agree_q <= '0;
+      locked_q <= 1'b0;
+      hold_q <= 1'b1;
+    end else if (fail) begin
+      bank_rx_q <= gmx_gdm_bank;
+      bank_next_q <= gmx_gdm_bank;
+      agree_q <= '0;
+      locked_q <= 1'b0;
+      hold_q <= 1'b1;
+    end else if (in_valid_q) begin
+      if (idx == '0 && mf_next_q == '0) begin
+        bank_rx_q <= bank_next_q;
+        if (locked_q) begin
+          hold_q <= 1'b0;
+        end
+      end
+      if (idx == ROW4_WORD) begin
+        cand_q  <= cand_new;
+        agree_q <= agree_new;
+        if (agree_new == AGREE_FRAMES) begin
+          bank_next_q <= cand_new;
+          locked_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // JC STORE
+  logic [MF_FRAMES-1:0][23:0] jc_store_q;
+  logic [MF_FRAMES-1:0] jc_store_valid_q;
+  logic scan_active_q;
+  logic [MF_W-1:0] scan_frame_q;
+
+  for (genvar f = 0; f < MF_FRAMES; f++) begin : g_jc
+    localparam logic [MF_W-1:0] FRAME = MF_W'(f);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        jc_store_q[f] <= '0;
+        jc_store_valid_q[f] <= 1'b0;
+      end else if (at_mf_byte && (mf_q == FRAME)) begin
+        jc_store_q[f] <= {jc1_q, jc2_q, jc3_q};
+        jc_store_valid_q[f] <= frame_good && (rx_index == mf_q);
+      end else if (scan_active_q && (scan_frame_q == FRAME)) begin
+        jc_store_valid_q[f] <= 1'b0;
+      end
+    end
+  end
+
+  // JC SCAN
+  // The JC of a frame is read only once the bank of the next multiframe is
+  // settled, so all 80 are scanned after the last multiframe byte.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_active_q <= 1'b0;
+      scan_frame_q  <= '0;
+    end else if (at_mf_byte && (mf_q == LAST_MF)) begin
+      scan_active_q <= 1'b1;
+      scan_frame_q  <= '0;
+    end else if (scan_active_q) begin
+      scan_active_q <= (scan_frame_q != LAST_MF);
+      scan_frame_q  <= mf_inc(scan_frame_q);
+    end
+  end
+
+  am_slot_entry_t scan_entry;
+  logic scan_enable;
+  logic scan_sub;
+  logic [SLOT_W-1:0] scan_first;
+  logic [SLOT_W-1:0] scan_slots;
+  logic scan_hit;
+
+  assign scan_entry = tbl_slot[bank_next_q][scan_frame_q];
+  assign scan_enable = tbl_ctx[bank_next_q][scan_entry.ctx].enable;
+  assign scan_sub = tbl_ctx[bank_next_q][scan_entry.ctx].sub;
+  assign scan_first = tbl_ctx[bank_next_q][scan_entry.ctx].first_slot;
+  assign scan_slots = tbl_ctx[bank_next_q][scan_entry.ctx].slot_count;
+  assign scan_hit = scan_entry.valid && scan_enable && !scan_sub && (scan_first == scan_frame_q);
+
+  logic k1_valid_q;
+  logic k1_hit_q;
+  logic k1_jc_valid_q;
+  logic [CTX_W-1:0] k1_ctx_q;
+  logic [23:0] k1_jc_q;
+  logic [SLOT_W-1:0] k1_slots_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      k1_valid_q <= 1'b0;
+      k1_hit_q <= 1'b0;
+      k1_jc_valid_q <= 1'b0;
+      k1_ctx_q <= '0;
+      k1_jc_q <= '0;
+      k1_slots_q <= '0;
+    end else begin
+      k1_valid_q <= scan_active_q;
+      if (scan_active_q) begin
+        k1_hit_q <= scan_hit;
+        k1_jc_valid_q <= jc_store_valid_q[scan_frame_q] && locked_q;
+        k1_ctx_q <= scan_entry.ctx;
+        k1_jc_q <= jc_store_q[scan_frame_q];
+        k1_slots_q <= scan_slots;
+      end
+    end
+  end
+
+  logic k2_valid_q;
+  logic k2_hit_q;
+  logic k2_jc_valid_q;
+  logic k2_crc_ok_q;
+  logic [CTX_W-1:0] k2_ctx_q;
+  logic [CM_W-1:0] k2_cm_q;
+  logic [CM_W-1:0] k2_positions_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      k2_valid_q <= 1'b0;
+      k2_hit_q <= 1'b0;
+      k2_jc_valid_q <= 1'b0;
+      k2_crc_ok_q <= 1'b0;
+      k2_ctx_q <= '0;
+      k2_cm_q <= '0;
+      k2_positions_q <= '0;
+    end else begin
+      k2_valid_q <= k1_valid_q;
+      if (k1_valid_q) begin
+        k2_hit_q <= k1_hit_q;
+        k2_jc_valid_q <= k1_jc_valid_q;
+        k2_crc_ok_q <= (jc_crc8(k1_jc_q[23:8]) == k1_jc_q[7:0]);
+        k2_ctx_q <= k1_ctx_q;
+        k2_cm_q <= k1_jc_q[23:8];
+        k2_positions_q <= {k1_slots_q, 9'd0} - CM_W'({k1_slots_q, 5'd0})
+            - CM_W'({k1_slots_q, 1'b0}) - CM_W'(k1_slots_q);
+      end
+    end
+  end
+
+  // Bad CRC or Cm above P keeps the Cm in hand
+  logic k2_accept;
+  logic k2_error;
+  logic [CONTEXTS-1:0][CM_W-1:0] cm_next_q;
+  logic [CONTEXTS-1:0][CM_W-1:0] gap_next_q;
+  logic [CONTEXTS-1:0] cm_next_valid_q;
+
+  assign k2_accept = k2_valid_q && k2_hit_q && k2_jc_valid_q && k2_crc_ok_q
+      && (k2_cm_q <= k2_positions_q);
+  assign k2_error = k2_valid_q && k2_hit_q && k2_jc_valid_q && !k2_accept;
+
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_cm
+    localparam logic [CTX_W-1:0] CTX = CTX_W'(c);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cm_next_q[c] <= '0;
+        gap_next_q[c] <= '0;
+        cm_next_valid_q[c] <= 1'b0;
+      end else if (fail) begin
+        cm_next_valid_q[c] <= 1'b0;
+      end else if (k2_accept && (k2_ctx_q == CTX)) begin
+        cm_next_q[c] <= k2_cm_q;
+        gap_next_q[c] <= k2_positions_q - k2_cm_q;
+        cm_next_valid_q[c] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gdm_pace_cm_valid <= 1'b0;
+      gdm_pace_cm <= '0;
+      gdm_csr_evt_valid <= 1'b0;
+      gdm_csr_evt <= '0;
+    end else begin
+      gdm_pace_cm_valid <= k2_valid_q && k2_hit_q && !fail
+          && (k2_accept || cm_next_valid_q[k2_ctx_q]);
+      gdm_csr_evt_valid <= k2_error && !fail;
+      if (k2_valid_q) begin
+        gdm_pace_cm.ctx <= k2_ctx_q;
+        gdm_pace_cm.cm <= k2_accept ? k2_cm_q : cm_next_q[k2_ctx_q];
+        gdm_csr_evt.jc_error <= k2_error;
+        gdm_csr_evt.ctx <= k2_ctx_q;
+      end
+    end
+  end
+
+  // PER-CONTEXT DECODE
+  logic [CONTEXTS-1:0] lo_locked;
+
+  am_gdm_dec u_dec (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .pay_valid     (in_valid_q && (idx != '0)),
+      .pay_data      (payload),
+      .pay_slot      (slot_q),
+      .pay_bank      (bank_rx_q),
+      .pay_mf_start  ((idx == 9'd1) && (mf_q == '0)),
+      .pay_deliver   (!hold_q && !fail),
+      .port_fail     (fail),
+      .tbl_slot      (tbl_slot),
+      .tbl_ctx       (tbl_ctx),
+      .cm_next       (cm_next_q),
+      .gap_next      (gap_next_q),
+      .cm_next_valid (cm_next_valid_q),
+      .dec_tbuf_valid(gdm_tbuf_valid),
+      .dec_tbuf_word (gdm_tbuf_word),
+      .dec_lo_locked (lo_locked)
+  );
+
+  // CONTEXT SERVER FAILURE
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_sf
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        gdm_ctx_sf[c] <= 1'b0;
+      end else begin
+        gdm_ctx_sf[c] <= tbl_ctx[bank_rx_q][c].enable
+            && (fail || hold_q || (!tbl_ctx[bank_rx_q][c].sub && !lo_locked[c]));
+      end
+    end
+  end
+
+  assign gdm_csr_status.bank = bank_rx_q;
+  assign gdm_csr_status.bank_locked = locked_q;
+  assign gdm_csr_status.mf_index = mf_q;
+
+endmodule
+// verilog_format: off
+`pragma diagnostic pop
+// verilog_format: on
