@@ -294,6 +294,18 @@ package am_pkg;
     logic switch_pending;
     logic [MF_W-1:0] mf_index;
   } am_gmx_status_t;
+
+  // Cycles from a cycle with any ltx_gmx_pull high to the word it buys
+  localparam int unsigned GMX_PULL_LATENCY = TBUF_RD_LATENCY + 6;
+
+  // Context fields kept by the GMP mapper and demapper
+  typedef struct packed {
+    logic enable;
+    logic sub;
+    logic [SLOT_W-1:0] slot_count;
+    logic [SLOT_W-1:0] first_slot;
+    logic [CM_W+CM_FRAC_W-1:0] cm_nominal;
+  } am_gmx_ctx_t;
   // END am_gmx
 
   // SECTION am_gdm
