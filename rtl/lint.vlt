@@ -5,7 +5,6 @@ lint_off -rule UNUSEDPARAM -file "*/am_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/ohm/am_ohm.sv" -match "*lrx_ohm_status*"
 // am_gmx: an ingress read returns the context it was issued for; only the bound checker compares it.
 lint_off -rule UNUSEDSIGNAL -file "*/gmx/am_gmx.sv" -match "*tbuf_gmx_rd_word*"
---
 // am_gdm: both receive ports demap alike, so the PORT parameter only names the instance.
 lint_off -rule UNUSEDPARAM -file "*/gdm/am_gdm.sv" -match "*PORT*"
 // am_gdm: the multiframe index comes from the multiframe byte, so the MFAS carried with each word is not needed.
