@@ -3,8 +3,20 @@
 lint_off -rule UNUSEDPARAM -file "*/am_pkg.sv"
 // am_ohm takes only LOS from the receiver status; its alignment flags arrive with the beats they belong to.
 lint_off -rule UNUSEDSIGNAL -file "*/ohm/am_ohm.sv" -match "*lrx_ohm_status*"
+// am_csr decodes word addresses only, so address bits 1:0 are ignored by design.
+lint_off -rule UNUSEDSIGNAL -file "*/csr/am_csr.sv" -match "*s_axil_*addr*"
+// am_csr shows the transmit bank and pending flag but not the multiframe index of am_gmx.
+lint_off -rule UNUSEDSIGNAL -file "*/csr/am_csr.sv" -match "*gmx_csr_status*"
+// Ingress underflow has no counter or interrupt in the register map.
+lint_off -rule UNUSEDSIGNAL -file "*/csr/am_csr.sv" -match "*tbuf_ing_csr_evt*"
 // am_gmx: an ingress read returns the context it was issued for; only the bound checker compares it.
 lint_off -rule UNUSEDSIGNAL -file "*/gmx/am_gmx.sv" -match "*tbuf_gmx_rd_word*"
+// am_ltx sends the data word as it comes; an ODU4 that am_gmx flags as failed already carries AIS.
+lint_off -rule UNUSEDSIGNAL -file "*/ltx/am_ltx_fifo.sv" -match "*wr_word*"
+// The configuration carries a STAT field for SM as well, but the SM byte has no STAT.
+lint_off -rule UNUSEDSIGNAL -file "*/ltx/am_ltx.sv" -match "*csr_ltx_cfg*"
+// The beat descriptor travels whole to stage 3 of am_ltx, which reads only its index and FEC fields.
+lint_off -rule UNUSEDSIGNAL -file "*/ltx/am_ltx.sv" -match "*info_s3*"
 // am_gdm: both receive ports demap alike, so the PORT parameter only names the instance.
 lint_off -rule UNUSEDPARAM -file "*/gdm/am_gdm.sv" -match "*PORT*"
 // am_gdm: the multiframe index comes from the multiframe byte, so the MFAS carried with each word is not needed.

@@ -1,0 +1,894 @@
+// AXI4-Lite registers, shadow tables, counters and interrupt.
+module am_csr
+  import am_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // AXI4-LITE SLAVE
+    input  logic [AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  logic                   s_axil_awvalid,
+    output logic                   s_axil_awready,
+    input  logic [AXIL_DATA_W-1:0] s_axil_wdata,
+    input  logic [            3:0] s_axil_wstrb,
+    input  logic                   s_axil_wvalid,
+    output logic                   s_axil_wready,
+    output logic [            1:0] s_axil_bresp,
+    output logic                   s_axil_bvalid,
+    input  logic                   s_axil_bready,
+    input  logic [AXIL_ADDR_W-1:0] s_axil_araddr,
+    input  logic                   s_axil_arvalid,
+    output logic                   s_axil_arready,
+    output logic [AXIL_DATA_W-1:0] s_axil_rdata,
+    output logic [            1:0] s_axil_rresp,
+    output logic                   s_axil_rvalid,
+    input  logic                   s_axil_rready,
+    output logic                   irq,
+    input  logic                   pm_tick,
+
+    // CONFIGURATION
+    output am_lrx_cfg_t                 csr_lrx_cfg_0,
+    output am_lrx_cfg_t                 csr_lrx_cfg_1,
+    output am_fecd_cfg_t                csr_fecd_cfg_0,
+    output am_fecd_cfg_t                csr_fecd_cfg_1,
+    output am_ohm_cfg_t                 csr_ohm_cfg_0,
+    output am_ohm_cfg_t                 csr_ohm_cfg_1,
+    output am_ltx_cfg_t                 csr_ltx_cfg_0,
+    output am_ltx_cfg_t                 csr_ltx_cfg_1,
+    output am_gmx_cfg_t                 csr_gmx_cfg,
+    output logic                        csr_tbl_wr_valid,
+    output am_tbl_wr_t                  csr_tbl_wr,
+    output logic                        csr_gmx_switch_req,
+    output logic                        csr_tti_valid,
+    output am_tti_wr_t                  csr_tti,
+    output logic         [CONTEXTS-1:0] csr_sel_port,
+
+    // STATUS AND EVENTS
+    input am_lrx_status_t                lrx_csr_status_0,
+    input am_lrx_status_t                lrx_csr_status_1,
+    input logic                          lrx_csr_evt_valid_0,
+    input logic                          lrx_csr_evt_valid_1,
+    input am_lrx_evt_t                   lrx_csr_evt_0,
+    input am_lrx_evt_t                   lrx_csr_evt_1,
+    input logic                          fecd_csr_evt_valid_0,
+    input logic                          fecd_csr_evt_valid_1,
+    input am_fecd_evt_t                  fecd_csr_evt_0,
+    input am_fecd_evt_t                  fecd_csr_evt_1,
+    input am_ohm_status_t                ohm_csr_status_0,
+    input am_ohm_status_t                ohm_csr_status_1,
+    input logic                          ohm_csr_evt_valid_0,
+    input logic                          ohm_csr_evt_valid_1,
+    input am_ohm_evt_t                   ohm_csr_evt_0,
+    input am_ohm_evt_t                   ohm_csr_evt_1,
+    input logic                          ltx_csr_evt_valid_0,
+    input logic                          ltx_csr_evt_valid_1,
+    input am_ltx_evt_t                   ltx_csr_evt_0,
+    input am_ltx_evt_t                   ltx_csr_evt_1,
+    input am_gmx_status_t                gmx_csr_status,
+    input am_gdm_status_t                gdm_csr_status_0,
+    input am_gdm_status_t                gdm_csr_status_1,
+    input logic                          gdm_csr_evt_valid_0,
+    input logic                          gdm_csr_evt_valid_1,
+    input am_gdm_evt_t                   gdm_csr_evt_0,
+    input am_gdm_evt_t                   gdm_csr_evt_1,
+    input logic                          tbuf_ing_csr_evt_valid,
+    input am_tbuf_evt_t                  tbuf_ing_csr_evt,
+    input logic                          tbuf_egr_csr_evt_valid,
+    input am_tbuf_evt_t                  tbuf_egr_csr_evt,
+    input logic                          pace_csr_evt_valid,
+    input am_pace_evt_t                  pace_csr_evt,
+    input logic           [CONTEXTS-1:0] snc_csr_ctx_sf
+);
+
+  // CONSTANTS
+  localparam logic [AXIL_DATA_W-1:0] CHIP_ID = 32'h414D_5850;
+  localparam logic [AXIL_DATA_W-1:0] CHIP_VERSION = 32'h0001_0000;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam int unsigned PORT_COUNTERS = 24;
+  localparam int unsigned CTX_COUNTERS = 4;
+  localparam int unsigned INC_W = 9;
+  localparam int unsigned IRQ_BITS = 17;
+  localparam int unsigned CTX_WORDS = 3;
+  localparam int unsigned TTI_BYTES_PER_WORD = 4;
+  localparam int unsigned REGIONS = 7;
+
+  // Global register word addresses (byte address / 4)
+  localparam logic [5:0] GW_ID = 6'h00;
+  localparam logic [5:0] GW_VERSION = 6'h01;
+  localparam logic [5:0] GW_CTRL = 6'h02;
+  localparam logic [5:0] GW_IRQ_STATUS = 6'h04;
+  localparam logic [5:0] GW_IRQ_MASK = 6'h05;
+  localparam logic [5:0] GW_TABLE_CTRL = 6'h08;
+  localparam logic [5:0] GW_GMX_CFG = 6'h0C;
+  localparam logic [5:0] GW_EGR_SEL0 = 6'h10;
+  localparam logic [5:0] GW_EGR_SEL1 = 6'h11;
+  localparam logic [5:0] GW_EGR_SEL2 = 6'h12;
+  localparam logic [5:0] GW_CTX_SF0 = 6'h14;
+  localparam logic [5:0] GW_CTX_SF1 = 6'h15;
+  localparam logic [5:0] GW_CTX_SF2 = 6'h16;
+
+  // Per-port register word offsets
+  localparam logic [6:0] PW_LRX_STATUS = 7'h00;
+  localparam logic [6:0] PW_LOF_FRAMES = 7'h01;
+  localparam logic [6:0] PW_LOM_FRAMES = 7'h02;
+  localparam logic [6:0] PW_LOS_CYCLES = 7'h03;
+  localparam logic [6:0] PW_LTX_CTRL = 7'h04;
+  localparam logic [6:0] PW_LEVEL_MODE = 7'h05;
+  localparam logic [6:0] PW_OHM_CFG = 7'h06;
+  localparam logic [6:0] PW_LTX_STAT = 7'h07;
+  localparam logic [6:0] PW_OHM_STATUS = 7'h08;
+  localparam logic [6:0] PW_LEVEL_STATUS = 7'h09;
+  localparam logic [6:0] PW_FECD_CFG = 7'h10;
+  localparam logic [6:0] PW_SNAP = 7'h20;
+  localparam logic [6:0] PW_LIVE = 7'h60;
+
+  // Read regions
+  typedef enum logic [2:0] {
+    REGION_GLOBAL = 3'd0,
+    REGION_PORT   = 3'd1,
+    REGION_SLOT   = 3'd2,
+    REGION_CTX    = 3'd3,
+    REGION_COUNT  = 3'd4,
+    REGION_TTI    = 3'd5,
+    REGION_NONE   = 3'd6
+  } region_e;
+
+  // Decoded address
+  typedef struct packed {
+    region_e region;
+    logic port;
+    logic [6:0] word;  // register word inside a region
+    logic [CTX_W-1:0] index;  // slot or context
+  } decode_t;
+
+  // Per-port register file
+  typedef struct packed {
+    logic [15:0] lof_frames;
+    logic [15:0] lom_frames;
+    logic [15:0] los_cycles;
+    logic [1:0] maint;
+    logic [2*LEVELS-1:0] level_mode;
+    logic [7:0] persist_frames;
+    logic [7:0] tim_enable;
+    logic [3*LEVELS-1:0] ltx_stat;
+    logic fecd_bypass;
+  } port_regs_t;
+
+  localparam port_regs_t PORT_REGS_RESET = '{
+      lof_frames: 16'd2568,
+      lom_frames: 16'd2568,
+      los_cycles: 16'd4096,
+      maint: 2'd0,
+      level_mode: 14'h0003,
+      persist_frames: 8'd3,
+      tim_enable: 8'd0,
+      ltx_stat: 21'h000001,
+      fecd_bypass: 1'b0
+  };
+
+  function automatic decode_t decode_address(input logic [AXIL_ADDR_W-1:2] addr);
+    decode_t d;
+    d = '0;
+    d.region = REGION_NONE;
+    d.word = addr[8:2];
+    d.port = addr[9];
+    if (addr[15:8] == 8'h00) begin
+      d.region = REGION_GLOBAL;
+      d.word   = {1'b0, addr[7:2]};
+    end else if (addr[15:10] == 6'b000001) begin
+      d.region = REGION_PORT;
+    end else if (addr[15:9] == 7'b0001_000) begin
+      d.index = addr[8:2];
+      if (addr[8:2] < 7'(SLOTS)) d.region = REGION_SLOT;
+    end else if (addr[15:12] == 4'h2) begin
+      d.index = addr[10:4];
+      d.word  = {5'd0, addr[3:2]};
+      if (addr[11] == 1'b0 && addr[10:4] < 7'(CONTEXTS) && addr[3:2] < 2'(CTX_WORDS)) begin
+        d.region = REGION_CTX;
+      end
+    end else if (addr[15:12] == 4'h3) begin
+      d.port = addr[10];
+      d.word = {3'd0, addr[5:2]};
+      if (addr[11] == 1'b0 && !(addr[6] && addr[5])) d.region = REGION_TTI;
+    end else if (addr[15:13] == 3'b010) begin
+      d.index = addr[10:4];
+      d.word  = {4'd0, addr[12], addr[3:2]};
+      if (addr[11] == 1'b0 && addr[10:4] < 7'(CONTEXTS)) d.region = REGION_COUNT;
+    end
+    return d;
+  endfunction
+
+  // RESET RELEASE
+  // Ready outputs stay low until the first edge after reset.
+  logic active_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // STATUS AND EVENT CAPTURE
+  am_lrx_status_t [PORTS-1:0] lrx_status_q;
+  am_lrx_status_t [PORTS-1:0] lrx_status_prev_q;
+  am_ohm_status_t [PORTS-1:0] ohm_status_q;
+  am_ohm_status_t [PORTS-1:0] ohm_status_prev_q;
+  am_gdm_status_t [PORTS-1:0] gdm_status_q;
+  logic gmx_bank_q;
+  logic gmx_pending_q;
+  logic gmx_bank_prev_q;
+  logic [CONTEXTS-1:0] ctx_sf_q;
+  logic pm_tick_q;
+  logic [PORTS-1:0] lrx_evt_valid_q;
+  am_lrx_evt_t [PORTS-1:0] lrx_evt_q;
+  logic [PORTS-1:0] fecd_evt_valid_q;
+  am_fecd_evt_t [PORTS-1:0] fecd_evt_q;
+  logic [PORTS-1:0] ohm_evt_valid_q;
+  am_ohm_evt_t [PORTS-1:0] ohm_evt_q;
+  logic [PORTS-1:0] ltx_evt_valid_q;
+  am_ltx_evt_t [PORTS-1:0] ltx_evt_q;
+  logic [PORTS-1:0] gdm_evt_valid_q;
+  am_gdm_evt_t [PORTS-1:0] gdm_evt_q;
+  logic tbuf_ing_evt_valid_q;
+  logic tbuf_ing_overflow_q;
+  logic [CTX_W-1:0] tbuf_ing_ctx_q;
+  logic tbuf_egr_evt_valid_q;
+  am_tbuf_evt_t tbuf_egr_evt_q;
+  logic pace_evt_valid_q;
+  am_pace_evt_t pace_evt_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lrx_status_q <= '0;
+      lrx_status_prev_q <= '0;
+      ohm_status_q <= '0;
+      ohm_status_prev_q <= '0;
+      gdm_status_q <= '0;
+      gmx_bank_q <= 1'b0;
+      gmx_pending_q <= 1'b0;
+      gmx_bank_prev_q <= 1'b0;
+      ctx_sf_q <= '0;
+      pm_tick_q <= 1'b0;
+      lrx_evt_valid_q <= '0;
+      lrx_evt_q <= '0;
+      fecd_evt_valid_q <= '0;
+      fecd_evt_q <= '0;
+      ohm_evt_valid_q <= '0;
+      ohm_evt_q <= '0;
+      ltx_evt_valid_q <= '0;
+      ltx_evt_q <= '0;
+      gdm_evt_valid_q <= '0;
+      gdm_evt_q <= '0;
+      tbuf_ing_evt_valid_q <= 1'b0;
+      tbuf_ing_overflow_q <= 1'b0;
+      tbuf_ing_ctx_q <= '0;
+      tbuf_egr_evt_valid_q <= 1'b0;
+      tbuf_egr_evt_q <= '0;
+      pace_evt_valid_q <= 1'b0;
+      pace_evt_q <= '0;
+    end else begin
+      lrx_status_q <= {lrx_csr_status_1, lrx_csr_status_0};
+      lrx_status_prev_q <= lrx_status_q;
+      ohm_status_q <= {ohm_csr_status_1, ohm_csr_status_0};
+      ohm_status_prev_q <= ohm_status_q;
+      gdm_status_q <= {gdm_csr_status_1, gdm_csr_status_0};
+      gmx_bank_q <= gmx_csr_status.bank;
+      gmx_pending_q <= gmx_csr_status.switch_pending;
+      gmx_bank_prev_q <= gmx_bank_q;
+      ctx_sf_q <= snc_csr_ctx_sf;
+      pm_tick_q <= pm_tick;
+      lrx_evt_valid_q <= {lrx_csr_evt_valid_1, lrx_csr_evt_valid_0};
+      lrx_evt_q <= {lrx_csr_evt_1, lrx_csr_evt_0};
+      fecd_evt_valid_q <= {fecd_csr_evt_valid_1, fecd_csr_evt_valid_0};
+      fecd_evt_q <= {fecd_csr_evt_1, fecd_csr_evt_0};
+      ohm_evt_valid_q <= {ohm_csr_evt_valid_1, ohm_csr_evt_valid_0};
+      ohm_evt_q <= {ohm_csr_evt_1, ohm_csr_evt_0};
+      ltx_evt_valid_q <= {ltx_csr_evt_valid_1, ltx_csr_evt_valid_0};
+      ltx_evt_q <= {ltx_csr_evt_1, ltx_csr_evt_0};
+      gdm_evt_valid_q <= {gdm_csr_evt_valid_1, gdm_csr_evt_valid_0};
+      gdm_evt_q <= {gdm_csr_evt_1, gdm_csr_evt_0};
+      tbuf_ing_evt_valid_q <= tbuf_ing_csr_evt_valid;
+      tbuf_ing_overflow_q <= tbuf_ing_csr_evt.overflow;
+      tbuf_ing_ctx_q <= tbuf_ing_csr_evt.ctx;
+      tbuf_egr_evt_valid_q <= tbuf_egr_csr_evt_valid;
+      tbuf_egr_evt_q <= tbuf_egr_csr_evt;
+      pace_evt_valid_q <= pace_csr_evt_valid;
+      pace_evt_q <= pace_csr_evt;
+    end
+  end
+
+  // WRITE CHANNEL
+  logic aw_held_q;
+  logic [AXIL_ADDR_W-1:2] aw_addr_q;
+  logic w_held_q;
+  logic [AXIL_DATA_W-1:0] w_data_q;
+  logic [3:0] w_strb_q;
+  logic bvalid_q;
+  logic [1:0] bresp_q;
+  logic tti_busy_q;
+  logic [1:0] tti_byte_q;
+  logic tti_last;
+  logic write_exec;
+  logic write_full;
+  decode_t write_decode;
+
+  assign s_axil_awready = active_q && !aw_held_q && !bvalid_q && !tti_busy_q;
+  assign s_axil_wready = active_q && !w_held_q && !bvalid_q && !tti_busy_q;
+  assign s_axil_bvalid = bvalid_q;
+  assign s_axil_bresp = bresp_q;
+
+  assign write_exec = aw_held_q && w_held_q;
+  assign write_full = &w_strb_q;
+  assign write_decode = decode_address(aw_addr_q[AXIL_ADDR_W-1:2]);
+  assign tti_last = tti_busy_q && tti_byte_q == 2'(TTI_BYTES_PER_WORD - 1);
+
+  // Register decode of the write
+  logic wbank_q;
+  logic table_refused;
+  logic write_table;
+  logic write_slot;
+  logic write_ctx;
+  logic write_tti;
+  logic write_global;
+  logic write_port;
+  logic switch_pending;
+
+  assign table_refused = wbank_q == gmx_bank_q || switch_pending;
+  assign write_slot = write_exec && write_full && write_decode.region == REGION_SLOT;
+  assign write_ctx = write_exec && write_full && write_decode.region == REGION_CTX;
+  assign write_table = (write_slot || write_ctx) && !table_refused;
+  assign write_tti = write_exec && write_full && write_decode.region == REGION_TTI;
+  assign write_global = write_exec && write_full && write_decode.region == REGION_GLOBAL;
+  assign write_port = write_exec && write_full && write_decode.region == REGION_PORT;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_held_q <= 1'b0;
+      aw_addr_q <= '0;
+      w_held_q <= 1'b0;
+      w_data_q <= '0;
+      w_strb_q <= '0;
+      bvalid_q <= 1'b0;
+      bresp_q <= RESP_OKAY;
+      tti_busy_q <= 1'b0;
+      tti_byte_q <= '0;
+    end else begin
+      if (s_axil_awvalid && s_axil_awready) begin
+        aw_held_q <= 1'b1;
+        aw_addr_q <= s_axil_awaddr[AXIL_ADDR_W-1:2];
+      end else if (write_exec) begin
+        aw_held_q <= 1'b0;
+      end
+
+      if (s_axil_wvalid && s_axil_wready) begin
+        w_held_q <= 1'b1;
+        w_data_q <= s_axil_wdata;
+        w_strb_q <= s_axil_wstrb;
+      end else if (write_exec) begin
+        w_held_q <= 1'b0;
+      end
+
+      if (write_tti) begin
+        tti_busy_q <= 1'b1;
+        tti_byte_q <= '0;
+      end else if (tti_busy_q) begin
+        tti_byte_q <= tti_byte_q + 2'd1;
+        if (tti_last) begin
+          tti_busy_q <= 1'b0;
+        end
+      end
+
+      if ((write_exec && !write_tti) || tti_last) begin
+        bvalid_q <= 1'b1;
+        bresp_q  <= (write_slot || write_ctx) && table_refused ? RESP_SLVERR : RESP_OKAY;
+      end else if (s_axil_bready) begin
+        bvalid_q <= 1'b0;
+      end
+    end
+  end
+
+  // TTI BROADCAST
+  logic [2:0] tti_level_q;
+  logic tti_port_q;
+  logic tti_expected_q;
+  logic [3:0] tti_word_q;
+  logic [AXIL_DATA_W-1:0] tti_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tti_level_q <= '0;
+      tti_port_q <= 1'b0;
+      tti_expected_q <= 1'b0;
+      tti_word_q <= '0;
+      tti_data_q <= '0;
+    end else if (write_tti) begin
+      tti_level_q <= aw_addr_q[9:7];
+      tti_port_q <= write_decode.port;
+      tti_expected_q <= aw_addr_q[6];
+      tti_word_q <= write_decode.word[3:0];
+      tti_data_q <= w_data_q;
+    end else if (tti_busy_q) begin
+      tti_data_q <= {tti_data_q[AXIL_DATA_W-9:0], 8'h00};
+    end
+  end
+
+  assign csr_tti_valid = tti_busy_q;
+  assign csr_tti.port = tti_port_q;
+  assign csr_tti.expected = tti_expected_q;
+  assign csr_tti.level = tti_level_q;
+  assign csr_tti.index = {tti_word_q, tti_byte_q};
+  assign csr_tti.data = tti_data_q[AXIL_DATA_W-1-:8];
+
+  // GLOBAL REGISTERS
+  logic [PORTS-1:0] tx_enable_q;
+  logic [IRQ_BITS-1:0] irq_status_q;
+  logic [IRQ_BITS-1:0] irq_mask_q;
+  logic [IRQ_BITS-1:0] irq_set;
+  logic [IRQ_BITS-1:0] irq_clear;
+  logic switch_req_q;
+  logic switch_hold_q;
+  logic [15:0] ais_idle_cycles_q;
+  logic [CONTEXTS-1:0] egr_sel_q;
+  logic irq_q;
+  logic switch_write;
+  logic tx_bank_flip;
+
+  assign switch_write = write_global && write_decode.word[5:0] == GW_TABLE_CTRL && w_data_q[0];
+  assign tx_bank_flip = gmx_bank_q != gmx_bank_prev_q;
+  assign switch_pending = switch_hold_q || gmx_pending_q;
+  assign irq_clear = write_global && write_decode.word[5:0] == GW_IRQ_STATUS ?
+      w_data_q[IRQ_BITS-1:0] : '0;
+
+  // Sticky event sources
+  always_comb begin
+    irq_set = '0;
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      irq_set[0+p]  = lrx_status_q[p].align.lof && !lrx_status_prev_q[p].align.lof;
+      irq_set[2+p]  = lrx_status_q[p].align.lom && !lrx_status_prev_q[p].align.lom;
+      irq_set[4+p]  = lrx_status_q[p].los && !lrx_status_prev_q[p].los;
+      irq_set[6+p]  = ohm_status_q[p].server_fail != ohm_status_prev_q[p].server_fail;
+      irq_set[11+p] = fecd_evt_valid_q[p] && fecd_evt_q[p].uncorrectable != '0;
+      irq_set[13+p] = ltx_evt_valid_q[p] && (ltx_evt_q[p].underrun || ltx_evt_q[p].overrun);
+    end
+    irq_set[8]  = tbuf_ing_evt_valid_q && tbuf_ing_overflow_q;
+    irq_set[9]  = tbuf_egr_evt_valid_q && tbuf_egr_evt_q.overflow;
+    irq_set[10] = |(gdm_evt_valid_q &{gdm_evt_q[1].jc_error, gdm_evt_q[0].jc_error});
+    irq_set[15] = tx_bank_flip;
+    irq_set[16] = pm_tick_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_enable_q <= '1;
+      irq_status_q <= '0;
+      irq_mask_q <= '0;
+      wbank_q <= 1'b0;
+      switch_req_q <= 1'b0;
+      switch_hold_q <= 1'b0;
+      ais_idle_cycles_q <= 16'd4096;
+      egr_sel_q <= '0;
+      irq_q <= 1'b0;
+    end else begin
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
+      irq_q <= |(irq_status_q & irq_mask_q);
+      switch_req_q <= switch_write && !switch_pending;
+
+      // The unit reports pending a few cycles after the request, so hold it here until then.
+      if (switch_write && !switch_pending) begin
+        switch_hold_q <= 1'b1;
+      end else if (gmx_pending_q || tx_bank_flip) begin
+        switch_hold_q <= 1'b0;
+      end
+
+      if (write_global) begin
+        case (write_decode.word[5:0])
+          GW_CTRL: tx_enable_q <= w_data_q[PORTS-1:0];
+          GW_IRQ_MASK: irq_mask_q <= w_data_q[IRQ_BITS-1:0];
+          GW_TABLE_CTRL: wbank_q <= w_data_q[4];
+          GW_GMX_CFG: ais_idle_cycles_q <= w_data_q[15:0];
+          GW_EGR_SEL0: egr_sel_q[31:0] <= w_data_q;
+          GW_EGR_SEL1: egr_sel_q[63:32] <= w_data_q;
+          GW_EGR_SEL2: egr_sel_q[CONTEXTS-1:64] <= w_data_q[CONTEXTS-65:0];
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  assign irq = irq_q;
+  assign csr_gmx_switch_req = switch_req_q;
+  assign csr_gmx_cfg.ais_idle_cycles = ais_idle_cycles_q;
+  assign csr_sel_port = egr_sel_q;
+
+  // PER-PORT REGISTERS
+  port_regs_t [PORTS-1:0] port_regs_q;
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_port_regs
+    localparam logic PORT_ID = 1'(p);
+    logic write_this;
+
+    assign write_this = write_port && write_decode.port == PORT_ID;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        port_regs_q[p] <= PORT_REGS_RESET;
+      end else if (write_this) begin
+        case (write_decode.word)
+          PW_LOF_FRAMES: port_regs_q[p].lof_frames <= w_data_q[15:0];
+          PW_LOM_FRAMES: port_regs_q[p].lom_frames <= w_data_q[15:0];
+          PW_LOS_CYCLES: port_regs_q[p].los_cycles <= w_data_q[15:0];
+          PW_LTX_CTRL: port_regs_q[p].maint <= w_data_q[1:0];
+          PW_LEVEL_MODE: port_regs_q[p].level_mode <= w_data_q[2*LEVELS-1:0];
+          PW_OHM_CFG: begin
+            port_regs_q[p].persist_frames <= w_data_q[7:0];
+            port_regs_q[p].tim_enable <= w_data_q[15:8];
+          end
+          PW_LTX_STAT: port_regs_q[p].ltx_stat <= w_data_q[3*LEVELS-1:0];
+          PW_FECD_CFG: port_regs_q[p].fecd_bypass <= w_data_q[0];
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // Unit configuration from the port registers
+  am_lrx_cfg_t  [PORTS-1:0] lrx_cfg;
+  am_fecd_cfg_t [PORTS-1:0] fecd_cfg;
+  am_ohm_cfg_t  [PORTS-1:0] ohm_cfg;
+  am_ltx_cfg_t  [PORTS-1:0] ltx_cfg;
+
+  always_comb begin
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      lrx_cfg[p].lof_frames = port_regs_q[p].lof_frames;
+      lrx_cfg[p].lom_frames = port_regs_q[p].lom_frames;
+      lrx_cfg[p].los_cycles = port_regs_q[p].los_cycles;
+      fecd_cfg[p].bypass = port_regs_q[p].fecd_bypass;
+      ohm_cfg[p].persist_frames = port_regs_q[p].persist_frames;
+      ohm_cfg[p].tim_enable[LEVELS] = port_regs_q[p].tim_enable[0];
+      ltx_cfg[p].enable = tx_enable_q[p];
+      ltx_cfg[p].maint = am_maint_e'(port_regs_q[p].maint);
+      ltx_cfg[p].stat[LEVELS] = '0;
+      for (int unsigned l = 0; l < LEVELS; l++) begin
+        ohm_cfg[p].mode[l] = port_regs_q[p].level_mode[2*l+:2];
+        ohm_cfg[p].tim_enable[l] = port_regs_q[p].tim_enable[1+l];
+        ltx_cfg[p].mode[l] = port_regs_q[p].level_mode[2*l+:2];
+        ltx_cfg[p].stat[l] = port_regs_q[p].ltx_stat[3*l+:3];
+      end
+    end
+  end
+
+  assign csr_lrx_cfg_0  = lrx_cfg[0];
+  assign csr_lrx_cfg_1  = lrx_cfg[1];
+  assign csr_fecd_cfg_0 = fecd_cfg[0];
+  assign csr_fecd_cfg_1 = fecd_cfg[1];
+  assign csr_ohm_cfg_0  = ohm_cfg[0];
+  assign csr_ohm_cfg_1  = ohm_cfg[1];
+  assign csr_ltx_cfg_0  = ltx_cfg[0];
+  assign csr_ltx_cfg_1  = ltx_cfg[1];
+
+  // TABLES
+  // Both banks are kept here for readback; every consumer holds its own copy.
+  am_slot_entry_t [1:0][SLOTS-1:0] slot_table_q;
+  am_ctx_cfg_t [1:0][CONTEXTS-1:0] ctx_table_q;
+  am_ctx_cfg_t ctx_entry_old;
+  am_ctx_cfg_t ctx_entry_new;
+  logic tbl_wr_valid_q;
+  am_tbl_wr_t tbl_wr_q;
+
+  assign ctx_entry_old = ctx_table_q[wbank_q][write_decode.index];
+
+  always_comb begin
+    ctx_entry_new = ctx_entry_old;
+    case (write_decode.word[1:0])
+      2'd0: begin
+        ctx_entry_new.enable = w_data_q[0];
+        ctx_entry_new.kind = am_odu_kind_e'(w_data_q[3:1]);
+        ctx_entry_new.sub = w_data_q[4];
+        ctx_entry_new.parent = w_data_q[14:8];
+        ctx_entry_new.slot_count = w_data_q[22:16];
+        ctx_entry_new.first_slot = w_data_q[30:24];
+      end
+      2'd1: ctx_entry_new.carrier_slots = w_data_q[CARRIER_SLOTS_MAX-1:0];
+      default: ctx_entry_new.cm_nominal = w_data_q;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_table_q <= '0;
+      for (int unsigned b = 0; b < 2; b++) begin
+        for (int unsigned c = 0; c < CONTEXTS; c++) begin
+          ctx_table_q[b][c] <= '0;
+        end
+      end
+      tbl_wr_valid_q <= 1'b0;
+      tbl_wr_q <= '0;
+    end else begin
+      tbl_wr_valid_q <= write_table;
+      if (write_table) begin
+        tbl_wr_q.bank <= wbank_q;
+        tbl_wr_q.is_ctx <= write_ctx;
+        tbl_wr_q.index <= write_decode.index;
+        tbl_wr_q.slot <= write_ctx ? '0 : am_slot_entry_t'(w_data_q[7:0]);
+        tbl_wr_q.cfg <= write_ctx ? ctx_entry_new : '0;
+      end
+      if (write_table && write_slot) begin
+        slot_table_q[wbank_q][write_decode.index] <= am_slot_entry_t'(w_data_q[7:0]);
+      end
+      if (write_table && write_ctx) begin
+        ctx_table_q[wbank_q][write_decode.index] <= ctx_entry_new;
+      end
+    end
+  end
+
+  assign csr_tbl_wr_valid = tbl_wr_valid_q;
+  assign csr_tbl_wr = tbl_wr_q;
+
+  // COUNTERS
+  logic [PORTS-1:0][PORT_COUNTERS-1:0][INC_W-1:0] port_inc;
+  logic [CTX_COUNTERS-1:0] ctx_evt_a_valid;
+  logic [CTX_COUNTERS-1:0][CTX_W-1:0] ctx_evt_a_ctx;
+  logic [CTX_COUNTERS-1:0] ctx_evt_b_valid;
+  logic [CTX_COUNTERS-1:0][CTX_W-1:0] ctx_evt_b_ctx;
+  logic [PORTS-1:0][PORT_COUNTERS-1:0][AXIL_DATA_W-1:0] port_live;
+  logic [PORTS-1:0][PORT_COUNTERS-1:0][AXIL_DATA_W-1:0] port_snap;
+  logic [CONTEXTS-1:0][CTX_COUNTERS-1:0][AXIL_DATA_W-1:0] ctx_live;
+  logic [CONTEXTS-1:0][CTX_COUNTERS-1:0][AXIL_DATA_W-1:0] ctx_snap;
+
+  always_comb begin
+    port_inc = '0;
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      if (fecd_evt_valid_q[p]) begin
+        port_inc[p][0] = INC_W'(fecd_evt_q[p].bytes);
+        port_inc[p][1] = fecd_evt_q[p].ones;
+        port_inc[p][2] = fecd_evt_q[p].zeros;
+        port_inc[p][3] = INC_W'(fecd_evt_q[p].uncorrectable);
+      end
+      if (ohm_evt_valid_q[p]) begin
+        port_inc[p][4] = INC_W'(ohm_evt_q[p].sm_bip);
+        port_inc[p][5] = INC_W'(ohm_evt_q[p].sm_bei);
+        for (int unsigned l = 0; l < LEVELS; l++) begin
+          port_inc[p][6+l]  = INC_W'(ohm_evt_q[p].bip[l]);
+          port_inc[p][13+l] = INC_W'(ohm_evt_q[p].bei[l]);
+        end
+      end
+      if (ltx_evt_valid_q[p]) begin
+        port_inc[p][20] = INC_W'(ltx_evt_q[p].underrun);
+        port_inc[p][21] = INC_W'(ltx_evt_q[p].overrun);
+      end
+      if (lrx_evt_valid_q[p]) begin
+        port_inc[p][22] = INC_W'(lrx_evt_q[p].oof_entry);
+      end
+      if (gdm_evt_valid_q[p]) begin
+        port_inc[p][23] = INC_W'(gdm_evt_q[p].jc_error);
+      end
+    end
+  end
+
+  // Context counter sources: ingress overflow, egress overflow, JC error, egress underflow
+  assign ctx_evt_a_valid = {
+    pace_evt_valid_q && pace_evt_q.underflow,
+    gdm_evt_valid_q[0] && gdm_evt_q[0].jc_error,
+    tbuf_egr_evt_valid_q && tbuf_egr_evt_q.overflow,
+    tbuf_ing_evt_valid_q && tbuf_ing_overflow_q
+  };
+  assign ctx_evt_a_ctx[3] = pace_evt_q.ctx;
+  assign ctx_evt_a_ctx[2] = gdm_evt_q[0].ctx;
+  assign ctx_evt_a_ctx[1] = tbuf_egr_evt_q.ctx;
+  assign ctx_evt_a_ctx[0] = tbuf_ing_ctx_q;
+  assign ctx_evt_b_valid = {
+    tbuf_egr_evt_valid_q && tbuf_egr_evt_q.underflow,
+    gdm_evt_valid_q[1] && gdm_evt_q[1].jc_error,
+    2'b00
+  };
+  assign ctx_evt_b_ctx[3] = tbuf_egr_evt_q.ctx;
+  assign ctx_evt_b_ctx[2] = gdm_evt_q[1].ctx;
+  assign ctx_evt_b_ctx[1:0] = '0;
+
+  am_csr_counters #(
+      .PORT_COUNTERS(PORT_COUNTERS),
+      .CTX_COUNTERS (CTX_COUNTERS),
+      .INC_W        (INC_W)
+  ) u_counters (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .pm_tick_q        (pm_tick_q),
+      .port_inc_q       (port_inc),
+      .ctx_evt_a_valid_q(ctx_evt_a_valid),
+      .ctx_evt_a_ctx_q  (ctx_evt_a_ctx),
+      .ctx_evt_b_valid_q(ctx_evt_b_valid),
+      .ctx_evt_b_ctx_q  (ctx_evt_b_ctx),
+      .port_live        (port_live),
+      .port_snap        (port_snap),
+      .ctx_live         (ctx_live),
+      .ctx_snap         (ctx_snap)
+  );
+
+  // READ PIPELINE
+  // Stage 1 decodes the address, stage 2 muxes inside each region, stage 3 picks the region.
+  logic ar_busy_q;
+  logic read_s1_q;
+  logic read_s2_q;
+  logic read_s3_q;
+  logic [AXIL_ADDR_W-1:2] ar_addr_q;
+  decode_t read_decode_q;
+  region_e read_region_s3_q;
+  logic [REGIONS-1:0][AXIL_DATA_W-1:0] region_data_q;
+  logic [REGIONS-1:0][AXIL_DATA_W-1:0] region_data;
+  logic rvalid_q;
+  logic [AXIL_DATA_W-1:0] rdata_q;
+
+  assign s_axil_arready = active_q && !ar_busy_q;
+  assign s_axil_rvalid  = rvalid_q;
+  assign s_axil_rdata   = rdata_q;
+  assign s_axil_rresp   = RESP_OKAY;
+
+  // Region muxes
+  logic [AXIL_DATA_W-1:0] global_word;
+  logic [AXIL_DATA_W-1:0] port_word;
+  logic [AXIL_DATA_W-1:0] table_ctrl_word;
+  logic [CONTEXTS+15:0] ctx_sf_padded;
+  logic [CONTEXTS+15:0] egr_sel_padded;
+  port_regs_t read_port_regs;
+  am_lrx_status_t read_lrx_status;
+  am_ohm_status_t read_ohm_status;
+  am_ctx_cfg_t read_ctx_entry;
+  logic [2:0] read_level;
+
+  assign ctx_sf_padded = {16'd0, ctx_sf_q};
+  assign egr_sel_padded = {16'd0, egr_sel_q};
+  assign table_ctrl_word = {
+    18'd0,
+    gdm_status_q[1].bank_locked,
+    gdm_status_q[1].bank,
+    gdm_status_q[0].bank_locked,
+    gdm_status_q[0].bank,
+    switch_pending,
+    gmx_bank_q,
+    3'd0,
+    wbank_q,
+    4'd0
+  };
+
+  always_comb begin
+    case (read_decode_q.word[5:0])
+      GW_ID: global_word = CHIP_ID;
+      GW_VERSION: global_word = CHIP_VERSION;
+      GW_CTRL: global_word = AXIL_DATA_W'(tx_enable_q);
+      GW_IRQ_STATUS: global_word = AXIL_DATA_W'(irq_status_q);
+      GW_IRQ_MASK: global_word = AXIL_DATA_W'(irq_mask_q);
+      GW_TABLE_CTRL: global_word = table_ctrl_word;
+      GW_GMX_CFG: global_word = AXIL_DATA_W'(ais_idle_cycles_q);
+      GW_EGR_SEL0: global_word = egr_sel_padded[31:0];
+      GW_EGR_SEL1: global_word = egr_sel_padded[63:32];
+      GW_EGR_SEL2: global_word = egr_sel_padded[95:64];
+      GW_CTX_SF0: global_word = ctx_sf_padded[31:0];
+      GW_CTX_SF1: global_word = ctx_sf_padded[63:32];
+      GW_CTX_SF2: global_word = ctx_sf_padded[95:64];
+      default: global_word = '0;
+    endcase
+  end
+
+  assign read_port_regs = port_regs_q[read_decode_q.port];
+  assign read_lrx_status = lrx_status_q[read_decode_q.port];
+  assign read_ohm_status = ohm_status_q[read_decode_q.port];
+  assign read_level = read_decode_q.word[2:0] - 3'd1;
+
+  always_comb begin
+    port_word = '0;
+    if (read_decode_q.word >= PW_LIVE && read_decode_q.word < PW_LIVE + 7'(PORT_COUNTERS)) begin
+      port_word = port_live[read_decode_q.port][read_decode_q.word-PW_LIVE];
+    end else if (read_decode_q.word >= PW_SNAP && read_decode_q.word < PW_SNAP + 7'(PORT_COUNTERS))
+    begin
+      port_word = port_snap[read_decode_q.port][read_decode_q.word-PW_SNAP];
+    end else if (read_decode_q.word > PW_OHM_STATUS
+                 && read_decode_q.word < PW_LEVEL_STATUS + 7'(LEVELS)) begin
+      port_word = {
+        23'd0, read_ohm_status.level_active[read_level], read_ohm_status.level[read_level]
+      };
+    end else begin
+      case (read_decode_q.word)
+        PW_LRX_STATUS: begin
+          port_word = {
+            16'd0,
+            read_lrx_status.offset,
+            3'd0,
+            read_lrx_status.los,
+            read_lrx_status.align.lom,
+            read_lrx_status.align.oom,
+            read_lrx_status.align.lof,
+            read_lrx_status.align.oof
+          };
+        end
+        PW_LOF_FRAMES: port_word = {16'd0, read_port_regs.lof_frames};
+        PW_LOM_FRAMES: port_word = {16'd0, read_port_regs.lom_frames};
+        PW_LOS_CYCLES: port_word = {16'd0, read_port_regs.los_cycles};
+        PW_LTX_CTRL: port_word = {30'd0, read_port_regs.maint};
+        PW_LEVEL_MODE: port_word = {18'd0, read_port_regs.level_mode};
+        PW_OHM_CFG: port_word = {16'd0, read_port_regs.tim_enable, read_port_regs.persist_frames};
+        PW_LTX_STAT: port_word = {11'd0, read_port_regs.ltx_stat};
+        PW_OHM_STATUS: port_word = {16'd0, read_ohm_status.sm, 7'd0, read_ohm_status.server_fail};
+        PW_FECD_CFG: port_word = {31'd0, read_port_regs.fecd_bypass};
+        default: port_word = '0;
+      endcase
+    end
+  end
+
+  assign read_ctx_entry = ctx_table_q[wbank_q][read_decode_q.index];
+
+  always_comb begin
+    region_data = '0;
+    region_data[REGION_GLOBAL] = global_word;
+    region_data[REGION_PORT] = port_word;
+    region_data[REGION_SLOT] = {24'd0, slot_table_q[wbank_q][read_decode_q.index]};
+    case (read_decode_q.word[1:0])
+      2'd0: begin
+        region_data[REGION_CTX] = {
+          1'b0,
+          read_ctx_entry.first_slot,
+          1'b0,
+          read_ctx_entry.slot_count,
+          1'b0,
+          read_ctx_entry.parent,
+          3'd0,
+          read_ctx_entry.sub,
+          read_ctx_entry.kind,
+          read_ctx_entry.enable
+        };
+      end
+      2'd1: region_data[REGION_CTX] = {16'd0, read_ctx_entry.carrier_slots};
+      default: region_data[REGION_CTX] = read_ctx_entry.cm_nominal;
+    endcase
+    if (read_decode_q.word[2]) begin
+      region_data[REGION_COUNT] = ctx_live[read_decode_q.index][read_decode_q.word[1:0]];
+    end else begin
+      region_data[REGION_COUNT] = ctx_snap[read_decode_q.index][read_decode_q.word[1:0]];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_busy_q <= 1'b0;
+      ar_addr_q <= '0;
+      read_s1_q <= 1'b0;
+      read_s2_q <= 1'b0;
+      read_s3_q <= 1'b0;
+      read_decode_q <= '0;
+      read_region_s3_q <= REGION_NONE;
+      region_data_q <= '0;
+      rvalid_q <= 1'b0;
+      rdata_q <= '0;
+    end else begin
+      read_s1_q <= s_axil_arvalid && s_axil_arready;
+      read_s2_q <= read_s1_q;
+      read_s3_q <= read_s2_q;
+
+      if (s_axil_arvalid && s_axil_arready) begin
+        ar_busy_q <= 1'b1;
+        ar_addr_q <= s_axil_araddr[AXIL_ADDR_W-1:2];
+      end else if (rvalid_q && s_axil_rready) begin
+        ar_busy_q <= 1'b0;
+      end
+
+      if (read_s1_q) begin
+        read_decode_q <= decode_address(ar_addr_q[AXIL_ADDR_W-1:2]);
+      end
+
+      if (read_s2_q) begin
+        region_data_q <= region_data;
+        read_region_s3_q <= read_decode_q.region;
+      end
+
+      if (read_s3_q) begin
+        rvalid_q <= 1'b1;
+        rdata_q  <= read_region_s3_q < REGION_TTI ? region_data_q[read_region_s3_q] : '0;
+      end else if (s_axil_rready) begin
+        rvalid_q <= 1'b0;
+      end
+    end
+  end
+
+endmodule
