@@ -16,7 +16,6 @@ module am_lrx
 
   localparam int unsigned OFFSET_W = $clog2(WORD_BITS);
   localparam int unsigned HUNT_BITS = WORD_BITS + FAS_BITS - 1;
-  localparam int unsigned SHIFT_BITS = 2 * WORD_BITS - 1;
   localparam int unsigned COUNT_W = 16;
   localparam int unsigned FAS_MISSES = 5;
   localparam int unsigned MFAS_MISSES = 5;
@@ -40,15 +39,17 @@ module am_lrx
   assign advance = gbx_lrx_valid;
 
   // INPUT BEATS
-  logic [ WORD_BITS-1:0] raw_s1_q;
-  logic [ WORD_BITS-1:0] raw_s2_q;
-  logic [SHIFT_BITS-1:0] window_s3_q;
+  logic [WORD_BITS-1:0] raw_s1_q;
+  logic [WORD_BITS-1:0] raw_s2_q;
+  logic [WORD_BITS-1:0] raw_s3_q;
+  logic [WORD_BITS-1:0] raw_s4_q;
 
   always_ff @(posedge clk) begin
     if (advance) begin
       raw_s1_q <= gbx_lrx_data;
       raw_s2_q <= raw_s1_q;
-      window_s3_q <= {raw_s2_q, raw_s1_q[WORD_BITS-1:1]};
+      raw_s3_q <= raw_s2_q;
+      raw_s4_q <= raw_s3_q;
     end
   end
 
@@ -167,7 +168,6 @@ module am_lrx
   end
 
   // ALIGNMENT PIPELINE
-  logic [SHIFT_BITS-1:0] window_s4_q;
   logic [OFFSET_W-1:0] offset_s4_q;
   logic [BEAT_W-1:0] index_s4_q;
   logic [BEAT_W-1:0] index_s5_q;
@@ -175,12 +175,6 @@ module am_lrx
   logic [2:0] oof_pipe_q;  // stages 4 to 6
   logic [2:0] lof_pipe_q;
   logic [WORD_BITS-1:0] aligned_s6;
-
-  always_ff @(posedge clk) begin
-    if (advance) begin
-      window_s4_q <= window_s3_q;
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -203,7 +197,7 @@ module am_lrx
   am_lrx_shift u_shift (
       .clk          (clk),
       .shift_advance(advance),
-      .shift_window (window_s4_q),
+      .shift_window ({raw_s4_q, raw_s3_q[WORD_BITS-1:1]}),
       .shift_offset (offset_s4_q),
       .shift_data_q (aligned_s6)
   );

@@ -1,0 +1,36 @@
+export PLATFORM = asap7
+
+# Any shipped build: DESIGN_NAME names the top, and its file list is rtl/<top>.f
+PROJECT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+export DESIGN_NAME ?= am_top
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+export DESIGN_FILELIST ?= $(PROJECT_ROOT)/rtl/$(DESIGN_NAME).f
+export VERILOG_FILES = $(addprefix $(PROJECT_ROOT)/,$(shell sed -e 's|//.*||' $(DESIGN_FILELIST)))
+export SDC_FILE = $(PROJECT_ROOT)/syn/constraint.sdc
+
+# SYNTHESIS
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+
+# MEMORY MACROS
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
+                         $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# The stock adder map gives ripple adders that do not help at this clock.
+export ADDER_MAP_FILE :=
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.55
