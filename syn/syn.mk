@@ -8,6 +8,7 @@ syn_orfs = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 
 # Synthesis, then slow-corner timing of the netlist and a one-line summary
 $(addprefix syn-,$(SYN_UNITS)): syn-%:
+	@test -n "$(FLOW_HOME)" || { echo "syn-$*: FLOW_HOME must point at the OpenROAD flow"; exit 1; }
 	@mkdir -p $(SYN_ROOT)/build/syn/$*
 	@echo "synthesizing am_$* (log build/syn/$*/synth.log)"
 	@$(call syn_orfs,$*) synth >$(SYN_ROOT)/build/syn/$*/synth.log 2>&1 || \
