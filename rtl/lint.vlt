@@ -21,3 +21,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/ltx/am_ltx.sv" -match "*info_s3*"
 lint_off -rule UNUSEDPARAM -file "*/gdm/am_gdm.sv" -match "*PORT*"
 // am_gdm: the multiframe index comes from the multiframe byte, so the MFAS carried with each word is not needed.
 lint_off -rule UNUSEDSIGNAL -file "*/gdm/am_gdm.sv" -match "*ohm_gdm_word*"
+// The read step leaves its write outputs open and the write steps their read outputs, because each
+// instance of am_tbuf_step serves one side.
+lint_off -rule PINCONNECTEMPTY -file "*/tbuf/am_tbuf.sv"

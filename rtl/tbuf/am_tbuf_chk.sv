@@ -1,0 +1,87 @@
+// Assertions on the tributary buffer, bound into am_tbuf.
+module am_tbuf_chk
+  import am_pkg::*;
+  import am_tbuf_pkg::*;
+#(
+    parameter bit          EGRESS      = 1'b0,
+    parameter int unsigned CTX_COUNT   = CONTEXTS,
+    parameter int unsigned QUEUE_DEPTH = 4,
+    parameter int unsigned CAP_PAGES   = TBUF_CAP_PAGES,
+    parameter int unsigned STALL_LIMIT = 200
+) (
+    input logic clk,
+    input logic rst_n,
+    input am_tbuf_ctx_t [CTX_COUNT-1:0] ctx_q,
+    input logic read_take,
+    input logic read_in_range,
+    input logic [CTX_W-1:0] dst_tbuf_rd_ctx,
+    input logic [1:0] w0_valid_q,
+    input logic [1:0][CTX_W-1:0] w0_ctx_q,
+    input logic [CTX_COUNT-1:0] flush_mask,
+    input logic [TBUF_BANKS-1:0][$clog2(QUEUE_DEPTH+1)-1:0] queue_count,
+    input logic [TBUF_BANKS-1:0] bank_fwd_hit,
+    input logic s2_hit_q,
+    input logic [2:0] s2_bank_q,
+    input logic tbuf_src_wr_ready,
+    input logic [PORTS-1:0] src_tbuf_wr_valid
+);
+
+  // OWN TRAFFIC ONLY
+  logic [CTX_COUNT-1:0] touched;
+
+  always_comb begin
+    touched = flush_mask;
+    if (read_take && read_in_range) touched[dst_tbuf_rd_ctx] = 1'b1;
+    for (int w = 0; w < 2; w++) begin
+      if (w0_valid_q[w] && 32'(w0_ctx_q[w]) < CTX_COUNT) touched[w0_ctx_q[w]] = 1'b1;
+    end
+  end
+
+  for (genvar c = 0; c < CTX_COUNT; c++) begin : g_ctx
+    a_isolation :
+    assert property (@(posedge clk) disable iff (!rst_n) !touched[c] |=> $stable(ctx_q[c]))
+    else $error("context %0d moved without its own traffic", c);
+
+    a_cap :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(ctx_q[c].held) <= CAP_PAGES);
+
+    a_gen_on_flush :
+    assert property (@(posedge clk) disable iff (!rst_n) flush_mask[c] |=> ctx_q[c].gen == $past(
+        ctx_q[c].gen
+    ) + 1'b1 && ctx_q[c].count == '0);
+  end
+
+  // STAGING QUEUES
+  for (genvar b = 0; b < TBUF_BANKS; b++) begin : g_bank
+    a_queue_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(queue_count[b]) <= QUEUE_DEPTH)
+    else $error("bank %0d staging queue overflow", b);
+
+    a_forward_only_when_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bank_fwd_hit[b] && s2_hit_q && s2_bank_q == 3'(b) |-> queue_count[b] != '0);
+  end
+
+  // WRITER STALL BOUND
+  int stall;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stall <= 0;
+    end else if (!EGRESS && src_tbuf_wr_valid[0] && !tbuf_src_wr_ready) begin
+      stall <= stall + 1;
+    end else begin
+      stall <= 0;
+    end
+  end
+
+  a_stall_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) stall <= STALL_LIMIT)
+  else $error("ingress writer stalled more than %0d cycles", STALL_LIMIT);
+
+  if (EGRESS) begin : g_egress
+    a_writers_ready :
+    assert property (@(posedge clk) disable iff (!rst_n) tbuf_src_wr_ready);
+  end
+
+endmodule
