@@ -52,6 +52,7 @@ class am_tb_env;
   longint unsigned tx_starved[PORTS];
   longint unsigned egress_words;
   int unsigned reset_accept_errors;
+  int unsigned reset_cycles;
   int unsigned fill_max[2][CONTEXTS];
 
   function new(virtual am_line_if line0, virtual am_line_if line1, virtual am_axis_if ing,
@@ -85,6 +86,7 @@ class am_tb_env;
     watchdog_cycles = 2_000_000;
     egress_words = 0;
     reset_accept_errors = 0;
+    reset_cycles = 0;
   endfunction
 
   // Pins start from known values before the first edge
@@ -130,10 +132,16 @@ class am_tb_env;
     reset_off = ctl_vif.rst_n;
 
     // RESET BEHAVIOUR
-    if (!reset_off && (ing_vif.tready || axil.vif.awready || axil.vif.wready ||
-                       axil.vif.arready)) begin
+    // The check starts on the third cycle of reset. From random initial state
+    // rst_n may start low without an edge, so flops only reset at the first clock.
+    reset_cycles = reset_off ? 0 : reset_cycles + 1;
+    if (reset_cycles > 2 && (ing_vif.tready || axil.vif.awready || axil.vif.wready ||
+                             axil.vif.arready)) begin
       reset_accept_errors++;
-      if (reset_accept_errors == 1) $display("ERROR %0t: a port is ready during reset", $time);
+      if (reset_accept_errors == 1) begin
+        $display("ERROR %0t: ready during reset (ing %0b aw %0b w %0b ar %0b)", $time,
+                 ing_vif.tready, axil.vif.awready, axil.vif.wready, axil.vif.arready);
+      end
     end
 
     // LINE PORTS

@@ -15,6 +15,7 @@ package am_top_tests;
     am_tb_client client;
     am_tb_link_e link[PORTS];
     longint unsigned lock_cycles[$];
+    bit stall_other;
 
     function new(am_tb_env env, int port);
       this.env = env;
@@ -22,6 +23,7 @@ package am_top_tests;
       ctx = $urandom_range(CONTEXTS - 1);
       slot = $urandom_range(SLOTS - 1);
       ppm = real'($urandom_range(200)) - 100.0;
+      stall_other = 0;
     endfunction
 
     task abort(string message);
@@ -181,6 +183,29 @@ package am_top_tests;
       end
     endtask
 
+    // The other transmitter holds ready low for 100 us (45000 cycles). Its own
+    // line may lose words and frames meanwhile, so that sink is resynced.
+    task stall_phase(int stalled);
+      bit [31:0] overruns;
+      bit [31:0] overflows;
+      env.starve_check[stalled] = 0;
+      env.monitor[stalled].demap_enable = 0;
+      env.tx_gearbox[stalled].stall_left = 45000;
+      env.wait_cycles(45000);
+      env.wait_frames(4);
+      env.scoreboard.resync_sink(stalled);
+      env.monitor[stalled].demap_enable = 1;
+      env.wait_frames(100);
+      read_counter(stalled, 21, overruns);
+      env.reg_read(16'h5000 + 16'(16 * ctx), overflows);
+      $display("RESULT stalled_port_overruns %0d", overruns);
+      $display("RESULT ingress_overflows %0d", overflows);
+      if (overflows != 0) env.scoreboard.error($sformatf("ctx %0d overflowed on ingress", ctx));
+      if (env.scoreboard.words[stalled][ctx] == 0)
+        env.scoreboard.error("stalled line never resumed");
+      env.starve_check[stalled] = 1;
+    endtask
+
     task run();
       int other;
       longint unsigned phase_start;
@@ -188,6 +213,7 @@ package am_top_tests;
       other = 1 - port;
       link[port] = LINK_CLEAN;
       link[other] = (port == 0) ? LINK_GARBAGE : LINK_LOS;
+      if (stall_other) link[other] = LINK_CLEAN;
       env.rx_gearbox[other].link = link[other];
       env.watchdog_cycles = 1_200_000;
       $display("RESULT port %0d", port);
@@ -199,8 +225,8 @@ package am_top_tests;
       // BRING-UP
       env.wait_cycles(3);
       env.reset_dut(20, REG_ID, ID_VALUE);
-      bring_up();
       client = env.add_client(ctx, ODU0, ppm);
+      bring_up();
       client.running = 1;
       env.wait_frames(120);
       env.scoreboard.ais_allowed[ctx] = 0;
@@ -209,6 +235,7 @@ package am_top_tests;
       client.hold_cycles = 1500;
       env.wait_frames(120);
       check_defects("first run");
+      if (stall_other) stall_phase(other);
       fec_phase();
 
       // RESET UNDER TRAFFIC
@@ -294,6 +321,11 @@ package am_top_tests;
     case (name)
       "odu0": begin
         odu0 = new(env, port);
+        odu0.run();
+      end
+      "tx_stall": begin
+        odu0 = new(env, port);
+        odu0.stall_other = 1;
         odu0.run();
       end
       default: $fatal(1, "unknown test %s", name);

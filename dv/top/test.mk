@@ -10,7 +10,7 @@ endif
 
 TOP_BENCH := $(TOP_RTL) $(TOP_TB) dv/top/am_top_tests.sv dv/tb/tb_top.sv
 
-TESTS += test-top-tb-selftest test-top-odu0-p0 test-top-odu0-p1
+TESTS += test-top-tb-selftest test-top-odu0-p0 test-top-odu0-p1 test-top-tx-stall
 
 test-top-tb-selftest:
 	@mkdir -p build/sim/top-tb-selftest
@@ -23,4 +23,7 @@ test-top-odu0-p0:
 test-top-odu0-p1:
 	@SEED=5 scripts/vsim top-odu0-p1 tb_top $(TOP_BENCH) -- +TEST=odu0 +PORT=1
 
-.PHONY: test-top-tb-selftest test-top-odu0-p0 test-top-odu0-p1
+test-top-tx-stall:
+	@SEED=7 scripts/vsim top-tx-stall tb_top $(TOP_BENCH) -- +TEST=tx_stall +PORT=0
+
+.PHONY: test-top-tb-selftest test-top-odu0-p0 test-top-odu0-p1 test-top-tx-stall
