@@ -5,8 +5,10 @@ BUILD := $(ROOT)/build
 JOBS ?= $(shell nproc)
 export JOBS
 
-# Shipped builds: every rtl/<top>.f, linted with <top> as its top module
+# Shipped builds: every rtl/<top>.f, linted with <top> as its top module.
+# The PDK macros are read from their simulation models, which have the same ports.
 BUILDS := $(basename $(notdir $(wildcard rtl/*.f)))
+MACROS := $(wildcard rtl/sim/fakeram7_*.sv)
 
 # Tests: each dv/<area>/test.mk adds its targets to TESTS
 TESTS :=
@@ -21,13 +23,13 @@ lint: lint-verilator lint-slang
 lint-verilator:
 	@set -e; for b in $(BUILDS); do \
 	  echo "verilator -Wall $$b"; \
-	  verilator --lint-only -Wall --top-module $$b -f rtl/$$b.f rtl/lint.vlt; \
+	  verilator --lint-only -Wall --top-module $$b -f rtl/$$b.f $(MACROS) rtl/lint.vlt; \
 	done
 
 lint-slang:
 	@set -e; for b in $(BUILDS); do \
 	  echo "slang $$b"; \
-	  slang --top $$b -f rtl/$$b.f -Weverything --error-limit 50 -q; \
+	  slang --top $$b -f rtl/$$b.f $(MACROS) -Weverything --error-limit 50 -q; \
 	done
 
 test:
