@@ -57,7 +57,8 @@ class csr_model;
     add(16'h0054, ACC_RO, 32'hFFFF_FFFF, 32'h0, "CTX_SF1");
     add(16'h0058, ACC_RO, 32'h0000_FFFF, 32'h0, "CTX_SF2");
     for (int p = 0; p < 2; p++) begin
-      logic [15:0] b = 16'h0400 + 16'(p * 'h200);
+      logic [15:0] b;
+      b = 16'h0400 + 16'(p * 'h200);
       add(b + 16'h000, ACC_RO, 32'h0000_FF1F, 32'h0, $sformatf("P%0d_LRX_STATUS", p));
       add(b + 16'h004, ACC_RW, 32'h0000_FFFF, 32'd2568, $sformatf("P%0d_LRX_LOF_FRAMES", p));
       add(b + 16'h008, ACC_RW, 32'h0000_FFFF, 32'd2568, $sformatf("P%0d_LRX_LOM_FRAMES", p));
@@ -134,7 +135,8 @@ class csr_model;
     if (addr >= 16'h5000 && addr < 16'h5000 + 16'(16 * 80))
       return ctx_live[(addr-16'h5000)/16][addr[3:2]];
     for (int p = 0; p < 2; p++) begin
-      logic [15:0] b = 16'h0400 + 16'(p * 'h200);
+      logic [15:0] b;
+      b = 16'h0400 + 16'(p * 'h200);
       if (addr >= b + 16'h080 && addr < b + 16'h080 + 16'd96)
         return port_snap[p][(addr-b-16'h080)/4];
       if (addr >= b + 16'h180 && addr < b + 16'h180 + 16'd96)
@@ -165,15 +167,18 @@ class csr_model;
     if (strb != 4'hF) return 2'b00;
     refused = wbank() == tx_bank || pending;
     if (addr >= 16'h1000 && addr < 16'h1000 + 16'(4 * 80)) begin
-      int s = (addr - 16'h1000) / 4;
+      int s;
+      s = (addr - 16'h1000) / 4;
       if (refused) return 2'b10;
       slot_table[wbank()][s] = data[7:0];
       tbl_expected.push_back(broadcast(1'b0, s));
       return 2'b00;
     end
     if (addr >= 16'h2000 && addr < 16'h2000 + 16'(16 * 80) && addr[3:2] != 2'd3) begin
-      int c = (addr - 16'h2000) / 16;
-      logic [31:0] m[3] = '{32'h7F7F_7F1F, 32'h0000_FFFF, 32'hFFFF_FFFF};
+      int c;
+      logic [31:0] m[3];
+      m = '{32'h7F7F_7F1F, 32'h0000_FFFF, 32'hFFFF_FFFF};
+      c = (addr - 16'h2000) / 16;
       if (refused) return 2'b10;
       ctx_table[wbank()][c][addr[3:2]] = data & m[addr[3:2]];
       tbl_expected.push_back(broadcast(1'b1, c));

@@ -536,7 +536,8 @@ module tb_csr;
     check_broadcasts();
     write_check(16'h0020, 32'h10);
     for (int i = 0; i < 60; i++) begin
-      int s = $urandom_range(0, 79);
+      int s;
+      s = $urandom_range(0, 79);
       write_check(16'h1000 + 16'(4 * s), $urandom);
       read_check(16'h1000 + 16'(4 * s));
       write_check(16'h2000 + 16'(16 * s) + 16'(4 * $urandom_range(0, 2)), $urandom);
@@ -609,10 +610,12 @@ module tb_csr;
   task automatic test_back_to_back();
     logic [31:0] data;
     logic [1:0] resp;
-    int unsigned start = cycle;
+    int unsigned start;
+    start = cycle;
     fork
       for (int i = 0; i < 50; i++) begin
-        logic [15:0] a = 16'h0040 + 16'(4 * (i % 2));
+        logic [15:0] a;
+        a = 16'h0040 + 16'(4 * (i % 2));
         void'(model.write(a, 32'(i * 3), 4'hF));
         drv.write(a, 32'(i * 3), resp);
       end
@@ -631,7 +634,8 @@ module tb_csr;
     logic [31:0] data;
     logic [ 1:0] resp;
     for (int i = 0; i < 4; i++) begin
-      logic [31:0] v = $urandom;
+      logic [31:0] v;
+      v = $urandom;
       @(negedge clk);
       bus.awaddr  = 16'h0040;
       bus.awvalid = 1'b1;
