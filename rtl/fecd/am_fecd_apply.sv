@@ -1,0 +1,265 @@
+// Correction buffer and output stage that repairs beats as they leave the delay line.
+module am_fecd_apply
+  import am_pkg::*;
+  import am_fecd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input am_fecd_cfg_t csr_fecd_cfg,
+
+    input logic     delay_apply_valid_q,
+    input am_beat_t delay_apply_beat_q,
+
+    input logic       [CHIEN_ENGINES-1:0] chien_apply_valid,
+    input fix_write_t [CHIEN_ENGINES-1:0] chien_apply_write,
+    input logic       [CHIEN_ENGINES-1:0] chien_apply_uncorrectable_q,
+
+    output logic         fecd_ohm_valid,
+    output am_beat_t     fecd_ohm_beat,
+    output logic         fecd_csr_evt_valid,
+    output am_fecd_evt_t fecd_csr_evt
+);
+
+  localparam int unsigned HALVES = 2;
+  localparam int unsigned GROUPS = 4;
+  localparam int unsigned GROUP_BYTES = WORD_BYTES / GROUPS;
+  localparam int unsigned BIT_COUNT_W = 4;
+  localparam int unsigned GROUP_BITS_W = 7;
+  localparam int unsigned GROUP_BYTES_W = 4;
+
+  typedef logic [FEC_CODEWORDS-1:0][FIX_ENTRIES-1:0][SYMBOL_W-1:0] row_fix_t;
+  typedef logic [WORD_BYTES-1:0][BIT_COUNT_W-1:0] byte_counts_t;
+
+  // Row number of each half of a beat; odd rows begin in the second half of beats 127 and 382
+  function automatic logic [1:0] half_row(input logic [BEAT_W-1:0] index, input logic half);
+    if (half == 1'b0) begin
+      if (index <= SPLIT_BEAT_A) return 2'd0;
+      if (index <= FULL_END_BEAT_A) return 2'd1;
+      if (index <= SPLIT_BEAT_B) return 2'd2;
+      return 2'd3;
+    end
+    if (index < SPLIT_BEAT_A) return 2'd0;
+    if (index <= FULL_END_BEAT_A) return 2'd1;
+    if (index < SPLIT_BEAT_B) return 2'd2;
+    return 2'd3;
+  endfunction
+
+  function automatic logic [BIT_COUNT_W-1:0] byte_ones(input gf_t value);
+    logic [3:0][1:0] pairs;
+    for (int unsigned i = 0; i < 4; i++) begin
+      pairs[i] = 2'(value[2*i]) + 2'(value[2*i+1]);
+    end
+    return (BIT_COUNT_W'(pairs[0]) + BIT_COUNT_W'(pairs[1])) +
+        (BIT_COUNT_W'(pairs[2]) + BIT_COUNT_W'(pairs[3]));
+  endfunction
+
+  function automatic logic [GROUP_BITS_W-1:0] group_sum(
+      input logic [GROUP_BYTES-1:0][BIT_COUNT_W-1:0] counts);
+    logic [3:0][4:0] pairs;
+    logic [1:0][5:0] quads;
+    for (int unsigned i = 0; i < 4; i++) begin
+      pairs[i] = 5'(counts[2*i]) + 5'(counts[2*i+1]);
+    end
+    for (int unsigned i = 0; i < 2; i++) begin
+      quads[i] = 6'(pairs[2*i]) + 6'(pairs[2*i+1]);
+    end
+    return GROUP_BITS_W'(quads[0]) + GROUP_BITS_W'(quads[1]);
+  endfunction
+
+  // CORRECTION BUFFER
+  // One bank per row parity; codeword k is written only by engine k mod 4.
+  row_fix_t [HALVES-1:0] fix_position_q;
+  row_fix_t [HALVES-1:0] fix_value_q;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned k = 0; k < FEC_CODEWORDS; k++) begin
+      fix_write_t write;
+      write = chien_apply_write[k%CHIEN_ENGINES];
+      if (chien_apply_valid[k%CHIEN_ENGINES] && write.codeword == CODEWORD_W'(k)) begin
+        fix_position_q[write.parity][k][write.entry] <= write.position;
+        fix_value_q[write.parity][k][write.entry] <= write.value;
+      end
+    end
+  end
+
+  // ROW POSITION OF EACH HALF
+  logic locate_valid_q;
+  am_beat_t locate_beat_q;
+  logic [HALVES-1:0] locate_parity_q;
+  logic [HALVES-1:0][POSITION_W-1:0] locate_position_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      locate_valid_q <= 1'b0;
+    end else begin
+      locate_valid_q <= delay_apply_valid_q;
+    end
+  end
+
+  // Codeword position is 2*index + half - 255*row, taken modulo 256.
+  always_ff @(posedge clk) begin
+    if (delay_apply_valid_q) begin
+      locate_beat_q <= delay_apply_beat_q;
+      for (int unsigned h = 0; h < HALVES; h++) begin
+        logic [1:0] row;
+        row = half_row(delay_apply_beat_q.index, h[0]);
+        locate_parity_q[h] <= row[0];
+        locate_position_q[h] <= {delay_apply_beat_q.index[POSITION_W-2:0], h[0]} + POSITION_W'(row);
+      end
+    end
+  end
+
+  // ERROR PATTERN
+  logic mask_valid_q;
+  am_beat_t mask_beat_q;
+  logic [WORD_BYTES-1:0][SYMBOL_W-1:0] mask_error_q;
+  logic [WORD_BYTES-1:0][SYMBOL_W-1:0] mask_error_d;
+
+  always_comb begin
+    for (int unsigned h = 0; h < HALVES; h++) begin
+      row_fix_t positions;
+      row_fix_t values;
+      positions = fix_position_q[locate_parity_q[h]];
+      values = fix_value_q[locate_parity_q[h]];
+      for (int unsigned k = 0; k < FEC_CODEWORDS; k++) begin
+        gf_t error;
+        error = '0;
+        for (int unsigned e = 0; e < FIX_ENTRIES; e++) begin
+          error |= {SYMBOL_W{positions[k][e] == locate_position_q[h]}} & values[k][e];
+        end
+        mask_error_d[WORD_BYTES-1-(HALF_BYTES*h+k)] = error;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mask_valid_q <= 1'b0;
+    end else begin
+      mask_valid_q <= locate_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (locate_valid_q) begin
+      mask_beat_q  <= locate_beat_q;
+      mask_error_q <= mask_error_d;
+    end
+  end
+
+  // OUTPUT BEAT
+  logic out_valid_q;
+  am_beat_t out_beat_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+    end else begin
+      out_valid_q <= mask_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mask_valid_q) begin
+      out_beat_q <= mask_beat_q;
+      if (!csr_fecd_cfg.bypass) begin
+        out_beat_q.data <= mask_beat_q.data ^ WORD_BITS'(mask_error_q);
+      end
+    end
+  end
+
+  assign fecd_ohm_valid = out_valid_q;
+  assign fecd_ohm_beat  = out_beat_q;
+
+  // CORRECTION COUNTS
+  // Counts follow the computed corrections, so they are the same with bypass set.
+  logic [WORD_BYTES-1:0] count_byte_q;
+  byte_counts_t count_ones_q;
+  byte_counts_t count_zeros_q;
+
+  logic [WORD_BYTES-1:0] count_byte_d;
+  byte_counts_t count_ones_d;
+  byte_counts_t count_zeros_d;
+
+  always_comb begin
+    for (int unsigned b = 0; b < WORD_BYTES; b++) begin
+      gf_t received;
+      received = mask_beat_q.data[SYMBOL_W*b+:SYMBOL_W];
+      count_byte_d[b] = mask_valid_q && mask_error_q[b] != '0;
+      count_ones_d[b] = mask_valid_q ? byte_ones(mask_error_q[b] & received) : '0;
+      count_zeros_d[b] = mask_valid_q ? byte_ones(mask_error_q[b] & ~received) : '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_byte_q  <= '0;
+      count_ones_q  <= '0;
+      count_zeros_q <= '0;
+    end else begin
+      count_byte_q  <= count_byte_d;
+      count_ones_q  <= count_ones_d;
+      count_zeros_q <= count_zeros_d;
+    end
+  end
+
+  logic [GROUPS-1:0][GROUP_BYTES_W-1:0] group_bytes_q;
+  logic [GROUPS-1:0][GROUP_BITS_W-1:0] group_ones_q;
+  logic [GROUPS-1:0][GROUP_BITS_W-1:0] group_zeros_q;
+  logic [2:0] group_uncorrectable_q;
+  logic [GROUPS-1:0][GROUP_BYTES_W-1:0] group_bytes_d;
+  logic [GROUPS-1:0][GROUP_BITS_W-1:0] group_ones_d;
+  logic [GROUPS-1:0][GROUP_BITS_W-1:0] group_zeros_d;
+
+  always_comb begin
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      logic [GROUP_BYTES-1:0][BIT_COUNT_W-1:0] flags;
+      for (int unsigned b = 0; b < GROUP_BYTES; b++) begin
+        flags[b] = BIT_COUNT_W'(count_byte_q[GROUP_BYTES*g+b]);
+      end
+      group_bytes_d[g] = GROUP_BYTES_W'(group_sum(flags));
+      group_ones_d[g]  = group_sum(count_ones_q[GROUP_BYTES*g+:GROUP_BYTES]);
+      group_zeros_d[g] = group_sum(count_zeros_q[GROUP_BYTES*g+:GROUP_BYTES]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_bytes_q <= '0;
+      group_ones_q <= '0;
+      group_zeros_q <= '0;
+      group_uncorrectable_q <= '0;
+    end else begin
+      group_bytes_q <= group_bytes_d;
+      group_ones_q <= group_ones_d;
+      group_zeros_q <= group_zeros_d;
+      group_uncorrectable_q <= (3'(chien_apply_uncorrectable_q[0]) +
+          3'(chien_apply_uncorrectable_q[1])) + (3'(chien_apply_uncorrectable_q[2]) +
+          3'(chien_apply_uncorrectable_q[3]));
+    end
+  end
+
+  am_fecd_evt_t evt_d;
+
+  always_comb begin
+    evt_d.bytes = ($bits(evt_d.bytes)'(group_bytes_q[0]) + $bits(evt_d.bytes)'(group_bytes_q[1])) +
+        ($bits(evt_d.bytes)'(group_bytes_q[2]) + $bits(evt_d.bytes)'(group_bytes_q[3]));
+    evt_d.ones = ($bits(evt_d.ones)'(group_ones_q[0]) + $bits(evt_d.ones)'(group_ones_q[1])) +
+        ($bits(evt_d.ones)'(group_ones_q[2]) + $bits(evt_d.ones)'(group_ones_q[3]));
+    evt_d.zeros = ($bits(evt_d.zeros)'(group_zeros_q[0]) + $bits(evt_d.zeros)'(group_zeros_q[1])) +
+        ($bits(evt_d.zeros)'(group_zeros_q[2]) + $bits(evt_d.zeros)'(group_zeros_q[3]));
+    evt_d.uncorrectable = $bits(evt_d.uncorrectable)'(group_uncorrectable_q);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fecd_csr_evt_valid <= 1'b0;
+      fecd_csr_evt <= '0;
+    end else begin
+      fecd_csr_evt_valid <= evt_d != '0;
+      fecd_csr_evt <= evt_d;
+    end
+  end
+
+endmodule
