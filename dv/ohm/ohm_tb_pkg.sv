@@ -154,7 +154,7 @@ package ohm_tb_pkg;
     byte_t last_mfas;
     bit differs[MONITORS];
 
-    // defects, bit order of am_defects_t: tim bdi ais oci lck ltc iae biae
+    // defects in am_defects_t order, TIM first
     bit declared[MONITORS][8];
     int count[MONITORS][8];
     bit tim_raw[MONITORS];
@@ -245,7 +245,7 @@ package ohm_tb_pkg;
       strip(int'(beat.index), beat.data);
     endfunction
 
-    // FEC strip by byte position: a word leaves with its last byte
+    // FEC strip by byte position, each word leaving with its last byte
     function void strip(int index, logic [WORD_BITS-1:0] data);
       byte_t bytes[WORD_BYTES];
       int first_pos = WORD_BYTES * index;

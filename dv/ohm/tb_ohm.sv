@@ -1,4 +1,4 @@
-// Line overhead monitor testbench against the frame-level reference model.
+// Testbench of the receive overhead monitor.
 module tb_ohm;
   import am_pkg::*;
   import ohm_tb_pkg::*;
@@ -299,6 +299,13 @@ module tb_ohm;
     send_frames(TTI_BYTES + 6);
     if (!ohm_csr_status.sm.tim || !ohm_csr_status.level[1].tim) fail("TIM not declared");
     if (ohm_csr_status.level[5].tim) fail("TIM declared while disabled");
+
+    // A multiframe with an MFAS jump is never judged, so TIM holds
+    wait_tti_start();
+    send_frames(2);
+    gen.mfas += 2;
+    send_frames(TTI_BYTES);
+    if (!ohm_csr_status.sm.tim) fail("TIM cleared by a broken multiframe");
     wait_tti_start();
     foreach (changed[i]) gen.tti[changed[i]][3] = saved[i];
     send_frames(TTI_BYTES + 6);
@@ -403,6 +410,8 @@ module tb_ohm;
     send_frames(6);
     gen.set_normal();
     send_frames(4);
+    set_status_frames(MON_PM, {5'b0, STAT_LCK}, 6);
+    send_frames(4);
     set_mode(0, MODE_BOTH);
 
     // Trail trace mismatch
@@ -413,6 +422,18 @@ module tb_ohm;
     set_status_frames(1, 8'h09, 1);
     send_frames(2);
     set_persist(3);
+
+    // Defects hold through frames that are not monitored
+    gen.status[2][3] = 1'b1;
+    send_frames(5);
+    gen.set_normal();
+    align_now.oof = 1'b1;
+    send_frames(4);
+    align_now = '0;
+    gen.status[2][3] = 1'b1;
+    send_frames(3);
+    gen.set_normal();
+    send_frames(4);
 
     // Alignment flags
     align_now.oof = 1'b1;

@@ -1,4 +1,4 @@
-// Line overhead monitor: FEC strip, SM termination, ODU4 PM and TCM1-6, consequent actions.
+// Receive overhead monitor of one line port.
 module am_ohm
   import am_pkg::*;
 #(
@@ -171,7 +171,7 @@ module am_ohm
   // FRAME TRACKING
   // A frame is monitored only when its words 0 to 477 arrived in order with no
   // alignment flag, slip or LOS. Its BIP-8 is judged only when the frame
-  // before it was monitored too and ended on the word just before.
+  // before it was monitored too.
   logic [WORD_W-1:0] last_word_q;
   logic frame_ok_q;
   logic frame_ok_next;
@@ -200,7 +200,7 @@ module am_ohm
       last_word_q <= strip_index_s1;
       frame_ok_q  <= frame_ok_next;
       if (word_row1) begin
-        bip_ok_q <= last_frame_ok_q && last_word_q == LAST_WORD;
+        bip_ok_q <= last_frame_ok_q;
       end
       if (word_last) begin
         last_frame_ok_q <= frame_ok_next;

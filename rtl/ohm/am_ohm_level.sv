@@ -1,9 +1,9 @@
-// Defect persistence, BIP and BEI counts of one monitored level.
+// Defect persistence and error counts of one monitored level.
 module am_ohm_level
   import am_pkg::*;
 #(
-    parameter bit SECTION = 1'b0,  // SM: BEI/BIAE, BDI, IAE and no STAT
-    parameter bit TANDEM  = 1'b0   // TCM: LTC, IAE and BIAE codes
+    parameter bit SECTION = 1'b0,  // SM byte with BEI/BIAE, BDI and IAE
+    parameter bit TANDEM  = 1'b0   // TCM codes LTC, IAE and BIAE
 ) (
     input logic clk,
     input logic rst_n,

@@ -1,4 +1,4 @@
-// FEC column removal, turning OTU4 beats into ODU4 words.
+// Removal of the FEC columns from OTU4 beats.
 module am_ohm_strip
   import am_pkg::*;
 (

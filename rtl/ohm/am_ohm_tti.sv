@@ -1,4 +1,4 @@
-// Expected SAPI/DAPI store and per-multiframe TTI comparison for SM, PM and TCM1-6.
+// Trail trace comparison for SM, PM and the six TCM levels.
 module am_ohm_tti
   import am_pkg::*;
 #(
