@@ -1,12 +1,12 @@
 // Testbench of the receive overhead monitor.
-module tb_ohm;
+module tb_ohm #(
+    parameter bit PORT = 1'b1
+);
   import am_pkg::*;
   import ohm_tb_pkg::*;
 
   timeunit 1ns; timeprecision 1ps;
 
-  localparam bit PORT = 1'b1;
-  localparam int VALID_PERCENT = 97;
   localparam longint WATCHDOG_CYCLES = 600_000;
   localparam int RESET_CYCLES = 5;
 
@@ -73,6 +73,7 @@ module tb_ohm;
   bit los_now;
   bit rst_next;
   int los_cycles;
+  int valid_percent;
   longint cycles;
   int errors;
   int words_checked;
@@ -152,7 +153,7 @@ module tb_ohm;
   endtask
 
   task automatic send_beat(int index);
-    while ($urandom_range(99) >= VALID_PERCENT) tick(1'b0, 0, '0);
+    while ($urandom_range(99) >= valid_percent) tick(1'b0, 0, '0);
     tick(1'b1, index, gen.beat(index));
   endtask
 
@@ -343,6 +344,7 @@ module tb_ohm;
     seen_sm = '0;
     seen_level = '{default: '0};
     void'($urandom(32'd1234));
+    if (!$value$plusargs("valid_percent=%d", valid_percent)) valid_percent = 97;
 
     set_persist(3);
     set_mode(0, MODE_BOTH);
@@ -481,6 +483,7 @@ module tb_ohm;
            ));
     if (los_checks == 0 || extra_back == 0) fail("LOS not exercised");
 
+    $display("RESULT port %0d valid_percent %0d", PORT, valid_percent);
     $display("RESULT frames_checked %0d", frames_checked);
     $display("RESULT frames_monitored %0d", model.frames_monitored);
     $display("RESULT words_checked %0d", words_checked);
