@@ -159,11 +159,11 @@ module am_gdm
   logic cand_new;
 
   assign at_mf_byte = in_valid_q && (idx == ROW4_WORD);
-  assign mf_byte = cur[135:128];
+  assign mf_byte = cur[71:64];
   assign rx_index = mf_byte[MF_W-1:0];
   // ODU4 AIS, OCI or LCK fill the whole row 4 overhead lane
-  assign maint = (cur[191:128] == {8{AIS_BYTE}}) || (cur[191:128] == {8{OCI_BYTE}})
-      || (cur[191:128] == {8{LCK_BYTE}});
+  assign maint = (cur[127:64] == {8{AIS_BYTE}}) || (cur[127:64] == {8{OCI_BYTE}})
+      || (cur[127:64] == {8{LCK_BYTE}});
   assign frame_bad = frame_bad_q || fail;
   assign index_in_range = (rx_index <= LAST_MF);
   assign frame_good = !frame_bad && !maint && prev_index_ok_q && (rx_index == mf_inc(prev_index_q));
@@ -376,7 +376,7 @@ module am_gdm
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         cm_next_q[c] <= '0;
-        gap_next_q[c] <= '0;
+        gap_next_q[c] <= '1;
         cm_next_valid_q[c] <= 1'b0;
       end else if (fail) begin
         cm_next_valid_q[c] <= 1'b0;

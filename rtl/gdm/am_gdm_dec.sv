@@ -78,7 +78,7 @@ module am_gdm_dec
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cm_cur_q <= '0;
-      gap_cur_q <= '0;
+      gap_cur_q <= '1;
       cm_cur_valid_q <= '0;
     end else if (port_fail) begin
       cm_cur_valid_q <= '0;

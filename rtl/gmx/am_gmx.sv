@@ -33,7 +33,7 @@ module am_gmx
   localparam logic [WORD_W-1:0] ROW2_WORD = ODU_ROW_WORD[1];
   localparam logic [WORD_W-1:0] ROW3_WORD = ODU_ROW_WORD[2];
   localparam logic [WORD_W-1:0] ROW4_WORD = ODU_ROW_WORD[3];
-  localparam int unsigned DELAY = TBUF_RD_LATENCY + 1;  // decision to read data
+  localparam int unsigned DELAY = TBUF_RD_LATENCY;  // stages from the read request to its data
   localparam int unsigned FILL_LAG = 3;  // reads not yet seen in the fill
 
   typedef enum logic [1:0] {
@@ -236,7 +236,7 @@ module am_gmx
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         cm_next_q[c]  <= '0;
-        gap_next_q[c] <= '0;
+        gap_next_q[c] <= '1;
       end else if (cm_wr_valid && (cm_wr_ctx == CTX)) begin
         cm_next_q[c]  <= cm_wr_cm;
         gap_next_q[c] <= cm_wr_gap;
@@ -246,7 +246,7 @@ module am_gmx
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         cm_cur_q[c]  <= '0;
-        gap_cur_q[c] <= '0;
+        gap_cur_q[c] <= '1;
       end else if (s1_q.valid && s1_q.mf_start) begin
         cm_cur_q[c]  <= cm_next_q[c];
         gap_cur_q[c] <= gap_next_q[c];
@@ -390,6 +390,7 @@ module am_gmx
   logic data_position;
   logic [1:0] in_flight;
   logic available;
+  logic surplus;
   kind_e kind;
   logic read;
   logic [WORD_W-1:0] lo_word_use;
@@ -410,6 +411,7 @@ module am_gmx
   end
 
   assign available = (s3_fill_q > FILL_W'(in_flight));
+  assign surplus   = (s3_fill_q > s3_target_q + FILL_W'(in_flight));
 
   always_comb begin
     mode_new = s3_mode_q;
@@ -459,6 +461,12 @@ module am_gmx
           kind = KIND_AIS;
         end
       endcase
+    end
+
+    // An idle context drains its surplus at any of its positions, so that it
+    // enters data near the fill target even when its Cm in force is zero
+    if (s3_is_ctx_q && (s3_mode_q == MODE_AIS) && !read && surplus) begin
+      read = 1'b1;
     end
   end
 

@@ -1,0 +1,929 @@
+// Testbench for am_gmx looped through a line model into two am_gdm.
+module tb_gmx;
+  import am_pkg::*;
+
+  localparam int unsigned MF_WORDS = ODU_WORDS * MF_FRAMES;  // ODU4 words per multiframe
+  localparam logic [255:0] ONES = '1;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint unsigned cycle = 0;
+  longint unsigned watchdog_cycles = 4_000_000;
+
+  always #1.111ns clk = !clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > watchdog_cycles) begin
+      $fatal(1, "watchdog: %0d cycles", cycle);
+    end
+  end
+
+  // DUT SIGNALS
+  logic csr_tbl_wr_valid = 1'b0;
+  am_tbl_wr_t csr_tbl_wr = '0;
+  logic csr_gmx_switch_req = 1'b0;
+  am_gmx_cfg_t csr_gmx_cfg;
+  am_gmx_status_t gmx_csr_status;
+  logic gmx_tx_bank;
+  logic gmx_tx_switch;
+  logic gmx_tbuf_rd_valid;
+  logic [CTX_W-1:0] gmx_tbuf_rd_ctx;
+  logic tbuf_gmx_rd_valid;
+  am_ctx_word_t tbuf_gmx_rd_word;
+  logic [CONTEXTS-1:0][FILL_W-1:0] tbuf_gmx_fill;
+  logic [PORTS-1:0] ltx_gmx_pull;
+  logic gmx_ltx_valid;
+  am_odu_word_t gmx_ltx_word;
+
+  logic [PORTS-1:0] ohm_gdm_valid;
+  am_odu_word_t [PORTS-1:0] ohm_gdm_word;
+  logic [PORTS-1:0] ohm_gdm_sf;
+  logic [PORTS-1:0] gdm_tbuf_valid;
+  am_ctx_word_t [PORTS-1:0] gdm_tbuf_word;
+  logic [PORTS-1:0] gdm_pace_cm_valid;
+  am_cm_evt_t [PORTS-1:0] gdm_pace_cm;
+  logic [PORTS-1:0][CONTEXTS-1:0] gdm_ctx_sf;
+  am_gdm_status_t [PORTS-1:0] gdm_csr_status;
+  logic [PORTS-1:0] gdm_csr_evt_valid;
+  am_gdm_evt_t [PORTS-1:0] gdm_csr_evt;
+
+  am_gmx u_gmx (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .csr_tbl_wr_valid  (csr_tbl_wr_valid),
+      .csr_tbl_wr        (csr_tbl_wr),
+      .csr_gmx_switch_req(csr_gmx_switch_req),
+      .csr_gmx_cfg       (csr_gmx_cfg),
+      .gmx_csr_status    (gmx_csr_status),
+      .gmx_tx_bank       (gmx_tx_bank),
+      .gmx_tx_switch     (gmx_tx_switch),
+      .gmx_tbuf_rd_valid (gmx_tbuf_rd_valid),
+      .gmx_tbuf_rd_ctx   (gmx_tbuf_rd_ctx),
+      .tbuf_gmx_rd_valid (tbuf_gmx_rd_valid),
+      .tbuf_gmx_rd_word  (tbuf_gmx_rd_word),
+      .tbuf_gmx_fill     (tbuf_gmx_fill),
+      .ltx_gmx_pull      (ltx_gmx_pull),
+      .gmx_ltx_valid     (gmx_ltx_valid),
+      .gmx_ltx_word      (gmx_ltx_word)
+  );
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_port
+    am_gdm #(
+        .PORT(1'(p))
+    ) u_gdm (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .ohm_gdm_valid    (ohm_gdm_valid[p]),
+        .ohm_gdm_word     (ohm_gdm_word[p]),
+        .ohm_gdm_sf       (ohm_gdm_sf[p]),
+        .csr_tbl_wr_valid (csr_tbl_wr_valid),
+        .csr_tbl_wr       (csr_tbl_wr),
+        .gmx_gdm_bank     (gmx_tx_bank),
+        .gdm_tbuf_valid   (gdm_tbuf_valid[p]),
+        .gdm_tbuf_word    (gdm_tbuf_word[p]),
+        .gdm_pace_cm_valid(gdm_pace_cm_valid[p]),
+        .gdm_pace_cm      (gdm_pace_cm[p]),
+        .gdm_ctx_sf       (gdm_ctx_sf[p]),
+        .gdm_csr_status   (gdm_csr_status[p]),
+        .gdm_csr_evt_valid(gdm_csr_evt_valid[p]),
+        .gdm_csr_evt      (gdm_csr_evt[p])
+    );
+  end
+
+  bind am_gmx am_gmx_chk u_gmx_chk (.*);
+  bind am_gdm am_gdm_chk u_gdm_chk (.*);
+
+  // TEST STATE
+  string test_name;
+  int unsigned errors = 0;
+
+  task automatic fail_check(input string msg);
+    errors++;
+    $display("%%Error-CHECK cycle %0d: %s", cycle, msg);
+    if (errors > 20) begin
+      $fatal(1, "too many errors");
+    end
+  endtask
+
+  // TABLES (testbench copy)
+  int tb_slot_ctx[2][SLOTS];
+  int tb_slots[2][CONTEXTS];
+  int tb_first[2][CONTEXTS];
+  bit tb_enable[2][CONTEXTS];
+
+  task automatic tbl_write_slot(input bit bank, input int slot, input int ctx);
+    @(negedge clk);
+    csr_tbl_wr_valid = 1'b1;
+    csr_tbl_wr = '0;
+    csr_tbl_wr.bank = bank;
+    csr_tbl_wr.is_ctx = 1'b0;
+    csr_tbl_wr.index = SLOT_W'(slot);
+    csr_tbl_wr.slot.valid = (ctx >= 0);
+    csr_tbl_wr.slot.ctx = (ctx >= 0) ? CTX_W'(ctx) : '0;
+    tb_slot_ctx[bank][slot] = ctx;
+    @(negedge clk);
+    csr_tbl_wr_valid = 1'b0;
+  endtask
+
+  task automatic tbl_write_ctx(input bit bank, input int ctx, input bit enable, input int slots,
+                               input int first, input real nominal);
+    @(negedge clk);
+    csr_tbl_wr_valid = 1'b1;
+    csr_tbl_wr = '0;
+    csr_tbl_wr.bank = bank;
+    csr_tbl_wr.is_ctx = 1'b1;
+    csr_tbl_wr.index = CTX_W'(ctx);
+    csr_tbl_wr.cfg.enable = enable;
+    csr_tbl_wr.cfg.kind = (slots == 1) ? ODU0 : ODUFLEX;
+    csr_tbl_wr.cfg.slot_count = SLOT_W'(slots);
+    csr_tbl_wr.cfg.first_slot = SLOT_W'(first);
+    csr_tbl_wr.cfg.cm_nominal = 32'(longint'(nominal * 65536.0));
+    tb_slots[bank][ctx] = slots;
+    tb_first[bank][ctx] = first;
+    tb_enable[bank][ctx] = enable;
+    @(negedge clk);
+    csr_tbl_wr_valid = 1'b0;
+  endtask
+
+  // Give context ctx the slots listed, in one bank
+  task automatic map_context(input bit bank, input int ctx, input int slot_list[$],
+                             input real nominal);
+    foreach (slot_list[k]) tbl_write_slot(bank, slot_list[k], ctx);
+    tbl_write_ctx(bank, ctx, 1'b1, slot_list.size(), slot_list.min() [0], nominal);
+  endtask
+
+  task automatic clear_bank(input bit bank);
+    for (int s = 0; s < SLOTS; s++) tbl_write_slot(bank, s, -1);
+    for (int c = 0; c < CONTEXTS; c++) tbl_write_ctx(bank, c, 1'b0, 0, 0, 0.0);
+  endtask
+
+  task automatic request_switch();
+    @(negedge clk);
+    csr_gmx_switch_req = 1'b1;
+    @(negedge clk);
+    csr_gmx_switch_req = 1'b0;
+  endtask
+
+  // LO ODU WORDS
+  // A word names its context and sequence number; word 0 of a frame carries the FAS.
+  function automatic logic [255:0] lo_word(input int ctx, input int unsigned seq);
+    logic [255:0] w;
+    w[255:192] = {8'(ctx), seq[23:0] ^ 24'hA5A5A5, seq};
+    w[191:128] = {seq, ~seq};
+    w[127:64] = {seq ^ 32'h5A5A5A5A, 32'(ctx) * 32'h01010101};
+    w[63:0] = {seq * 32'd3, seq + 32'd7};
+    if (seq % ODU_WORDS == 0) begin
+      w[255:192] = {24'hF6F628, 8'(seq / ODU_WORDS), 24'h000000, 8'h00};
+    end
+    return w;
+  endfunction
+
+  function automatic bit is_ais_word(input logic [255:0] w);
+    return (w == ONES) || (w[255:232] == 24'hF6F628 && w[223:0] == {24'h000000, 8'hFF, 192'(ONES)});
+  endfunction
+
+  // INGRESS BUFFER MODEL
+  real rate_words[CONTEXTS];  // true words per multiframe
+  longint unsigned phase[CONTEXTS];
+  longint unsigned step[CONTEXTS];
+  int unsigned next_seq[CONTEXTS];
+  bit stopped[CONTEXTS];
+  typedef struct {
+    bit valid;
+    am_ctx_word_t word;
+  } read_t;
+  am_ctx_word_t fifo[CONTEXTS][$];
+  read_t rd_pipe[$];
+  int unsigned underflow_reads = 0;
+  int unsigned max_fill[CONTEXTS];
+
+  function automatic void set_rate(input int ctx, input real words_per_mf);
+    rate_words[ctx] = words_per_mf;
+    step[ctx] = longint'(words_per_mf / real'(MF_WORDS) * 4294967296.0);
+  endfunction
+
+  // Pull pattern of the two line transmitters
+  int unsigned pull_percent[PORTS] = '{97, 93};
+  bit pull_enable = 1'b0;
+
+  always @(negedge clk) begin
+    for (int p = 0; p < PORTS; p++) begin
+      ltx_gmx_pull[p] = pull_enable && ($urandom % 100 < pull_percent[p]);
+    end
+  end
+
+  always @(posedge clk) begin
+    am_ctx_word_t w;
+    read_t r;
+    if (!rst_n) begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        fifo[c].delete();
+        phase[c] = 0;
+      end
+      rd_pipe.delete();
+      tbuf_gmx_rd_valid <= 1'b0;
+    end else begin
+      // Data returns TBUF_RD_LATENCY cycles after the request
+      r.valid = gmx_tbuf_rd_valid;
+      r.word = '0;
+      r.word.ctx = gmx_tbuf_rd_ctx;
+      if (gmx_tbuf_rd_valid) begin
+        if (fifo[gmx_tbuf_rd_ctx].size() == 0) begin
+          underflow_reads++;
+          fail_check($sformatf("read of empty context %0d", gmx_tbuf_rd_ctx));
+        end else begin
+          r.word = fifo[gmx_tbuf_rd_ctx].pop_front();
+        end
+      end
+      rd_pipe.push_back(r);
+      if (rd_pipe.size() >= TBUF_RD_LATENCY) begin
+        r = rd_pipe.pop_front();
+        tbuf_gmx_rd_valid <= r.valid;
+        tbuf_gmx_rd_word  <= r.word;
+      end else begin
+        tbuf_gmx_rd_valid <= 1'b0;
+      end
+      if (|ltx_gmx_pull) begin
+        for (int c = 0; c < CONTEXTS; c++) begin
+          if (step[c] != 0 && !stopped[c]) begin
+            phase[c] += step[c];
+            while (phase[c] >= 64'h1_0000_0000) begin
+              phase[c] -= 64'h1_0000_0000;
+              w.ctx  = CTX_W'(c);
+              w.sof  = (next_seq[c] % ODU_WORDS == 0);
+              w.data = lo_word(c, next_seq[c]);
+              fifo[c].push_back(w);
+              next_seq[c]++;
+            end
+          end
+        end
+      end
+      for (int c = 0; c < CONTEXTS; c++) begin
+        tbuf_gmx_fill[c] <= FILL_W'(fifo[c].size());
+        if (fifo[c].size() > max_fill[c]) max_fill[c] = fifo[c].size();
+      end
+    end
+  end
+
+  // LINE MODEL
+  int unsigned line_delay[PORTS] = '{3, 11};
+  bit sf_force[PORTS];
+  int corrupt_announce[PORTS];  // frames left whose bank bit is inverted
+  int corrupt_jc3_frame[PORTS];  // multiframe index whose JC3 is inverted once, or -1
+  int force_jc_frame[PORTS];  // multiframe index whose JC carries an oversized Cm once, or -1
+  logic [PORTS-1:0] line_valid_q[$];
+  am_odu_word_t line_word_q[PORTS][$];
+
+  always @(posedge clk) begin
+    am_odu_word_t w;
+    for (int p = 0; p < PORTS; p++) begin
+      if (!rst_n) begin
+        line_word_q[p].delete();
+        ohm_gdm_valid[p] <= 1'b0;
+        ohm_gdm_sf[p] <= 1'b0;
+        continue;
+      end
+      // A valid word sits in the skew line for a fixed number of cycles
+      if (gmx_ltx_valid) begin
+        w = gmx_ltx_word;
+        if (w.index == ODU_ROW_WORD[3] && corrupt_announce[p] > 0) begin
+          w.data[71] = !w.data[71];
+          corrupt_announce[p]--;
+        end
+        if (w.index == ODU_ROW_WORD[2] && corrupt_jc3_frame[p] >= 0
+            && line_mf_of_frame() == corrupt_jc3_frame[p]) begin
+          w.data[199:192] = ~w.data[199:192];
+          corrupt_jc3_frame[p] = -1;
+        end
+        if (force_jc_frame[p] >= 0 && line_mf_of_frame() == force_jc_frame[p]) begin
+          if (w.index == 0) w.data[199:192] = 8'hFF;
+          if (w.index == ODU_ROW_WORD[1]) w.data[71:64] = 8'hF0;
+          if (w.index == ODU_ROW_WORD[2]) begin
+            w.data[199:192]   = crc8_model(16'hFFF0);
+            force_jc_frame[p] = -1;
+          end
+        end
+        if (sf_force[p]) begin
+          w.sf   = 1'b1;
+          w.data = ONES;
+        end
+        line_word_q[p].push_back(w);
+      end
+      ohm_gdm_sf[p] <= sf_force[p];
+      if (line_word_q[p].size() > line_delay[p]) begin
+        ohm_gdm_valid[p] <= 1'b1;
+        ohm_gdm_word[p]  <= line_word_q[p].pop_front();
+      end else begin
+        ohm_gdm_valid[p] <= 1'b0;
+      end
+    end
+  end
+
+  // CRC-8 of the JC bytes, x^8 + x^3 + x^2 + 1, written independently
+  function automatic logic [7:0] crc8_model(input logic [15:0] value);
+    logic [7:0] r;
+    logic feedback;
+    r = 8'h00;
+    for (int b = 15; b >= 0; b--) begin
+      feedback = r[7] ^ value[b];
+      r = {r[6:0], 1'b0};
+      if (feedback) r = r ^ 8'b0000_1101;
+    end
+    return r;
+  endfunction
+
+  // LINE DECODER (independent GMP model on the transmitted ODU4)
+  am_odu_word_t frame_buf[ODU_WORDS];
+  int line_frame_mf = -1;  // multiframe index of the frame being collected
+  int mf_serial = 0;  // multiframes completed at the line tap
+  int bank_of_serial[int];
+  int cm_of[int][int];  // [context][multiframe serial]
+  int latest_cm[CONTEXTS];
+  int position[CONTEXTS];
+  int cm_min[CONTEXTS];
+  int cm_max[CONTEXTS];
+  longint cm_sum[CONTEXTS];
+  int cm_count[CONTEXTS];
+  int measure_from_serial = 1 << 30;
+
+  function automatic int line_mf_of_frame();
+    return line_frame_mf;
+  endfunction
+
+  // Stream check of the words the line carries for each context
+  bit line_synced[CONTEXTS];
+  bit line_seen[CONTEXTS];  // a first sight may start anywhere in the stream
+  int unsigned line_expect[CONTEXTS];
+  int unsigned line_words[CONTEXTS];
+  int unsigned line_syncs[CONTEXTS];
+  int unsigned ais_frames[CONTEXTS];
+  int unsigned ais_pos[CONTEXTS];
+
+  task automatic line_stream_word(input int c, input logic [255:0] w);
+    int unsigned seq;
+    seq = w[191:160];
+    line_seen[c] = 1'b1;
+    if (line_synced[c] && w == lo_word(c, line_expect[c])) begin
+      line_expect[c]++;
+      line_words[c]++;
+    end else if (is_ais_word(w)) begin
+      if (line_synced[c] && !stopped[c]) begin
+        fail_check($sformatf("context %0d: AIS or filler on the line while running", c));
+      end
+      line_synced[c] = 1'b0;
+      if (w != ONES) begin
+        if (ais_pos[c] != 0 && ais_pos[c] != ODU_WORDS) ais_pos[c] = 0;
+        ais_pos[c] = 1;
+        ais_frames[c]++;
+      end else if (ais_pos[c] != 0) begin
+        ais_pos[c]++;
+      end
+    end else if (!line_synced[c] && w == lo_word(
+            c, seq
+        ) && (seq % ODU_WORDS == 0 || !line_seen[c])) begin
+      line_synced[c] = 1'b1;
+      line_expect[c] = seq + 1;
+      line_syncs[c]++;
+      line_words[c]++;
+    end else begin
+      fail_check(
+          $sformatf(
+          "context %0d: line word %0h does not follow sequence %0d", c, w[255:160], line_expect[c]
+          ));
+      line_synced[c] = 1'b0;
+    end
+  endtask
+
+  // Expected demapper output per port: words with the multiframe serial they came in
+  typedef struct {
+    logic [255:0] data;
+    int serial;
+  } tagged_word_t;
+  tagged_word_t expect_q[PORTS][CONTEXTS][$];
+  logic [255:0] got_q[PORTS][CONTEXTS][$];
+  bit port_resync[PORTS][CONTEXTS];
+  int port_first_serial[PORTS][CONTEXTS];
+  int delivered[int][int][int];  // [port][context][serial]
+  int port_fail_serial[PORTS];
+  int unsigned port_words[PORTS];
+  int unsigned sof_words[PORTS];
+  int unsigned cm_checks = 0;
+  int unsigned cm_report_checks = 0;
+
+  // JC and multiframe byte, read as soon as row 4 starts
+  task automatic process_jc();
+    logic [7:0] jc1, jc2, jc3, mf_byte;
+    int f, next_bank, owner;
+    jc1 = frame_buf[0].data[199:192];
+    jc2 = frame_buf[ODU_ROW_WORD[1]].data[71:64];
+    jc3 = frame_buf[ODU_ROW_WORD[2]].data[199:192];
+    mf_byte = frame_buf[ODU_ROW_WORD[3]].data[71:64];
+    f = mf_byte[6:0];
+    if (f != line_frame_mf)
+      fail_check($sformatf("multiframe index %0d, expected %0d", f, line_frame_mf));
+    next_bank = mf_byte[7];
+    bank_of_serial[mf_serial+1] = next_bank;
+    owner = tb_slot_ctx[next_bank][f];
+    if (owner >= 0 && tb_enable[next_bank][owner] && tb_first[next_bank][owner] == f) begin
+      if (crc8_model({jc1, jc2}) != jc3) fail_check($sformatf("JC CRC of context %0d", owner));
+      if ({jc1, jc2} > 477 * tb_slots[next_bank][owner]) fail_check("Cm above P");
+      cm_of[owner][mf_serial+1] = {jc1, jc2};
+      latest_cm[owner] = {jc1, jc2};
+    end
+  endtask
+
+  task automatic process_frame();
+    logic [63:0] lanes[$];
+    int f, bank;
+    lanes.delete();
+    for (int i = 0; i < ODU_WORDS; i++) begin
+      for (int k = 0; k < LANES; k++) begin
+        lanes.push_back(frame_buf[i].data[255-64*k-:64]);
+      end
+    end
+    // Overhead lanes are 0, 478, 956 and 1434
+    lanes.delete(1434);
+    lanes.delete(956);
+    lanes.delete(478);
+    lanes.delete(0);
+    f = line_frame_mf;
+    // Payload words of this frame
+    if (bank_of_serial.exists(mf_serial)) begin
+      bank = bank_of_serial[mf_serial];
+      for (int w = 0; w < PAYLOAD_WORDS; w++) begin
+        int slot, c, cm, p_count;
+        logic [255:0] data;
+        slot = (PAYLOAD_WORDS * f + w) % SLOTS;
+        c = tb_slot_ctx[bank][slot];
+        if (c < 0 || !tb_enable[bank][c]) continue;
+        if (!cm_of.exists(c) || !cm_of[c].exists(mf_serial)) continue;
+        cm = cm_of[c][mf_serial];
+        p_count = PAYLOAD_WORDS * tb_slots[bank][c];
+        position[c]++;
+        data = {lanes[4*w], lanes[4*w+1], lanes[4*w+2], lanes[4*w+3]};
+        if ((longint'(position[c]) * cm) % p_count < cm) begin
+          line_stream_word(c, data);
+          for (int p = 0; p < PORTS; p++) begin
+            tagged_word_t t;
+            t.data   = data;
+            t.serial = mf_serial;
+            expect_q[p][c].push_back(t);
+          end
+        end else if (data != '0) begin
+          fail_check($sformatf(
+                     "stuff word of context %0d is not zero (frame %0d word %0d position %0d Cm %0d data %0h)",
+                     c,
+                     f,
+                     w,
+                     position[c],
+                     cm,
+                     data[255:160]
+                     ));
+        end
+      end
+    end
+    for (int p = 0; p < PORTS; p++) match_port(p);
+  endtask
+
+  // Line tap
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      line_frame_mf = -1;
+    end else if (gmx_ltx_valid) begin
+      frame_buf[gmx_ltx_word.index] = gmx_ltx_word;
+      if (gmx_ltx_word.index == 0 && line_frame_mf >= 0) begin
+        line_frame_mf = (line_frame_mf + 1) % MF_FRAMES;
+      end
+      if (gmx_ltx_word.index == ODU_ROW_WORD[3] && line_frame_mf < 0) begin
+        line_frame_mf = gmx_ltx_word.data[70:64];
+      end
+      if (gmx_ltx_word.index == ODU_ROW_WORD[3] && line_frame_mf >= 0) process_jc();
+      if (gmx_ltx_word.index == ODU_WORDS - 1 && line_frame_mf >= 0) begin
+        process_frame();
+        if (line_frame_mf == MF_FRAMES - 1) begin
+          mf_serial++;
+          for (int c = 0; c < CONTEXTS; c++) position[c] = 0;
+          end_of_multiframe();
+        end
+      end
+    end
+  end
+
+  // Cm statistics and the per-multiframe count check
+  task automatic end_of_multiframe();
+    int s;
+    s = mf_serial - 3;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (cm_of.exists(c) && cm_of[c].exists(mf_serial) && mf_serial >= measure_from_serial) begin
+        int cm;
+        cm = cm_of[c][mf_serial];
+        cm_sum[c] += cm;
+        cm_count[c]++;
+        if (cm < cm_min[c]) cm_min[c] = cm;
+        if (cm > cm_max[c]) cm_max[c] = cm;
+      end
+      for (int p = 0; p < PORTS; p++) begin
+        if (port_first_serial[p][c] < 0 || port_first_serial[p][c] >= s) continue;
+        if (port_fail_serial[p] >= s - 1) continue;
+        if (!cm_of.exists(c) || !cm_of[c].exists(s)) continue;
+        if (!delivered.exists(p) || !delivered[p].exists(c) || !delivered[p][c].exists(s)) begin
+          if (cm_of[c][s] != 0)
+            fail_check($sformatf("port %0d context %0d: nothing in multiframe %0d", p, c, s));
+          continue;
+        end
+        cm_checks++;
+        if (delivered[p][c][s] != cm_of[c][s]) begin
+          fail_check($sformatf(
+                     "port %0d context %0d multiframe %0d: %0d words, Cm %0d",
+                     p,
+                     c,
+                     s,
+                     delivered[p][c][s],
+                     cm_of[c][s]
+                     ));
+        end
+      end
+    end
+  endtask
+
+  // DEMAPPER OUTPUT CHECK
+  task automatic match_port(input int p);
+    for (int c = 0; c < CONTEXTS; c++) begin
+      while (got_q[p][c].size() > 0 && expect_q[p][c].size() > 0) begin
+        if (port_resync[p][c]) begin
+          while (expect_q[p][c].size() > 0 && expect_q[p][c][0].data != got_q[p][c][0]) begin
+            void'(expect_q[p][c].pop_front());
+          end
+          if (expect_q[p][c].size() == 0) break;
+          port_resync[p][c] = 1'b0;
+          port_first_serial[p][c] = expect_q[p][c][0].serial;
+        end
+        if (expect_q[p][c][0].data != got_q[p][c][0]) begin
+          fail_check($sformatf(
+                     "port %0d context %0d: demapped word %0h, expected %0h",
+                     p,
+                     c,
+                     got_q[p][c][0][255:160],
+                     expect_q[p][c][0].data[255:160]
+                     ));
+          port_resync[p][c] = 1'b1;
+          port_first_serial[p][c] = -1;
+          void'(got_q[p][c].pop_front());
+          continue;
+        end
+        if (!delivered.exists(
+                p
+            ) || !delivered[p].exists(
+                c
+            ) || !delivered[p][c].exists(
+                expect_q[p][c][0].serial
+            ))
+          delivered[p][c][expect_q[p][c][0].serial] = 0;
+        delivered[p][c][expect_q[p][c][0].serial]++;
+        port_words[p]++;
+        void'(got_q[p][c].pop_front());
+        void'(expect_q[p][c].pop_front());
+      end
+      // Words left unmatched for long mean the demapper is ahead of the model
+      if (expect_q[p][c].size() > 200000) void'(expect_q[p][c].pop_front());
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < PORTS; p++) begin
+        if (gdm_tbuf_valid[p]) begin
+          got_q[p][gdm_tbuf_word[p].ctx].push_back(gdm_tbuf_word[p].data);
+          if (gdm_tbuf_word[p].sof && gdm_tbuf_word[p].data[255:232] != 24'hF6F628) begin
+            fail_check($sformatf("port %0d context %0d: sof without FAS", p, gdm_tbuf_word[p].ctx));
+          end
+          if (gdm_tbuf_word[p].sof) sof_words[p]++;
+        end
+        if (gdm_pace_cm_valid[p]) begin
+          cm_report_checks++;
+          if (gdm_pace_cm[p].cm != latest_cm[gdm_pace_cm[p].ctx]) begin
+            fail_check($sformatf(
+                       "port %0d context %0d: Cm report %0d, line carries %0d",
+                       p,
+                       gdm_pace_cm[p].ctx,
+                       gdm_pace_cm[p].cm,
+                       latest_cm[gdm_pace_cm[p].ctx]
+                       ));
+          end
+        end
+        if (sf_force[p]) begin
+          port_fail_serial[p] = mf_serial;
+          for (int c = 0; c < CONTEXTS; c++) begin
+            port_resync[p][c] = 1'b1;
+            port_first_serial[p][c] = -1;
+            got_q[p][c].delete();
+          end
+        end
+      end
+    end
+  end
+
+  // JC error events
+  int unsigned jc_events[PORTS][CONTEXTS];
+
+  always @(posedge clk) begin
+    for (int p = 0; p < PORTS; p++) begin
+      if (rst_n && gdm_csr_evt_valid[p] && gdm_csr_evt[p].jc_error) begin
+        jc_events[p][gdm_csr_evt[p].ctx]++;
+      end
+    end
+  end
+
+  // SEQUENCES
+  task automatic reset_model();
+    for (int c = 0; c < CONTEXTS; c++) begin
+      line_synced[c] = 1'b0;
+      line_seen[c] = 1'b0;
+      next_seq[c] = 0;
+      latest_cm[c] = -1;
+      position[c] = 0;
+      cm_min[c] = 1 << 30;
+      cm_max[c] = -1;
+      cm_sum[c] = 0;
+      cm_count[c] = 0;
+      for (int p = 0; p < PORTS; p++) begin
+        expect_q[p][c].delete();
+        got_q[p][c].delete();
+        port_resync[p][c] = 1'b1;
+        port_first_serial[p][c] = -1;
+      end
+    end
+    cm_of.delete();
+    bank_of_serial.delete();
+    delivered.delete();
+    for (int p = 0; p < PORTS; p++) port_fail_serial[p] = -1;
+  endtask
+
+  task automatic wait_multiframes(input int count);
+    int target;
+    target = mf_serial + count;
+    while (mf_serial < target) @(posedge clk);
+  endtask
+
+  task automatic wait_frames(input int count);
+    repeat (count) begin
+      @(posedge clk iff (gmx_ltx_valid && gmx_ltx_word.index == ODU_WORDS - 1));
+    end
+  endtask
+
+  function automatic real ppm(input real nominal, input real offset);
+    return nominal * (1.0 + offset * 1.0e-6);
+  endfunction
+
+  // The mean may differ from the true rate by the change in fill over the
+  // window, which grows with the size of the context
+  task automatic report_cm(input int c, input real nominal_rate, input int slots);
+    real mean;
+    real margin;
+    if (cm_count[c] == 0) begin
+      fail_check($sformatf("context %0d: no Cm measured", c));
+      return;
+    end
+    mean = real'(cm_sum[c]) / real'(cm_count[c]);
+    $display(
+        "RESULT context %0d Cm mean %0.3f min %0d max %0d over %0d multiframes (true rate %0.3f)",
+        c, mean, cm_min[c], cm_max[c], cm_count[c], rate_words[c]);
+    margin = 0.1 + (3.0 + 0.3 * slots) / real'(cm_count[c]);
+    if (mean < rate_words[c] - margin || mean > rate_words[c] + margin) begin
+      fail_check($sformatf("context %0d: Cm mean %0.3f far from %0.3f", c, mean, rate_words[c]));
+    end
+    if (real'(cm_max[c]) > nominal_rate + 4 + slots / 4
+        || real'(cm_min[c]) < nominal_rate - 4 - slots / 4) begin
+      fail_check($sformatf("context %0d: Cm left nominal %0.2f", c, nominal_rate));
+    end
+  endtask
+
+  task automatic check_running(input int c);
+    if (!line_synced[c]) fail_check($sformatf("context %0d is not carrying data on the line", c));
+    for (int p = 0; p < PORTS; p++) begin
+      if (port_first_serial[p][c] < 0)
+        fail_check($sformatf("port %0d: context %0d not delivered", p, c));
+    end
+  endtask
+
+  task automatic start_traffic();
+    rst_n = 1'b1;
+    // An access in the first cycle after reset: a table write and a pull
+    @(negedge clk);
+    pull_enable = 1'b1;
+  endtask
+
+  // Mixed contexts, Cm near nominal at +-100 ppm, AIS on a stopped context,
+  // table switch with re-slotting, reset in mid-traffic
+  task automatic run_mixed();
+    int slots_odu3[$];
+    int slots_odu2[$];
+    int moved[$];
+    for (int s = 16; s < 47; s++) slots_odu3.push_back(s);
+    for (int s = 8; s < 16; s++) slots_odu2.push_back(s);
+    map_context(0, 0, '{0}, 454.0);
+    map_context(0, 1, '{1}, 454.0);
+    map_context(0, 2, '{2}, 454.0);
+    map_context(0, 3, '{79}, 454.0);
+    map_context(0, 4, '{3, 50}, 911.82);
+    map_context(0, 5, slots_odu2, 3662.65);
+    map_context(0, 6, slots_odu3, 14712.68);
+    set_rate(0, ppm(454.0, 100.0));
+    set_rate(1, ppm(454.0, -100.0));
+    set_rate(2, 454.0);
+    set_rate(3, ppm(454.0, 37.0));
+    set_rate(4, ppm(911.82, -100.0));
+    set_rate(5, ppm(3662.65, 100.0));
+    set_rate(6, ppm(14712.68, -100.0));
+    wait_multiframes(4);
+    for (int c = 0; c <= 6; c++) check_running(c);
+    measure_from_serial = mf_serial + 1;
+    wait_multiframes(6);
+    report_cm(0, 454.0, 1);
+    report_cm(1, 454.0, 1);
+    report_cm(4, 911.82, 2);
+    report_cm(5, 3662.65, 8);
+    report_cm(6, 14712.68, 31);
+
+    // Stop context 2 and expect ODU-AIS frames at the nominal rate
+    stopped[2] = 1'b1;
+    wait_multiframes(3);
+    if (ais_frames[2] < 1) fail_check("context 2: no ODU-AIS frame after its ingress stopped");
+    if (latest_cm[2] != 454) fail_check($sformatf("context 2: AIS Cm %0d", latest_cm[2]));
+    $display("RESULT context 2 AIS frames %0d Cm %0d", ais_frames[2], latest_cm[2]);
+    stopped[2] = 1'b0;
+    line_syncs[2] = 0;
+    wait_multiframes(2);
+    if (line_syncs[2] != 1 || !line_synced[2]) fail_check("context 2 did not return to data");
+
+    // Re-slot: context 3 moves from slot 79 to slot 60, context 4 grows to 3 slots
+    clear_bank(1);
+    map_context(1, 0, '{0}, 454.0);
+    map_context(1, 1, '{1}, 454.0);
+    map_context(1, 2, '{2}, 454.0);
+    map_context(1, 3, '{60}, 454.0);
+    map_context(1, 4, '{3, 50, 70}, 911.82);
+    map_context(1, 5, slots_odu2, 3662.65);
+    map_context(1, 6, slots_odu3, 14712.68);
+    request_switch();
+    wait_multiframes(3);
+    if (gmx_tx_bank != 1'b1) fail_check("transmit bank did not flip");
+    for (int p = 0; p < PORTS; p++) begin
+      if (gdm_csr_status[p].bank != 1'b1) fail_check($sformatf("port %0d bank did not follow", p));
+    end
+    for (int c = 0; c <= 6; c++) check_running(c);
+
+    // Reset in mid-traffic, then the same map again from the first cycle
+    @(negedge clk);
+    rst_n = 1'b0;
+    pull_enable = 1'b0;
+    repeat (5) @(negedge clk);
+    reset_model();
+    rst_n = 1'b1;
+    pull_enable = 1'b1;
+    map_context(0, 0, '{0}, 454.0);
+    map_context(0, 5, slots_odu2, 3662.65);
+    wait_multiframes(4);
+    check_running(0);
+    check_running(5);
+  endtask
+
+  // One 80-slot context
+  task automatic run_flex80();
+    int all[$];
+    for (int s = 0; s < SLOTS; s++) all.push_back(s);
+    map_context(0, 9, all, 37000.5);
+    set_rate(9, ppm(37000.5, 60.0));
+    wait_multiframes(4);
+    check_running(9);
+    measure_from_serial = mf_serial + 1;
+    wait_multiframes(5);
+    report_cm(9, 37000.5, 80);
+  endtask
+
+  // Cm at both ends of its range in a full ODU4, and JC errors
+  task automatic run_cm_range();
+    int low [$];
+    int high[$];
+    for (int s = 0; s < 40; s++) low.push_back(s);
+    for (int s = 40; s < 80; s++) high.push_back(s);
+    map_context(0, 0, low, 19080.0);
+    map_context(0, 1, high, 0.0);
+    set_rate(0, 19080.0);
+    wait_multiframes(4);
+    check_running(0);
+    measure_from_serial = mf_serial + 1;
+    wait_multiframes(4);
+    $display("RESULT context 0 Cm min %0d max %0d (P 19080)", cm_min[0], cm_max[0]);
+    $display("RESULT context 1 Cm min %0d max %0d (P 19080)", cm_min[1], cm_max[1]);
+    if (cm_max[0] != 19080) fail_check("context 0 never reached Cm = P");
+    if (cm_max[1] != 0 || cm_min[1] != 0) fail_check("context 1 left Cm = 0");
+
+    // Bad CRC on port 1 and an oversized Cm with a good CRC on port 0
+    corrupt_jc3_frame[1] = 0;
+    force_jc_frame[0] = 40;
+    wait_multiframes(2);
+    $display("RESULT JC errors port 0 context 1: %0d, port 1 context 0: %0d", jc_events[0][1],
+             jc_events[1][0]);
+    if (jc_events[1][0] != 1) fail_check("no JC error for a bad CRC");
+    if (jc_events[0][1] != 1) fail_check("no JC error for Cm above P");
+    if (jc_events[0][0] + jc_events[1][1] != 0) fail_check("JC error on a clean context");
+    check_running(0);
+  endtask
+
+  // Bank acceptance: 3 agreeing frames, rejection while failed, following the transmit bank
+  task automatic run_bank();
+    map_context(0, 0, '{0}, 454.0);
+    map_context(0, 1, '{5}, 454.0);
+    set_rate(0, ppm(454.0, 100.0));
+    set_rate(1, ppm(454.0, -100.0));
+    wait_multiframes(4);
+    check_running(0);
+    check_running(1);
+
+    // Two frames with a wrong bank bit change nothing
+    corrupt_announce[1] = 2;
+    wait_multiframes(2);
+    if (gdm_csr_status[1].bank != 1'b0) fail_check("port 1 took a bank from two frames");
+    check_running(0);
+    check_running(1);
+
+    // Switch while port 1 is failed across the flip
+    clear_bank(1);
+    map_context(1, 0, '{7}, 454.0);
+    map_context(1, 1, '{5, 6}, 454.0);
+    wait_frames(10);
+    sf_force[1] = 1'b1;
+    request_switch();
+    repeat (20) @(posedge clk);
+    while (gmx_tx_bank != 1'b1) begin
+      @(posedge clk);
+      if (gdm_csr_status[1].bank != gmx_tx_bank && gmx_tx_bank == 1'b0)
+        fail_check("failed port does not follow the transmit bank");
+    end
+    wait_frames(30);
+    if (gdm_csr_status[1].bank != 1'b1) fail_check("failed port does not follow the transmit bank");
+    sf_force[1] = 1'b0;
+    wait_frames(2);
+    if (gdm_csr_status[1].bank_locked) fail_check("port 1 locked before 3 good frames");
+    wait_multiframes(3);
+    if (gdm_csr_status[0].bank != 1'b1 || gdm_csr_status[1].bank != 1'b1)
+      fail_check("banks differ");
+    if (!gdm_csr_status[1].bank_locked) fail_check("port 1 did not lock");
+    check_running(0);
+    check_running(1);
+  endtask
+
+  initial begin
+    csr_gmx_cfg = '0;
+    csr_gmx_cfg.ais_idle_cycles = 16'd2000;
+    for (int p = 0; p < PORTS; p++) begin
+      sf_force[p] = 1'b0;
+      corrupt_announce[p] = 0;
+      corrupt_jc3_frame[p] = -1;
+      force_jc_frame[p] = -1;
+    end
+    for (int c = 0; c < CONTEXTS; c++) begin
+      step[c] = 0;
+      stopped[c] = 1'b0;
+      max_fill[c] = 0;
+      ais_frames[c] = 0;
+      ais_pos[c] = 0;
+      line_syncs[c] = 0;
+    end
+    for (int b = 0; b < 2; b++) begin
+      for (int s = 0; s < SLOTS; s++) tb_slot_ctx[b][s] = -1;
+      for (int c = 0; c < CONTEXTS; c++) begin
+        tb_enable[b][c] = 1'b0;
+        tb_slots[b][c]  = 0;
+        tb_first[b][c]  = 0;
+      end
+    end
+    reset_model();
+    if (!$value$plusargs("test=%s", test_name)) test_name = "mixed";
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    pull_enable = 1'b1;
+    case (test_name)
+      "mixed": run_mixed();
+      "flex80": run_flex80();
+      "cmrange": run_cm_range();
+      "bank": run_bank();
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+    for (int p = 0; p < PORTS; p++) begin
+      $display("RESULT port %0d demapped words checked %0d, frame starts %0d", p, port_words[p],
+               sof_words[p]);
+    end
+    $display("RESULT multiframe word counts checked against Cm: %0d, Cm reports checked: %0d",
+             cm_checks, cm_report_checks);
+    $display("RESULT ingress reads of an empty context: %0d", underflow_reads);
+    if (cm_checks == 0) fail_check("no multiframe count was checked");
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
