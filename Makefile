@@ -26,10 +26,13 @@ lint-verilator:
 	  verilator --lint-only -Wall --top-module $$b -f rtl/$$b.f $(MACROS) rtl/lint.vlt; \
 	done
 
+# The shared package serves every unit, so a build that uses part of it is not at fault.
+SLANG_WAIVERS := -Wno-unused-package-parameter -Wno-unused-package-typedef -Wno-unused-package-subroutine
+
 lint-slang:
 	@set -e; for b in $(BUILDS); do \
 	  echo "slang $$b"; \
-	  slang --top $$b -f rtl/$$b.f $(MACROS) -Weverything --error-limit 50 -q; \
+	  slang --top $$b -f rtl/$$b.f $(MACROS) -Weverything $(SLANG_WAIVERS) --error-limit 50 -q; \
 	done
 
 test:

@@ -24,3 +24,9 @@ lint_off -rule UNUSEDSIGNAL -file "*/gdm/am_gdm.sv" -match "*ohm_gdm_word*"
 // The read step leaves its write outputs open and the write steps their read outputs, because each
 // instance of am_tbuf_step serves one side.
 lint_off -rule PINCONNECTEMPTY -file "*/tbuf/am_tbuf.sv"
+// The synchronizer output drives asynchronous resets by design; its own flops reset asynchronously.
+lint_off -rule SYNCASYNCNET -file "*/am_rst_sync.sv"
+// The ingress reader and the egress writers always win their banks, so those ready outputs stay open.
+lint_off -rule UNUSEDSIGNAL -file "*/am_top.sv" -match "*tbuf_ing_wr_ready*"
+lint_off -rule UNUSEDSIGNAL -file "*/am_top.sv" -match "*tbuf_ing_rd_ready*"
+lint_off -rule UNUSEDSIGNAL -file "*/am_top.sv" -match "*tbuf_egr_wr_ready*"
