@@ -700,6 +700,14 @@ module tb_gmx;
     end
   endtask
 
+  // The fill must stay inside the 20n-word reservation of the context
+  task automatic report_fill(input int c, input int slots);
+    $display("RESULT context %0d largest ingress fill %0d words (reservation %0d)", c, max_fill[c],
+             20 * slots);
+    if (max_fill[c] > 20 * slots)
+      fail_check($sformatf("context %0d: fill beyond its reservation", c));
+  endtask
+
   task automatic check_running(input int c);
     if (!line_synced[c]) fail_check($sformatf("context %0d is not carrying data on the line", c));
     for (int p = 0; p < PORTS; p++) begin
@@ -746,6 +754,11 @@ module tb_gmx;
     report_cm(4, 911.82, 2);
     report_cm(5, 3662.65, 8);
     report_cm(6, 14712.68, 31);
+    report_fill(0, 1);
+    report_fill(1, 1);
+    report_fill(4, 2);
+    report_fill(5, 8);
+    report_fill(6, 31);
 
     // Stop context 2 and expect ODU-AIS frames at the nominal rate
     stopped[2] = 1'b1;
@@ -801,6 +814,7 @@ module tb_gmx;
     measure_from_serial = mf_serial + 1;
     wait_multiframes(5);
     report_cm(9, 37000.5, 80);
+    report_fill(9, 80);
   endtask
 
   // Cm at both ends of its range in a full ODU4, and JC errors

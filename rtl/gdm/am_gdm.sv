@@ -216,7 +216,7 @@ module am_gdm
     end
   end
 
-  // Bank acceptance: 3 agreeing good frames; a failed port follows the transmit bank
+  // Bank acceptance after 3 agreeing good frames
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bank_rx_q <= 1'b0;

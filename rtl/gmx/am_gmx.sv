@@ -628,7 +628,7 @@ module am_gmx
     endcase
   end
 
-  // Overhead lane: zero except column 8
+  // Overhead lane, zero but column 8
   logic [LANE_BITS-1:0] oh_lane;
   logic [WORD_BITS-LANE_BITS-1:0] prev_q;  // last three lanes of the previous payload word
   logic [WORD_BITS-1:0] line_data;

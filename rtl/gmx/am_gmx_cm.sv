@@ -95,7 +95,7 @@ module am_gmx_cm
   logic [FILL_W-1:0] target;
   logic [CM_W-1:0] positions;
 
-  // Target is half of the 20n-word reservation; P is 477n, shifts and adds only
+  // Half the 20n-word reservation, and P = 477n by shifts and adds
   assign target = FILL_W'({s2_slots_q, 3'b000}) + FILL_W'({s2_slots_q, 1'b0});
   assign positions = {s2_slots_q, 9'd0} - CM_W'({s2_slots_q, 5'd0})
       - CM_W'({s2_slots_q, 1'b0}) - CM_W'(s2_slots_q);
@@ -190,7 +190,7 @@ module am_gmx_cm
     end
   end
 
-  // STAGE 5 CLAMP TO [0, P]
+  // Clamp to [0, P]
   logic signed [SUM_W-CM_FRAC_W-1:0] sum_words;
   logic [CM_W-1:0] cm_clamped;
   logic [CM_FRAC_W-1:0] frac_next;
