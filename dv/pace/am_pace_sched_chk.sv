@@ -1,0 +1,12 @@
+// Output FIFO bound inside the scheduler.
+module am_pace_sched_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic [3:0] out_count_q,
+    input logic [3:0] out_credit_q
+);
+
+  assert property (@(posedge clk) disable iff (!rst_n) out_count_q + out_credit_q <= 4'd8)
+  else $error("egress FIFO credit lost");
+
+endmodule

@@ -1,0 +1,313 @@
+#!/usr/bin/env python3
+"""Stimulus and floating-point model of the egress pacer.
+
+Writes the stimulus that the testbench replays (stim.txt) and the egress word
+counts that the model predicts at every ODU4 frame (expect.txt).
+"""
+
+import argparse
+import math
+import os
+import random
+
+import numpy as np
+
+MF_CYCLES = 42038.0  # 80 OTU4 frames of 510 beats at 436.75 Mbeat/s, in 450 MHz cycles
+FRAME_CYCLES = MF_CYCLES / 80
+CONTEXTS = 80
+ODU_WORDS = 478
+SLOT_WORDS = 477
+RD_LATENCY = 4
+OUT_DEPTH = 8
+FILL_LAG = 2
+TARGET_PER_SLOT = 8
+MIN_TARGET = 8
+KP = 2.0 ** -12
+UNDERFLOW_WORDS = 4
+
+NOMINAL = {"odu0": 454.00, "odu1": 911.82, "odu2": 3662.65, "odu3": 14712.68}
+SLOTS = {"odu0": 1, "odu1": 2, "odu2": 8, "odu3": 31}
+
+
+class Context:
+    def __init__(self, ctx, kind, first_slot, slots, cm_nominal, ppm, port):
+        self.ctx = ctx
+        self.kind = kind
+        self.first_slot = first_slot
+        self.slots = slots
+        self.cm_nominal = cm_nominal
+        self.ppm = ppm
+        self.port = port
+        self.words_per_mf = cm_nominal * (1 + ppm * 1e-6)
+        self.rate = self.words_per_mf / MF_CYCLES
+
+
+def scenario(name, rng):
+    """Contexts, frames, settling frames and disturbances of one test case."""
+    ctxs = []
+    opts = {"frames": 450, "settle": 200, "refuse": 0.03, "drop": 0.02,
+            "stalls": [], "sf": [], "reset": None, "measure": True}
+    if name == "ppm":
+        ctxs.append(Context(0, "odu0", 0, 1, 454.00, +100, 0))
+        ctxs.append(Context(1, "odu0", 40, 1, 454.00, -100, 1))
+    elif name == "flex":
+        ctxs.append(Context(5, "flex", 0, 80, 36252.0, +20, 0))
+    elif name == "odu3":
+        ctxs.append(Context(0, "odu3", 0, 31, NOMINAL["odu3"], +50, 0))
+        for i in range(49):
+            ctxs.append(Context(1 + i, "odu0", 31 + i, 1, 454.00,
+                                rng.uniform(-100, 100), rng.randrange(2)))
+    elif name == "stress":
+        kinds = ["odu0", "odu1", "odu2", "odu0", "odu1", "odu0", "odu2", "odu0"]
+        slot = 0
+        for i, k in enumerate(kinds):
+            ctxs.append(Context(i * 9, k, slot, SLOTS[k], NOMINAL[k],
+                                rng.uniform(-100, 100), i % 2))
+            slot += SLOTS[k]
+        opts.update(frames=560, settle=200, refuse=0.10, drop=0.05, measure=False)
+        opts["stalls"] = [(int(FRAME_CYCLES * f), int(d)) for f, d in
+                          [(150, 40), (210, 120), (260, 300), (330, 64), (420, 200)]]
+        opts["sf"] = [(9, 240, 330)]
+        opts["reset"] = (int(FRAME_CYCLES * 380), 20)
+    else:
+        raise SystemExit("unknown scenario " + name)
+    return ctxs, opts
+
+
+def arrivals(c, frames):
+    """GMP-like arrivals and Cm events of one context."""
+    mfs = int(math.ceil(frames / 80)) + 1
+    positions = SLOT_WORDS * c.slots
+    events = []
+    words = []
+    acc = 0.0
+    phase = c.first_slot * MF_CYCLES / (80 * SLOT_WORDS)
+    for i in range(mfs):
+        cm = int(math.floor(acc + c.words_per_mf) - math.floor(acc))
+        acc += c.words_per_mf
+        if i > 0:
+            at = (i - 1) * MF_CYCLES + c.first_slot * FRAME_CYCLES + 100
+            events.append((int(at), c.port, c.ctx, cm))
+        j = np.arange(1, positions + 1, dtype=np.int64)
+        data = (j * cm) % positions < cm
+        times = i * MF_CYCLES + (j[data] - 0.5) * MF_CYCLES / positions + phase
+        words.extend(int(t) for t in times)
+    return events, words
+
+
+def write_stimulus(path, ctxs, opts, rng):
+    cycles = int(opts["frames"] * FRAME_CYCLES)
+    lines = []
+    for c in ctxs:
+        events, words = arrivals(c, opts["frames"])
+        for at, port, ctx, cm in events:
+            if at < cycles:
+                lines.append((at, 0, "C %d %d %d" % (port, ctx, cm)))
+                # The copy on the other port must be ignored
+                lines.append((at + 7, 0, "C %d %d %d" % (1 - port, ctx, (cm + 777) % 65536)))
+        for sf_ctx, start, end in opts["sf"]:
+            if sf_ctx == c.ctx:
+                lo, hi = int(start * FRAME_CYCLES), int(end * FRAME_CYCLES)
+                words = [w for w in words if w < lo or w >= hi]
+                lines.append((lo, 0, "F %d 1" % c.ctx))
+                lines.append((hi, 0, "F %d 0" % c.ctx))
+        for w in words:
+            if w < cycles:
+                lines.append((w, 1, "W %d" % c.ctx))
+    for at, length in opts["stalls"]:
+        lines.append((at, 2, "R 0"))
+        lines.append((at + length, 2, "R 1"))
+    for t in range(1000, cycles):
+        if rng.random() < opts["drop"]:
+            lines.append((t, 3, "D"))
+        if rng.random() < opts["refuse"]:
+            lines.append((t, 3, "N"))
+    if opts["reset"]:
+        lines.append((opts["reset"][0], 4, "Z %d" % opts["reset"][1]))
+    lines.sort()
+    with open(path, "w") as f:
+        f.write("H %d %d %d %d %d\n" % (cycles, len(ctxs), int(FRAME_CYCLES * 1000),
+                                       opts["settle"], 1 if opts["measure"] else 0))
+        for c in ctxs:
+            f.write("X %d %d %d %d %.12e\n" % (c.ctx, c.slots, int(round(c.cm_nominal * 65536)),
+                                              c.port, c.rate))
+        for at, _, text in lines:
+            f.write("%d %s\n" % (at, text))
+        f.write("%d E\n" % cycles)
+    return lines, cycles
+
+
+class PeriodEstimate:
+    """Multiframe period learnt from the spacing of each context's Cm."""
+
+    def __init__(self):
+        self.period = MF_CYCLES
+        self.seeded = False
+        self.reject = 0
+        self.last = {}
+
+    def update(self, ctx, now):
+        if ctx in self.last:
+            delta = now - self.last[ctx]
+            if not self.seeded:
+                if delta >= 1024:
+                    self.period = delta
+                    self.seeded = True
+            elif abs(delta - self.period) < self.period / 8:
+                self.period += (delta - self.period) / 32
+                self.reject = 0
+            elif self.reject == 3:
+                self.period = delta
+                self.reject = 0
+            else:
+                self.reject += 1
+        self.last[ctx] = now
+
+
+def run_model(lines, cycles, ctxs):
+    """Cycle model of the loop and of the three-stage scheduler, in floating point."""
+    ids = [c.ctx for c in ctxs]
+    m = len(ids)
+    target = [max(MIN_TARGET, TARGET_PER_SLOT * c.slots) for c in ctxs]
+    index = {ctx: i for i, ctx in enumerate(ids)}
+    sel = {c.ctx: c.port for c in ctxs}
+    est = PeriodEstimate()
+    rate_ff = [c.cm_nominal / est.period for c in ctxs]
+    running = [False] * m
+    lag = [0.0] * m
+    rate = [0.0] * m
+    fill = [0] * m
+    avail = [0] * m
+    reads = [-1] * FILL_LAG
+    cand = -1
+    group_best = []
+    flight = [-1] * RD_LATENCY
+    out = []
+    credit = OUT_DEPTH
+    ready = True
+    count = [0] * m
+    samples = []
+    next_sample = FRAME_CYCLES
+    by_cycle = {}
+    for at, _, text in lines:
+        by_cycle.setdefault(at, []).append(text)
+
+    for t in range(cycles):
+        refuse = drop = False
+        for text in by_cycle.get(t, ()):
+            f = text.split()
+            if f[0] == "W":
+                fill[index[int(f[1])]] += 1
+            elif f[0] == "C":
+                port, ctx, cm = int(f[1]), int(f[2]), int(f[3])
+                if sel.get(ctx) == port:
+                    est.update(ctx, t)
+                    rate_ff[index[ctx]] = cm / est.period
+            elif f[0] == "R":
+                ready = f[1] == "1"
+            elif f[0] == "D":
+                drop = True
+            elif f[0] == "N":
+                refuse = True
+
+        # Scheduler stages, on the state at the start of the cycle
+        commit = -1
+        if cand >= 0 and credit > 0 and not refuse and running[cand] \
+                and lag[cand] >= 1 and avail[cand] >= 1:
+            commit = cand
+        best = (-1, -1)
+        for i, spare, k in group_best:
+            if i == cand:
+                if not spare:
+                    continue
+                k = max(k - 4, 0)
+            if k > best[1] or (k == best[1] and ids[i] < ids[best[0]]):
+                best = (i, k)
+        groups = {}
+        for i in range(m):
+            if not running[i] or lag[i] < 1 or avail[i] < 1:
+                continue
+            w = 3 if lag[i] >= 3 else int(lag[i])
+            h = 3 if avail[i] >= 3 else avail[i]
+            k = min(int(lag[i] * 4), 255)
+            if i == cand:
+                w -= 1
+                h -= 1
+                if w < 1 or h < 1:
+                    continue
+                if k >= 4:
+                    k -= 4
+            g = ids[i] >> 3
+            if g not in groups or k > groups[g][2]:
+                groups[g] = (i, w >= 2 and h >= 2, k)
+        group_best = [groups[g] for g in sorted(groups)]
+        cand = best[0]
+
+        # Egress output
+        if out and ready and not drop:
+            count[out.pop(0)] += 1
+            credit += 1
+        done = flight.pop()
+        if done >= 0:
+            out.append(done)
+        flight.insert(0, commit)
+        if commit >= 0:
+            credit -= 1
+
+        # Loop update
+        pending = [0] * m
+        for r in reads + [commit]:
+            if r >= 0:
+                pending[r] += 1
+        for i in range(m):
+            if running[i]:
+                new_rate = min(max(rate_ff[i] + (avail[i] - target[i]) * KP, 0.0), 1.0)
+                lag[i] += rate[i] - (1 if commit == i else 0)
+                if avail[i] == 0 and lag[i] >= UNDERFLOW_WORDS:
+                    running[i] = False
+                    lag[i] = 0.0
+            else:
+                new_rate = 0.0
+                if avail[i] >= target[i]:
+                    running[i] = True
+                    lag[i] = 0.0
+            rate[i] = new_rate
+            avail[i] = max(fill[i] - pending[i], 0)
+        reads = [commit] + reads[:-1]
+        if commit >= 0:
+            fill[commit] -= 1
+
+        if t + 1 >= next_sample:
+            samples.append((t + 1, list(count)))
+            next_sample += FRAME_CYCLES
+    return samples
+
+
+def main():
+    ap = argparse.ArgumentParser()
+    ap.add_argument("scenario")
+    ap.add_argument("outdir")
+    ap.add_argument("--seed", type=int, default=1)
+    args = ap.parse_args()
+    rng = random.Random(args.seed)
+    os.makedirs(args.outdir, exist_ok=True)
+    ctxs, opts = scenario(args.scenario, rng)
+    lines, cycles = write_stimulus(os.path.join(args.outdir, "stim.txt"), ctxs, opts, rng)
+    if not opts["measure"]:
+        open(os.path.join(args.outdir, "expect.txt"), "w").close()
+        return
+    samples = run_model(lines, cycles, ctxs)
+    settle = opts["settle"]
+    worst = 0.0
+    with open(os.path.join(args.outdir, "expect.txt"), "w") as f:
+        for t, count in samples:
+            f.write("%d %s\n" % (t, " ".join(str(v) for v in count)))
+    for i, c in enumerate(ctxs):
+        dev = [cnt[i] - c.rate * t for t, cnt in samples[settle:]]
+        worst = max(worst, (max(dev) - min(dev)) / 2)
+    print("model worst deviation from the ideal clock after %d frames: %.3f words" %
+          (settle, worst))
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,379 @@
+// Self-checking testbench of the egress pacer against its model and an ideal clock.
+`timescale 1ps / 1ps
+
+module tb_pace;
+  import am_pkg::*;
+
+  localparam int unsigned MAX_CTX = 80;
+  localparam real MODEL_TOLERANCE = 2.0;
+  localparam real IDEAL_TOLERANCE = 2.0;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  always #1111 clk = !clk;
+  initial #1 rst_n = 1'b0;
+
+  // DUT SIGNALS
+  logic csr_tbl_wr_valid;
+  am_tbl_wr_t csr_tbl_wr;
+  logic gmx_pace_bank;
+  logic [PORTS-1:0] gdm_pace_cm_valid;
+  am_cm_evt_t [PORTS-1:0] gdm_pace_cm;
+  logic [CONTEXTS-1:0] sel_pace_port;
+  logic [CONTEXTS-1:0] sf_pace_ctx;
+  logic [CONTEXTS-1:0][FILL_W-1:0] tbuf_pace_fill;
+  logic pace_tbuf_rd_valid;
+  logic [CTX_W-1:0] pace_tbuf_rd_ctx;
+  logic tbuf_pace_rd_ready;
+  logic tbuf_pace_rd_valid;
+  am_ctx_word_t tbuf_pace_rd_word;
+  logic [WORD_BITS-1:0] egr_tdata;
+  logic egr_tvalid;
+  logic [CTX_W-1:0] egr_tdest;
+  logic egr_tuser;
+  logic egr_tready;
+  logic pace_csr_evt_valid;
+  am_pace_evt_t pace_csr_evt;
+
+  am_pace u_dut (.*);
+
+  bind am_pace am_pace_chk u_chk (.*);
+  bind am_pace_sched am_pace_sched_chk u_sched_chk (.*);
+
+  // STIMULUS
+  int stim_fd;
+  int expect_fd;
+  int unsigned total_cycles;
+  int unsigned ctx_count;
+  int unsigned frame_milli;
+  int unsigned settle_frames;
+  int unsigned measure;
+  int ctx_id[MAX_CTX];
+  int ctx_slots[MAX_CTX];
+  int ctx_cm[MAX_CTX];
+  int ctx_port[MAX_CTX];
+  real ctx_rate[MAX_CTX];
+  int slot_of[CONTEXTS];
+  int next_cycle;
+  string next_text;
+
+  // BUFFER MODEL
+  int unsigned queue_seq[CONTEXTS][$];
+  int unsigned push_seq[CONTEXTS];
+  int due_cycle[$];
+  am_ctx_word_t due_word[$];
+
+  // EGRESS CHECKING
+  int unsigned expect_seq[CONTEXTS];
+  logic seq_known[CONTEXTS];
+  int unsigned ais_index[CONTEXTS];
+  logic ais_active[CONTEXTS];
+  logic [7:0] ais_mfas[CONTEXTS];
+  int unsigned egress_count[CONTEXTS];
+  int unsigned ais_frames = 0;
+  int unsigned underflows = 0;
+  int unsigned errors = 0;
+  int unsigned resyncs = 0;
+  int unsigned stall_cycles = 0;
+  int unsigned cycle = 0;
+  logic ready_level = 1'b1;
+  logic drop_now;
+  logic refuse_now;
+
+  // MEASUREMENT
+  real worst_model = 0.0;
+  real dev_min[MAX_CTX];
+  real dev_max[MAX_CTX];
+  int unsigned samples = 0;
+
+  task automatic fail(string text);
+    errors++;
+    if (errors < 20) $display("%%Error cycle %0d: %s", cycle, text);
+  endtask
+
+  function automatic logic [WORD_BITS-1:0] data_word(int ctx, int unsigned seq);
+    return {8'(ctx), 32'(seq), 216'd0};
+  endfunction
+
+  task automatic read_next_event();
+    string line;
+    if ($fgets(line, stim_fd) == 0) begin
+      next_cycle = -1;
+      return;
+    end
+    void'($sscanf(line, "%d %s", next_cycle, next_text));
+    next_text = line;
+  endtask
+
+  task automatic load_tables();
+    for (int i = 0; i < ctx_count; i++) begin
+      @(negedge clk);
+      csr_tbl_wr_valid = 1'b1;
+      csr_tbl_wr = '0;
+      csr_tbl_wr.bank = 1'b1;
+      csr_tbl_wr.is_ctx = 1'b1;
+      csr_tbl_wr.index = 7'(ctx_id[i]);
+      csr_tbl_wr.cfg.enable = 1'b1;
+      csr_tbl_wr.cfg.kind = ctx_slots[i] == 1 ? ODU0 : ODUFLEX;
+      csr_tbl_wr.cfg.slot_count = 7'(ctx_slots[i]);
+      csr_tbl_wr.cfg.cm_nominal = 32'(ctx_cm[i]);
+    end
+    @(negedge clk);
+    csr_tbl_wr_valid = 1'b0;
+    gmx_pace_bank = 1'b1;
+  endtask
+
+  // Events of the current cycle, applied before the rising edge
+  task automatic apply_events();
+    gdm_pace_cm_valid = '0;
+    drop_now = 1'b0;
+    refuse_now = 1'b0;
+    while (next_cycle >= 0 && next_cycle <= int'(cycle)) begin
+      int at, a, b, c;
+      string kind;
+      void'($sscanf(next_text, "%d %s", at, kind));
+      case (kind)
+        "W": begin
+          void'($sscanf(next_text, "%d %s %d", at, kind, a));
+          queue_seq[a].push_back(push_seq[a]);
+          push_seq[a]++;
+        end
+        "C": begin
+          void'($sscanf(next_text, "%d %s %d %d %d", at, kind, a, b, c));
+          gdm_pace_cm_valid[a] = 1'b1;
+          gdm_pace_cm[a].ctx = 7'(b);
+          gdm_pace_cm[a].cm = 16'(c);
+        end
+        "F": begin
+          void'($sscanf(next_text, "%d %s %d %d", at, kind, a, b));
+          sf_pace_ctx[a] = 1'(b);
+        end
+        "R": begin
+          void'($sscanf(next_text, "%d %s %d", at, kind, a));
+          ready_level = 1'(a);
+        end
+        "D": drop_now = 1'b1;
+        "N": refuse_now = 1'b1;
+        "Z": begin
+          void'($sscanf(next_text, "%d %s %d", at, kind, a));
+          mid_reset(a);
+        end
+        default: ;
+      endcase
+      read_next_event();
+    end
+    egr_tready = ready_level && !drop_now;
+    tbuf_pace_rd_ready = !refuse_now;
+    for (int c = 0; c < CONTEXTS; c++) tbuf_pace_fill[c] = FILL_W'(queue_seq[c].size());
+    tbuf_pace_rd_valid = 1'b0;
+    tbuf_pace_rd_word  = '0;
+    if (due_cycle.size() != 0 && due_cycle[0] == int'(cycle)) begin
+      tbuf_pace_rd_valid = 1'b1;
+      tbuf_pace_rd_word  = due_word.pop_front();
+      void'(due_cycle.pop_front());
+    end
+  endtask
+
+  // Reset of the whole egress side in mid-traffic: the buffer empties with it
+  task automatic mid_reset(int unsigned cycles);
+    #200 rst_n = 1'b0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      queue_seq[c].delete();
+      seq_known[c]  = 1'b0;
+      ais_active[c] = 1'b0;
+    end
+    due_cycle.delete();
+    due_word.delete();
+    gmx_pace_bank = 1'b0;
+    repeat (cycles) @(negedge clk);
+    #200 rst_n = 1'b1;
+    resyncs++;
+    fork
+      load_tables();
+    join_none
+  endtask
+
+  // Rising-edge bookkeeping: reads, egress words, events
+  task automatic observe();
+    if (!rst_n) return;
+    if (pace_tbuf_rd_valid && tbuf_pace_rd_ready) begin
+      int c;
+      c = pace_tbuf_rd_ctx;
+      if (queue_seq[c].size() == 0) begin
+        fail($sformatf("read of empty context %0d", c));
+      end else begin
+        int unsigned  seq;
+        am_ctx_word_t w;
+        seq = queue_seq[c].pop_front();
+        w.ctx = 7'(c);
+        w.sof = seq % ODU_WORDS == 0;
+        w.data = data_word(c, seq);
+        due_cycle.push_back(int'(cycle) + TBUF_RD_LATENCY);
+        due_word.push_back(w);
+      end
+    end
+    if (egr_tvalid && !egr_tready) stall_cycles++;
+    if (egr_tvalid && egr_tready) check_egress();
+    if (pace_csr_evt_valid && pace_csr_evt.underflow) begin
+      underflows++;
+      $display("cycle %0d underflow of context %0d", cycle, pace_csr_evt.ctx);
+    end
+  endtask
+
+  task automatic check_egress();
+    int c;
+    logic [WORD_BITS-1:0] ais0;
+    c = egr_tdest;
+    ais0 = '1;
+    ais0[WORD_BITS-1-:LANE_BITS] = {24'hF6F628, ais_mfas[c], 24'h0, 8'hFF};
+    egress_count[c]++;
+    if (egr_tuser && egr_tdata[WORD_BITS-1-:24] == 24'hF6F628) begin
+      if (ais_active[c] && ais_index[c] != 0) fail($sformatf("AIS frame of %0d cut short", c));
+      if (ais_active[c] && egr_tdata != ais0) fail($sformatf("AIS word 0 of %0d", c));
+      ais_mfas[c]   = egr_tdata[WORD_BITS-25-:8] + 8'd1;
+      ais_active[c] = 1'b1;
+      ais_index[c]  = 1;
+      return;
+    end
+    if (ais_active[c] && ais_index[c] != 0) begin
+      if (egr_tdata != '1 || egr_tuser) fail($sformatf("AIS word %0d of %0d", ais_index[c], c));
+      ais_index[c] = ais_index[c] + 1 == ODU_WORDS ? 0 : ais_index[c] + 1;
+      if (ais_index[c] == 0) ais_frames++;
+      return;
+    end
+    ais_active[c] = 1'b0;
+    if (egr_tdata[WORD_BITS-1-:8] != 8'(c) || egr_tdata[215:0] != '0) begin
+      fail($sformatf("data of context %0d carries %h", c, egr_tdata[WORD_BITS-1-:40]));
+      return;
+    end
+    begin
+      int unsigned seq;
+      seq = egr_tdata[WORD_BITS-9-:32];
+      if (seq_known[c] && seq != expect_seq[c]) begin
+        fail($sformatf("context %0d word %0d, expected %0d", c, seq, expect_seq[c]));
+      end
+      if (egr_tuser != (seq % ODU_WORDS == 0)) fail($sformatf("frame start of %0d", c));
+      expect_seq[c] = seq + 1;
+      seq_known[c]  = 1'b1;
+    end
+  endtask
+
+  // Counts at each ODU4 frame against the model and the ideal clock
+  task automatic sample_counts();
+    int t;
+    int value;
+    int frame;
+    if ($fscanf(expect_fd, "%d", t) != 1) return;
+    samples++;
+    frame = samples;
+    for (int i = 0; i < ctx_count; i++) begin
+      real dev;
+      void'($fscanf(expect_fd, "%d", value));
+      if (frame > int'(settle_frames)) begin
+        real diff;
+        diff = real'(egress_count[ctx_id[i]]) - real'(value);
+        if (diff < 0) diff = -diff;
+        if (diff > worst_model) worst_model = diff;
+        dev = real'(egress_count[ctx_id[i]]) - ctx_rate[i] * real'(t);
+        if (frame == int'(settle_frames) + 1 || dev < dev_min[i]) dev_min[i] = dev;
+        if (frame == int'(settle_frames) + 1 || dev > dev_max[i]) dev_max[i] = dev;
+      end
+    end
+  endtask
+
+  initial begin
+    string stim_path;
+    string expect_path;
+    string line;
+    int unsigned watchdog;
+    real worst_ideal;
+    int worst_ctx;
+    if (!$value$plusargs("stim=%s", stim_path)) $fatal(1, "no +stim");
+    if (!$value$plusargs("expect=%s", expect_path)) $fatal(1, "no +expect");
+    stim_fd   = $fopen(stim_path, "r");
+    expect_fd = $fopen(expect_path, "r");
+    if (stim_fd == 0 || expect_fd == 0) $fatal(1, "cannot open stimulus");
+    void'($fgets(line, stim_fd));
+    void'($sscanf(
+        line, "H %d %d %d %d %d", total_cycles, ctx_count, frame_milli, settle_frames, measure
+    ));
+    for (int i = 0; i < ctx_count; i++) begin
+      void'($fgets(line, stim_fd));
+      void'($sscanf(
+          line, "X %d %d %d %d %f", ctx_id[i], ctx_slots[i], ctx_cm[i], ctx_port[i], ctx_rate[i]
+      ));
+    end
+    read_next_event();
+
+    csr_tbl_wr_valid = 1'b0;
+    csr_tbl_wr = '0;
+    gmx_pace_bank = 1'b0;
+    gdm_pace_cm_valid = '0;
+    gdm_pace_cm = '0;
+    sel_pace_port = '0;
+    sf_pace_ctx = '0;
+    tbuf_pace_fill = '0;
+    tbuf_pace_rd_ready = 1'b1;
+    tbuf_pace_rd_valid = 1'b0;
+    tbuf_pace_rd_word = '0;
+    egr_tready = 1'b1;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      push_seq[c] = 0;
+      seq_known[c] = 1'b0;
+      ais_active[c] = 1'b0;
+      ais_index[c] = 0;
+      ais_mfas[c] = '0;
+      egress_count[c] = 0;
+    end
+    for (int i = 0; i < ctx_count; i++) sel_pace_port[ctx_id[i]] = 1'(ctx_port[i]);
+    watchdog = total_cycles + 20000;
+
+    repeat (3) @(negedge clk);
+    #200 rst_n = 1'b1;
+    fork
+      load_tables();
+    join_none
+
+    while (cycle < total_cycles) begin
+      @(negedge clk);
+      apply_events();
+      @(posedge clk);
+      observe();
+      cycle++;
+      if (cycle > watchdog) $fatal(1, "watchdog");
+      if (real'(cycle) * 1000.0 >= real'(samples + 1) * real'(frame_milli)) sample_counts();
+    end
+
+    worst_ideal = 0.0;
+    worst_ctx   = 0;
+    if (measure != 0) begin
+      for (int i = 0; i < ctx_count; i++) begin
+        real half;
+        half = (dev_max[i] - dev_min[i]) / 2.0;
+        if (half > worst_ideal) begin
+          worst_ideal = half;
+          worst_ctx   = ctx_id[i];
+        end
+      end
+      $display("RESULT worst_deviation_from_ideal_words %0.3f (context %0d, target 2)",
+               worst_ideal, worst_ctx);
+      $display("RESULT worst_difference_from_model_words %0.3f", worst_model);
+      if (worst_ideal > IDEAL_TOLERANCE) fail("deviation from the ideal clock above 2 words");
+      if (worst_model > MODEL_TOLERANCE) fail("difference from the model above 2 words");
+    end
+    $display("RESULT frames_sampled %0d", samples);
+    $display("RESULT egress_words %0d", egress_count.sum());
+    $display("RESULT ais_frames %0d", ais_frames);
+    $display("RESULT stall_cycles %0d", stall_cycles);
+    $display("RESULT underflow_events %0d", underflows);
+    if (underflows != 0) fail("underflow events");
+    for (int i = 0; i < ctx_count; i++) begin
+      if (egress_count[ctx_id[i]] == 0) fail($sformatf("context %0d sent nothing", ctx_id[i]));
+    end
+    if (errors == 0) $display("TEST PASSED");
+    else $display("%%Error TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,467 @@
+// Egress desynchronizer: per-context rate loop on Cm and buffer fill.
+module am_pace
+  import am_pkg::*;
+#(
+    parameter int unsigned MF_CYCLES_INIT = 42038,  // first guess of the multiframe period
+    parameter int unsigned FILL_LAG = 2,  // cycles from an accepted read to the fill
+    parameter int unsigned TARGET_PER_SLOT = 8,  // fill target in words per slot
+    parameter int unsigned KP_SHIFT = 12  // fill gain, 2^-KP_SHIFT words per cycle per word
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // TABLES
+    input logic       csr_tbl_wr_valid,
+    input am_tbl_wr_t csr_tbl_wr,
+    input logic       gmx_pace_bank,
+
+    // RATE INPUTS
+    input logic       [   PORTS-1:0]             gdm_pace_cm_valid,
+    input am_cm_evt_t [   PORTS-1:0]             gdm_pace_cm,
+    input logic       [CONTEXTS-1:0]             sel_pace_port,
+    input logic       [CONTEXTS-1:0]             sf_pace_ctx,
+    input logic       [CONTEXTS-1:0][FILL_W-1:0] tbuf_pace_fill,
+
+    // EGRESS BUFFER
+    output logic                     pace_tbuf_rd_valid,
+    output logic         [CTX_W-1:0] pace_tbuf_rd_ctx,
+    input  logic                     tbuf_pace_rd_ready,
+    input  logic                     tbuf_pace_rd_valid,
+    input  am_ctx_word_t             tbuf_pace_rd_word,
+
+    // EGRESS STREAM
+    output logic [WORD_BITS-1:0] egr_tdata,
+    output logic                 egr_tvalid,
+    output logic [    CTX_W-1:0] egr_tdest,
+    output logic                 egr_tuser,
+    input  logic                 egr_tready,
+
+    // EVENTS
+    output logic         pace_csr_evt_valid,
+    output am_pace_evt_t pace_csr_evt
+);
+
+  // CONSTANTS
+  localparam int unsigned TIME_W = 17;
+  localparam int unsigned RATE_FRAC = 32;
+  localparam int unsigned RATE_W = RATE_FRAC + 2;
+  localparam int unsigned LAG_INT_W = 13;
+  localparam int unsigned LAG_W = LAG_INT_W + RATE_FRAC;
+  localparam int unsigned KEY_W = 8;
+  localparam int unsigned CMQ_W = CM_W + CM_FRAC_W;
+  localparam int unsigned ERROR_W = FILL_W + 2;
+  localparam int unsigned UNDERFLOW_WORDS = 4;
+  localparam int unsigned MIN_TARGET = 8;
+  localparam logic [LAG_W-1:0] LAG_ONE = LAG_W'(64'd1 << RATE_FRAC);
+  localparam logic [LAG_W-1:0] LAG_MAX = LAG_W'(64'd2047 << RATE_FRAC);
+  localparam logic [LAG_W-1:0] LAG_MIN = ~LAG_MAX;
+  localparam logic [RATE_W-1:0] RATE_MAX = RATE_W'(64'd1 << RATE_FRAC);
+  localparam logic signed [LAG_INT_W-1:0] LAG_UNDERFLOW = LAG_INT_W'(UNDERFLOW_WORDS);
+  localparam logic signed [LAG_INT_W-1:0] LAG_SATURATE = LAG_INT_W'(3);
+
+  typedef enum logic [1:0] {
+    CTX_OFF  = 2'd0,
+    CTX_WAIT = 2'd1,  // recentering, fill below target
+    CTX_RUN  = 2'd2,
+    CTX_AIS  = 2'd3
+  } ctx_state_e;
+
+  typedef struct packed {
+    logic enable;
+    logic [SLOT_W-1:0] slot_count;
+    logic [CMQ_W-1:0] cm_nominal;
+  } pace_cfg_t;
+
+  // TABLE COPY
+  pace_cfg_t [1:0][CONTEXTS-1:0] table_q;
+  logic bank_q;
+  logic [CONTEXTS-1:0] sel_q;
+  logic [CONTEXTS-1:0] reconfig;
+  logic [CONTEXTS-1:0] sel_change;
+  pace_cfg_t [CONTEXTS-1:0] cfg;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned b = 0; b < 2; b++) begin
+        for (int unsigned c = 0; c < CONTEXTS; c++) begin
+          table_q[b][c] <= '0;
+        end
+      end
+      bank_q <= 1'b0;
+      sel_q  <= '0;
+    end else begin
+      bank_q <= gmx_pace_bank;
+      sel_q  <= sel_pace_port;
+      if (csr_tbl_wr_valid && csr_tbl_wr.is_ctx) begin
+        table_q[csr_tbl_wr.bank][csr_tbl_wr.index] <= '{
+            enable: csr_tbl_wr.cfg.enable,
+            slot_count: csr_tbl_wr.cfg.slot_count,
+            cm_nominal: csr_tbl_wr.cfg.cm_nominal
+        };
+      end
+    end
+  end
+
+  // A context restarts at a bank flip only when its own entry changed
+  always_comb begin
+    for (int unsigned c = 0; c < CONTEXTS; c++) begin
+      cfg[c] = table_q[bank_q][c];
+      reconfig[c] = bank_q != gmx_pace_bank && table_q[gmx_pace_bank][c] != table_q[bank_q][c];
+      sel_change[c] = sel_q[c] != sel_pace_port[c];
+    end
+  end
+
+  // CM CAPTURE
+  logic [TIME_W-1:0] time_q;
+  logic [PORTS-1:0] hold_valid_q;
+  am_cm_evt_t [PORTS-1:0] hold_q;
+  logic [PORTS-1:0][TIME_W-1:0] hold_time_q;
+  logic [CONTEXTS-1:0] nominal_pending_q;
+  logic job_valid;
+  logic job_ready;
+  logic [CTX_W-1:0] job_ctx;
+  logic [CMQ_W-1:0] job_cm;
+  logic job_measure;
+  logic [TIME_W-1:0] job_time;
+  logic [PORTS-1:0] job_take;
+  logic nominal_take;
+  logic [CTX_W-1:0] nominal_ctx;
+  logic nominal_found;
+
+  always_comb begin
+    nominal_found = 1'b0;
+    nominal_ctx   = '0;
+    for (int c = CONTEXTS - 1; c >= 0; c--) begin
+      if (nominal_pending_q[c]) begin
+        nominal_found = 1'b1;
+        nominal_ctx   = c[CTX_W-1:0];
+      end
+    end
+  end
+
+  // Port 0 first, then port 1, then nominal rates
+  always_comb begin
+    job_take = '0;
+    nominal_take = 1'b0;
+    job_valid = 1'b1;
+    job_measure = 1'b1;
+    job_ctx = hold_q[0].ctx;
+    job_cm = {hold_q[0].cm, CM_FRAC_W'(0)};
+    job_time = hold_time_q[0];
+    if (hold_valid_q[0]) begin
+      job_take[0] = job_ready;
+    end else if (hold_valid_q[1]) begin
+      job_take[1] = job_ready;
+      job_ctx = hold_q[1].ctx;
+      job_cm = {hold_q[1].cm, CM_FRAC_W'(0)};
+      job_time = hold_time_q[1];
+    end else begin
+      job_valid = nominal_found;
+      job_measure = 1'b0;
+      nominal_take = nominal_found && job_ready;
+      job_ctx = nominal_ctx;
+      job_cm = cfg[nominal_ctx].cm_nominal;
+    end
+  end
+
+  // A Cm of the copy not selected is ignored
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_q <= '0;
+      hold_valid_q <= '0;
+      hold_q <= '0;
+      hold_time_q <= '0;
+      nominal_pending_q <= '0;
+    end else begin
+      time_q <= time_q + 1'b1;
+      for (int unsigned p = 0; p < PORTS; p++) begin
+        if (gdm_pace_cm_valid[p] && gdm_pace_cm[p].ctx < CTX_W'(CONTEXTS)
+            && sel_pace_port[gdm_pace_cm[p].ctx] == 1'(p)) begin
+          hold_valid_q[p] <= 1'b1;
+          hold_q[p] <= gdm_pace_cm[p];
+          hold_time_q[p] <= time_q;
+        end else if (job_take[p]) begin
+          hold_valid_q[p] <= 1'b0;
+        end
+      end
+      for (int unsigned c = 0; c < CONTEXTS; c++) begin
+        if (reconfig[c] && table_q[gmx_pace_bank][c].enable) begin
+          nominal_pending_q[c] <= 1'b1;
+        end else if (nominal_take && nominal_ctx == CTX_W'(c)) begin
+          nominal_pending_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // RATE ENGINE
+  logic rate_valid;
+  logic [CTX_W-1:0] rate_ctx;
+  logic [RATE_W-1:0] rate_value;
+
+  am_pace_rate #(
+      .MF_CYCLES_INIT(MF_CYCLES_INIT),
+      .TIME_W        (TIME_W),
+      .RATE_W        (RATE_W)
+  ) u_rate (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .job_valid  (job_valid),
+      .job_ready  (job_ready),
+      .job_ctx    (job_ctx),
+      .job_cm     (job_cm),
+      .job_measure(job_measure),
+      .job_time   (job_time),
+      .rate_valid (rate_valid),
+      .rate_ctx   (rate_ctx),
+      .rate_value (rate_value)
+  );
+
+  // READS NOT YET IN THE FILL
+  logic commit_valid;
+  logic [CTX_W-1:0] commit_ctx;
+  logic commit_ais;
+  logic [FILL_LAG-1:0] read_valid_q;
+  logic [FILL_LAG-1:0][CTX_W-1:0] read_ctx_q;
+  logic [FILL_LAG:0] read_valid;
+  logic [FILL_LAG:0][CTX_W-1:0] read_ctx;
+
+  always_comb begin
+    read_valid  = {read_valid_q, commit_valid && !commit_ais};
+    read_ctx[0] = commit_ctx;
+    for (int unsigned k = 0; k < FILL_LAG; k++) begin
+      read_ctx[k+1] = read_ctx_q[k];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_q <= '0;
+      read_ctx_q   <= '0;
+    end else begin
+      read_valid_q <= read_valid[FILL_LAG-1:0];
+      read_ctx_q   <= read_ctx[FILL_LAG-1:0];
+    end
+  end
+
+  // PER-CONTEXT LOOP
+  ctx_state_e [CONTEXTS-1:0] state_q;
+  logic [CONTEXTS-1:0][LAG_W-1:0] lag_q;
+  logic [CONTEXTS-1:0][RATE_W-1:0] rate_ff_q;
+  logic [CONTEXTS-1:0][RATE_W-1:0] rate_q;
+  logic [CONTEXTS-1:0][FILL_W-1:0] avail_q;
+  logic [CONTEXTS-1:0][WORD_W-1:0] ais_index_q;
+  logic [CONTEXTS-1:0][7:0] ais_mfas_q;
+  logic [CONTEXTS-1:0] underflow_pending_q;
+  logic [CONTEXTS-1:0][KEY_W-1:0] ctx_key;
+  logic [CONTEXTS-1:0][1:0] ctx_lag_words;
+  logic [CONTEXTS-1:0][1:0] ctx_word_count;
+  logic [CONTEXTS-1:0] ctx_ais;
+  logic [CTX_W-1:0] pick_ctx;
+  logic event_found;
+  logic [CTX_W-1:0] event_ctx;
+
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_ctx
+    localparam logic [CTX_W-1:0] CTX_ID = CTX_W'(c);
+    logic commit_hit;
+    logic [FILL_W:0] target;
+    logic [1:0] reads_pending;
+    logic [FILL_W:0] avail_next;
+    logic signed [ERROR_W-1:0] fill_error;
+    logic signed [RATE_W+2:0] correction;
+    logic signed [RATE_W+2:0] rate_sum;
+    logic signed [LAG_W-1:0] lag;
+    logic signed [LAG_W:0] lag_sum;
+    logic [LAG_W-1:0] lag_next;
+    logic signed [LAG_INT_W-1:0] lag_int;
+    logic running;
+    logic fill_ready;
+    logic empty;
+    logic frame_end;
+
+    assign commit_hit = commit_valid && commit_ctx == CTX_ID;
+    assign target = cfg[c].slot_count > SLOT_W'(MIN_TARGET / TARGET_PER_SLOT) ?
+        (FILL_W + 1)'(cfg[c].slot_count) * (FILL_W + 1)'(TARGET_PER_SLOT) : (FILL_W + 1)'(MIN_TARGET);
+    assign running = state_q[c] == CTX_RUN || state_q[c] == CTX_AIS;
+    assign fill_ready = {1'b0, avail_q[c]} >= target;
+    assign empty = avail_q[c] == '0;
+    assign frame_end = commit_hit && commit_ais && ais_index_q[c] == WORD_W'(ODU_WORDS - 1);
+    assign lag = $signed(lag_q[c]);
+    assign lag_int = $signed(lag[LAG_W-1-:LAG_INT_W]);
+
+    // Fill seen by the scheduler, less reads the buffer has not counted yet
+    always_comb begin
+      reads_pending = '0;
+      for (int unsigned k = 0; k <= FILL_LAG; k++) begin
+        reads_pending = reads_pending + 2'(read_valid[k] && read_ctx[k] == CTX_ID);
+      end
+    end
+
+    assign avail_next = {1'b0, tbuf_pace_fill[c]} - (FILL_W + 1)'(reads_pending);
+    assign fill_error = $signed({2'b00, avail_q[c]}) - $signed({1'b0, target});
+    assign correction = $signed(
+        {{(RATE_W + 3 - ERROR_W) {fill_error[ERROR_W-1]}}, fill_error}
+    ) <<< (RATE_FRAC - KP_SHIFT);
+    assign rate_sum = $signed({3'b000, rate_ff_q[c]}) + correction;
+    assign lag_sum = $signed(
+        {lag[LAG_W-1], lag}
+    ) + $signed(
+        {(LAG_W + 1 - RATE_W)'(0), rate_q[c]}
+    ) - (commit_hit ? $signed(
+        {1'b0, LAG_ONE}
+    ) : $signed(
+        (LAG_W + 1)'(0)
+    ));
+    assign lag_next = lag_sum > $signed(
+        {1'b0, LAG_MAX}
+    ) ? LAG_MAX : lag_sum < $signed(
+        {1'b1, LAG_MIN}
+    ) ? LAG_MIN : lag_sum[LAG_W-1:0];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        state_q[c] <= CTX_OFF;
+        lag_q[c] <= '0;
+        rate_ff_q[c] <= '0;
+        rate_q[c] <= '0;
+        avail_q[c] <= '0;
+        ais_index_q[c] <= '0;
+        ais_mfas_q[c] <= '0;
+        underflow_pending_q[c] <= 1'b0;
+      end else begin
+        avail_q[c] <= avail_next[FILL_W] ? '0 : avail_next[FILL_W-1:0];
+
+        if (rate_valid && rate_ctx == CTX_ID) begin
+          rate_ff_q[c] <= rate_value;
+        end
+
+        // The fill term is dropped in AIS, where the buffer is empty by definition
+        if (state_q[c] == CTX_RUN) begin
+          rate_q[c] <= rate_sum < 0 ? '0 :
+              rate_sum > $signed({3'b000, RATE_MAX}) ? RATE_MAX : rate_sum[RATE_W-1:0];
+        end else if (state_q[c] == CTX_AIS) begin
+          rate_q[c] <= rate_ff_q[c];
+        end else begin
+          rate_q[c] <= '0;
+        end
+
+        if (running) begin
+          lag_q[c] <= lag_next;
+        end else begin
+          lag_q[c] <= '0;
+        end
+
+        if (commit_hit && commit_ais) begin
+          ais_index_q[c] <= frame_end ? '0 : ais_index_q[c] + 1'b1;
+          if (frame_end) begin
+            ais_mfas_q[c] <= ais_mfas_q[c] + 1'b1;
+          end
+        end
+
+        if (event_found && event_ctx == CTX_ID) begin
+          underflow_pending_q[c] <= 1'b0;
+        end
+
+        if (reconfig[c]) begin
+          state_q[c] <= table_q[gmx_pace_bank][c].enable ? CTX_WAIT : CTX_OFF;
+          lag_q[c] <= '0;
+          ais_index_q[c] <= '0;
+        end else if (!cfg[c].enable) begin
+          state_q[c] <= CTX_OFF;
+        end else if (sel_change[c]) begin
+          state_q[c] <= CTX_WAIT;
+          lag_q[c]   <= '0;
+        end else begin
+          case (state_q[c])
+            CTX_OFF: state_q[c] <= CTX_WAIT;
+            CTX_WAIT: begin
+              if (sf_pace_ctx[c] && empty) begin
+                state_q[c] <= CTX_AIS;
+                ais_index_q[c] <= '0;
+              end else if (fill_ready) begin
+                state_q[c] <= CTX_RUN;
+              end
+            end
+            CTX_RUN: begin
+              if (empty && !commit_hit && sf_pace_ctx[c]) begin
+                state_q[c] <= CTX_AIS;
+                ais_index_q[c] <= '0;
+              end else if (empty && !commit_hit && lag_int >= LAG_UNDERFLOW) begin
+                state_q[c] <= CTX_WAIT;
+                lag_q[c] <= '0;
+                underflow_pending_q[c] <= 1'b1;
+              end
+            end
+            CTX_AIS: begin
+              if (frame_end && !sf_pace_ctx[c] && fill_ready) begin
+                state_q[c] <= CTX_RUN;
+              end
+            end
+            default: ;
+          endcase
+        end
+      end
+    end
+
+    // Scheduler view
+    assign ctx_ais[c] = state_q[c] == CTX_AIS;
+    assign ctx_lag_words[c] = !running || lag_int < 0 ? 2'd0 :
+        lag_int > LAG_SATURATE ? 2'd3 : lag_int[1:0];
+    assign ctx_word_count[c] = state_q[c] != CTX_RUN ? 2'd0 :
+        avail_q[c][FILL_W-1:2] != '0 ? 2'd3 : avail_q[c][1:0];
+    assign ctx_key[c] = !running || lag < 0 ? '0 :
+        lag[LAG_W-2:RATE_FRAC+KEY_W-2] != '0 ? '1 : lag[RATE_FRAC+KEY_W-3:RATE_FRAC-2];
+  end
+
+  // UNDERFLOW EVENTS, ONE PER CYCLE
+  always_comb begin
+    event_found = 1'b0;
+    event_ctx   = '0;
+    for (int c = CONTEXTS - 1; c >= 0; c--) begin
+      if (underflow_pending_q[c]) begin
+        event_found = 1'b1;
+        event_ctx   = c[CTX_W-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pace_csr_evt_valid <= 1'b0;
+      pace_csr_evt <= '0;
+    end else begin
+      pace_csr_evt_valid <= event_found;
+      pace_csr_evt.underflow <= event_found;
+      pace_csr_evt.ctx <= event_ctx;
+    end
+  end
+
+  // SCHEDULER
+  am_pace_sched #(
+      .KEY_W(KEY_W)
+  ) u_sched (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ctx_key           (ctx_key),
+      .ctx_lag_words     (ctx_lag_words),
+      .ctx_word_count    (ctx_word_count),
+      .ctx_ais           (ctx_ais),
+      .pick_ais_index    (ais_index_q[pick_ctx]),
+      .pick_ais_mfas     (ais_mfas_q[pick_ctx]),
+      .pick_ctx          (pick_ctx),
+      .commit_valid      (commit_valid),
+      .commit_ctx        (commit_ctx),
+      .commit_ais        (commit_ais),
+      .pace_tbuf_rd_valid(pace_tbuf_rd_valid),
+      .pace_tbuf_rd_ctx  (pace_tbuf_rd_ctx),
+      .tbuf_pace_rd_ready(tbuf_pace_rd_ready),
+      .tbuf_pace_rd_valid(tbuf_pace_rd_valid),
+      .tbuf_pace_rd_word (tbuf_pace_rd_word),
+      .egr_tdata         (egr_tdata),
+      .egr_tvalid        (egr_tvalid),
+      .egr_tdest         (egr_tdest),
+      .egr_tuser         (egr_tuser),
+      .egr_tready        (egr_tready)
+  );
+
+endmodule

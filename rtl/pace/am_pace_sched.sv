@@ -1,0 +1,236 @@
+// Largest-lag-first egress scheduler, buffer reads and the egress stream.
+module am_pace_sched
+  import am_pkg::*;
+#(
+    parameter int unsigned KEY_W     = 8,
+    parameter int unsigned OUT_DEPTH = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // CONTEXT VIEW
+    input  logic [CONTEXTS-1:0][KEY_W-1:0] ctx_key,         // lag in quarter words, saturated
+    input  logic [CONTEXTS-1:0][      1:0] ctx_lag_words,   // whole words of lag, saturated at 3
+    input  logic [CONTEXTS-1:0][      1:0] ctx_word_count,  // words held, saturated at 3
+    input  logic [CONTEXTS-1:0]            ctx_ais,
+    input  logic [  WORD_W-1:0]            pick_ais_index,  // AIS word of the candidate
+    input  logic [         7:0]            pick_ais_mfas,
+    output logic [   CTX_W-1:0]            pick_ctx,
+
+    // COMMITTED PICK
+    output logic             commit_valid,
+    output logic [CTX_W-1:0] commit_ctx,
+    output logic             commit_ais,
+
+    // EGRESS BUFFER
+    output logic                     pace_tbuf_rd_valid,
+    output logic         [CTX_W-1:0] pace_tbuf_rd_ctx,
+    input  logic                     tbuf_pace_rd_ready,
+    input  logic                     tbuf_pace_rd_valid,
+    input  am_ctx_word_t             tbuf_pace_rd_word,
+
+    // EGRESS STREAM
+    output logic [WORD_BITS-1:0] egr_tdata,
+    output logic                 egr_tvalid,
+    output logic [    CTX_W-1:0] egr_tdest,
+    output logic                 egr_tuser,
+    input  logic                 egr_tready
+);
+
+  // CONSTANTS
+  localparam int unsigned GROUP = 8;
+  localparam int unsigned GROUPS = (CONTEXTS + GROUP - 1) / GROUP;
+  localparam int unsigned OUT_W = $clog2(OUT_DEPTH);
+  localparam int unsigned CREDIT_W = $clog2(OUT_DEPTH + 1);
+  localparam logic [KEY_W-1:0] KEY_WORD = KEY_W'(4);
+
+  typedef struct packed {
+    logic valid;
+    logic spare;  // still eligible after one more pick
+    logic [KEY_W-1:0] key;
+    logic [CTX_W-1:0] ctx;
+  } candidate_t;
+
+  typedef struct packed {
+    logic ais;
+    logic [CTX_W-1:0] ctx;
+    logic [WORD_W-1:0] ais_index;
+    logic [7:0] ais_mfas;
+  } flight_t;
+
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    logic sof;
+    logic [WORD_BITS-1:0] data;
+  } out_entry_t;
+
+  // STAGE C REGISTERS
+  logic cand_valid_q;
+  logic [CTX_W-1:0] cand_ctx_q;
+
+  // STAGE A: CORRECT FOR THE PICK IN STAGE C, THEN GROUP MAXIMA
+  candidate_t [CONTEXTS-1:0] entry;
+  candidate_t [GROUPS-1:0] group_best;
+  candidate_t [GROUPS-1:0] group_best_q;
+
+  always_comb begin
+    for (int unsigned c = 0; c < CONTEXTS; c++) begin
+      logic hit;
+      logic [1:0] lag_words;
+      logic [1:0] word_count;
+      hit = cand_valid_q && cand_ctx_q == CTX_W'(c);
+      lag_words = ctx_lag_words[c] - 2'(hit && ctx_lag_words[c] != 0);
+      word_count = ctx_ais[c] ? 2'd3 : ctx_word_count[c] - 2'(hit && ctx_word_count[c] != 0);
+      entry[c].valid = lag_words != 0 && word_count != 0;
+      entry[c].spare = lag_words > 2'd1 && word_count > 2'd1;
+      entry[c].key = hit && ctx_key[c] >= KEY_WORD ? ctx_key[c] - KEY_WORD : ctx_key[c];
+      entry[c].ctx = CTX_W'(c);
+    end
+
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      group_best[g] = '0;
+      for (int unsigned k = 0; k < GROUP; k++) begin
+        if (g * GROUP + k < CONTEXTS) begin
+          if (entry[g*GROUP+k].valid
+              && (!group_best[g].valid || entry[g*GROUP+k].key > group_best[g].key)) begin
+            group_best[g] = entry[g*GROUP+k];
+          end
+        end
+      end
+    end
+  end
+
+  // STAGE B: CORRECT AGAIN, THEN THE OVERALL MAXIMUM
+  logic best_valid;
+  logic [KEY_W-1:0] best_key;
+  logic [CTX_W-1:0] best_ctx;
+
+  always_comb begin
+    best_valid = 1'b0;
+    best_key   = '0;
+    best_ctx   = '0;
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      candidate_t group;
+      group = group_best_q[g];
+      if (cand_valid_q && group.ctx == cand_ctx_q) begin
+        group.valid = group.valid && group.spare;
+        group.key   = group.key >= KEY_WORD ? group.key - KEY_WORD : '0;
+      end
+      if (group.valid && (!best_valid || group.key > best_key)) begin
+        best_valid = 1'b1;
+        best_key   = group.key;
+        best_ctx   = group.ctx;
+      end
+    end
+  end
+
+  // STAGE C: CHECK AGAINST THE STATE NOW, THEN ISSUE
+  logic [CREDIT_W-1:0] out_credit_q;
+  logic cand_ok;
+  logic issue;
+
+  assign pick_ctx = cand_ctx_q;
+  assign cand_ok = cand_valid_q && ctx_lag_words[cand_ctx_q] != 0
+      && (ctx_ais[cand_ctx_q] || ctx_word_count[cand_ctx_q] != 0);
+  assign issue = cand_ok && out_credit_q != 0;
+  assign pace_tbuf_rd_valid = issue && !ctx_ais[cand_ctx_q];
+  assign pace_tbuf_rd_ctx = cand_ctx_q;
+  assign commit_valid = issue && (ctx_ais[cand_ctx_q] || tbuf_pace_rd_ready);
+  assign commit_ctx = cand_ctx_q;
+  assign commit_ais = ctx_ais[cand_ctx_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_best_q <= '0;
+      cand_valid_q <= 1'b0;
+      cand_ctx_q   <= '0;
+    end else begin
+      group_best_q <= group_best;
+      cand_valid_q <= best_valid;
+      cand_ctx_q   <= best_ctx;
+    end
+  end
+
+  // WORDS IN FLIGHT
+  // The line matches the buffer read latency, so AIS words keep their place among data words.
+  flight_t [TBUF_RD_LATENCY-1:0] flight_q;
+  logic [TBUF_RD_LATENCY-1:0] flight_valid_q;
+  flight_t flight_in;
+
+  assign flight_in.ais = commit_ais;
+  assign flight_in.ctx = commit_ctx;
+  assign flight_in.ais_index = pick_ais_index;
+  assign flight_in.ais_mfas = pick_ais_mfas;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_q <= '0;
+      flight_valid_q <= '0;
+    end else begin
+      flight_q[0] <= flight_in;
+      for (int unsigned k = 1; k < TBUF_RD_LATENCY; k++) begin
+        flight_q[k] <= flight_q[k-1];
+      end
+      flight_valid_q <= {flight_valid_q[TBUF_RD_LATENCY-2:0], commit_valid};
+    end
+  end
+
+  // AIS WORD
+  flight_t flight_out;
+  logic [WORD_BITS-1:0] ais_data;
+
+  assign flight_out = flight_q[TBUF_RD_LATENCY-1];
+
+  always_comb begin
+    ais_data = '1;
+    if (flight_out.ais_index == '0) begin
+      ais_data[WORD_BITS-1-:LANE_BITS] = {FAS_PATTERN, flight_out.ais_mfas, 24'h000000, AIS_BYTE};
+    end
+  end
+
+  // OUTPUT FIFO
+  out_entry_t [OUT_DEPTH-1:0] out_q;
+  logic [OUT_W-1:0] out_wr_ptr_q;
+  logic [OUT_W-1:0] out_rd_ptr_q;
+  logic [CREDIT_W-1:0] out_count_q;
+  logic out_push;
+  logic out_pop;
+  out_entry_t out_in;
+
+  assign out_push = flight_valid_q[TBUF_RD_LATENCY-1];
+  assign out_pop = egr_tvalid && egr_tready;
+  assign out_in.ctx = flight_out.ctx;
+  assign out_in.sof = flight_out.ais ? flight_out.ais_index == '0 : tbuf_pace_rd_word.sof;
+  assign out_in.data = flight_out.ais ? ais_data : tbuf_pace_rd_valid ? tbuf_pace_rd_word.data : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_wr_ptr_q <= '0;
+      out_rd_ptr_q <= '0;
+      out_count_q  <= '0;
+      out_credit_q <= CREDIT_W'(OUT_DEPTH);
+    end else begin
+      if (out_push) begin
+        out_wr_ptr_q <= out_wr_ptr_q + 1'b1;
+      end
+      if (out_pop) begin
+        out_rd_ptr_q <= out_rd_ptr_q + 1'b1;
+      end
+      out_count_q  <= out_count_q + CREDIT_W'(out_push) - CREDIT_W'(out_pop);
+      out_credit_q <= out_credit_q - CREDIT_W'(commit_valid) + CREDIT_W'(out_pop);
+    end
+  end
+
+  // Data flops carry no reset
+  always_ff @(posedge clk) begin
+    if (out_push) begin
+      out_q[out_wr_ptr_q] <= out_in;
+    end
+  end
+
+  assign egr_tvalid = out_count_q != 0;
+  assign egr_tdata  = out_q[out_rd_ptr_q].data;
+  assign egr_tdest  = out_q[out_rd_ptr_q].ctx;
+  assign egr_tuser  = out_q[out_rd_ptr_q].sof;
+
+endmodule
