@@ -27,7 +27,9 @@ lint-verilator:
 	done
 
 # The shared package serves every unit, so a build that uses part of it is not at fault.
+# An output connected to nothing is written that way on purpose (a ready that is constant by role).
 SLANG_WAIVERS := -Wno-unused-package-parameter -Wno-unused-package-typedef -Wno-unused-package-subroutine
+SLANG_WAIVERS += -Wno-empty-output-connection
 
 lint-slang:
 	@set -e; for b in $(BUILDS); do \

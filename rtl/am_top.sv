@@ -55,4 +55,470 @@ module am_top
     input  logic                   pm_tick
 );
 
+  // RESET
+  logic rst_core_n;
+
+  am_rst_sync u_rst_sync (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_sync_n(rst_core_n)
+  );
+
+  // REGISTERS
+  am_lrx_cfg_t csr_lrx_cfg_0;
+  am_lrx_cfg_t csr_lrx_cfg_1;
+  am_fecd_cfg_t csr_fecd_cfg_0;
+  am_fecd_cfg_t csr_fecd_cfg_1;
+  am_ohm_cfg_t csr_ohm_cfg_0;
+  am_ohm_cfg_t csr_ohm_cfg_1;
+  am_ltx_cfg_t csr_ltx_cfg_0;
+  am_ltx_cfg_t csr_ltx_cfg_1;
+  am_gmx_cfg_t csr_gmx_cfg;
+  logic csr_tbl_wr_valid;
+  am_tbl_wr_t csr_tbl_wr;
+  logic csr_gmx_switch_req;
+  logic csr_tti_valid;
+  am_tti_wr_t csr_tti;
+  logic [CONTEXTS-1:0] csr_sel_port;
+
+  // LINE RECEIVE
+  logic lrx_fecd_valid_0;
+  am_beat_t lrx_fecd_beat_0;
+  am_lrx_status_t lrx_csr_status_0;
+  logic lrx_csr_evt_valid_0;
+  am_lrx_evt_t lrx_csr_evt_0;
+  logic fecd_ohm_valid_0;
+  am_beat_t fecd_ohm_beat_0;
+  logic fecd_csr_evt_valid_0;
+  am_fecd_evt_t fecd_csr_evt_0;
+  logic ohm_gdm_valid_0;
+  am_odu_word_t ohm_gdm_word_0;
+  logic ohm_port_sf_0;
+  logic ohm_ltx_back_valid_0;
+  am_back_t ohm_ltx_back_0;
+  am_ohm_status_t ohm_csr_status_0;
+  logic ohm_csr_evt_valid_0;
+  am_ohm_evt_t ohm_csr_evt_0;
+  logic ltx_csr_evt_valid_0;
+  am_ltx_evt_t ltx_csr_evt_0;
+  logic [CONTEXTS-1:0] gdm_ctx_sf_0;
+  am_gdm_status_t gdm_csr_status_0;
+  logic gdm_csr_evt_valid_0;
+  am_gdm_evt_t gdm_csr_evt_0;
+
+  logic lrx_fecd_valid_1;
+  am_beat_t lrx_fecd_beat_1;
+  am_lrx_status_t lrx_csr_status_1;
+  logic lrx_csr_evt_valid_1;
+  am_lrx_evt_t lrx_csr_evt_1;
+  logic fecd_ohm_valid_1;
+  am_beat_t fecd_ohm_beat_1;
+  logic fecd_csr_evt_valid_1;
+  am_fecd_evt_t fecd_csr_evt_1;
+  logic ohm_gdm_valid_1;
+  am_odu_word_t ohm_gdm_word_1;
+  logic ohm_port_sf_1;
+  logic ohm_ltx_back_valid_1;
+  am_back_t ohm_ltx_back_1;
+  am_ohm_status_t ohm_csr_status_1;
+  logic ohm_csr_evt_valid_1;
+  am_ohm_evt_t ohm_csr_evt_1;
+  logic ltx_csr_evt_valid_1;
+  am_ltx_evt_t ltx_csr_evt_1;
+  logic [CONTEXTS-1:0] gdm_ctx_sf_1;
+  am_gdm_status_t gdm_csr_status_1;
+  logic gdm_csr_evt_valid_1;
+  am_gdm_evt_t gdm_csr_evt_1;
+
+  // MULTIPLEXING
+  logic [PORTS-1:0] ltx_gmx_pull;
+  am_gmx_status_t gmx_csr_status;
+  logic gmx_tx_bank;
+  logic gmx_tx_switch;
+  logic gmx_tbuf_rd_valid;
+  logic [CTX_W-1:0] gmx_tbuf_rd_ctx;
+  logic tbuf_gmx_rd_valid;
+  am_ctx_word_t tbuf_gmx_rd_word;
+  logic [CONTEXTS-1:0][FILL_W-1:0] tbuf_gmx_fill;
+  logic gmx_ltx_valid;
+  am_odu_word_t gmx_ltx_word;
+  logic [PORTS-1:0] gdm_tbuf_valid;
+  am_ctx_word_t [PORTS-1:0] gdm_tbuf_word;
+  logic [PORTS-1:0] gdm_pace_cm_valid;
+  am_cm_evt_t [PORTS-1:0] gdm_pace_cm;
+
+  // BUFFERS AND PACER
+  logic [PORTS-1:0] ing_tbuf_wr_valid;
+  am_ctx_word_t [PORTS-1:0] ing_tbuf_wr_word;
+  logic [PORTS-1:0] tbuf_ing_wr_ready;
+  logic tbuf_ing_csr_evt_valid;
+  am_tbuf_evt_t tbuf_ing_csr_evt;
+  logic pace_tbuf_rd_valid;
+  logic [CTX_W-1:0] pace_tbuf_rd_ctx;
+  logic tbuf_pace_rd_ready;
+  logic tbuf_pace_rd_valid;
+  am_ctx_word_t tbuf_pace_rd_word;
+  logic [CONTEXTS-1:0][FILL_W-1:0] tbuf_pace_fill;
+  logic tbuf_egr_csr_evt_valid;
+  am_tbuf_evt_t tbuf_egr_csr_evt;
+  logic pace_csr_evt_valid;
+  am_pace_evt_t pace_csr_evt;
+  logic [CONTEXTS-1:0] sel_ctx_sf;
+
+  // SELECTED COPY STATUS
+  assign sel_ctx_sf = (csr_sel_port & gdm_ctx_sf_1) | (~csr_sel_port & gdm_ctx_sf_0);
+
+  am_csr u_csr (
+      .clk                   (clk),
+      .rst_n                 (rst_core_n),
+      .s_axil_awaddr         (s_axil_awaddr),
+      .s_axil_awvalid        (s_axil_awvalid),
+      .s_axil_awready        (s_axil_awready),
+      .s_axil_wdata          (s_axil_wdata),
+      .s_axil_wstrb          (s_axil_wstrb),
+      .s_axil_wvalid         (s_axil_wvalid),
+      .s_axil_wready         (s_axil_wready),
+      .s_axil_bresp          (s_axil_bresp),
+      .s_axil_bvalid         (s_axil_bvalid),
+      .s_axil_bready         (s_axil_bready),
+      .s_axil_araddr         (s_axil_araddr),
+      .s_axil_arvalid        (s_axil_arvalid),
+      .s_axil_arready        (s_axil_arready),
+      .s_axil_rdata          (s_axil_rdata),
+      .s_axil_rresp          (s_axil_rresp),
+      .s_axil_rvalid         (s_axil_rvalid),
+      .s_axil_rready         (s_axil_rready),
+      .irq                   (irq),
+      .pm_tick               (pm_tick),
+      .csr_lrx_cfg_0         (csr_lrx_cfg_0),
+      .csr_lrx_cfg_1         (csr_lrx_cfg_1),
+      .csr_fecd_cfg_0        (csr_fecd_cfg_0),
+      .csr_fecd_cfg_1        (csr_fecd_cfg_1),
+      .csr_ohm_cfg_0         (csr_ohm_cfg_0),
+      .csr_ohm_cfg_1         (csr_ohm_cfg_1),
+      .csr_ltx_cfg_0         (csr_ltx_cfg_0),
+      .csr_ltx_cfg_1         (csr_ltx_cfg_1),
+      .csr_gmx_cfg           (csr_gmx_cfg),
+      .csr_tbl_wr_valid      (csr_tbl_wr_valid),
+      .csr_tbl_wr            (csr_tbl_wr),
+      .csr_gmx_switch_req    (csr_gmx_switch_req),
+      .csr_tti_valid         (csr_tti_valid),
+      .csr_tti               (csr_tti),
+      .csr_sel_port          (csr_sel_port),
+      .lrx_csr_status_0      (lrx_csr_status_0),
+      .lrx_csr_status_1      (lrx_csr_status_1),
+      .lrx_csr_evt_valid_0   (lrx_csr_evt_valid_0),
+      .lrx_csr_evt_valid_1   (lrx_csr_evt_valid_1),
+      .lrx_csr_evt_0         (lrx_csr_evt_0),
+      .lrx_csr_evt_1         (lrx_csr_evt_1),
+      .fecd_csr_evt_valid_0  (fecd_csr_evt_valid_0),
+      .fecd_csr_evt_valid_1  (fecd_csr_evt_valid_1),
+      .fecd_csr_evt_0        (fecd_csr_evt_0),
+      .fecd_csr_evt_1        (fecd_csr_evt_1),
+      .ohm_csr_status_0      (ohm_csr_status_0),
+      .ohm_csr_status_1      (ohm_csr_status_1),
+      .ohm_csr_evt_valid_0   (ohm_csr_evt_valid_0),
+      .ohm_csr_evt_valid_1   (ohm_csr_evt_valid_1),
+      .ohm_csr_evt_0         (ohm_csr_evt_0),
+      .ohm_csr_evt_1         (ohm_csr_evt_1),
+      .ltx_csr_evt_valid_0   (ltx_csr_evt_valid_0),
+      .ltx_csr_evt_valid_1   (ltx_csr_evt_valid_1),
+      .ltx_csr_evt_0         (ltx_csr_evt_0),
+      .ltx_csr_evt_1         (ltx_csr_evt_1),
+      .gmx_csr_status        (gmx_csr_status),
+      .gdm_csr_status_0      (gdm_csr_status_0),
+      .gdm_csr_status_1      (gdm_csr_status_1),
+      .gdm_csr_evt_valid_0   (gdm_csr_evt_valid_0),
+      .gdm_csr_evt_valid_1   (gdm_csr_evt_valid_1),
+      .gdm_csr_evt_0         (gdm_csr_evt_0),
+      .gdm_csr_evt_1         (gdm_csr_evt_1),
+      .tbuf_ing_csr_evt_valid(tbuf_ing_csr_evt_valid),
+      .tbuf_ing_csr_evt      (tbuf_ing_csr_evt),
+      .tbuf_egr_csr_evt_valid(tbuf_egr_csr_evt_valid),
+      .tbuf_egr_csr_evt      (tbuf_egr_csr_evt),
+      .pace_csr_evt_valid    (pace_csr_evt_valid),
+      .pace_csr_evt          (pace_csr_evt),
+      .snc_csr_ctx_sf        (sel_ctx_sf)
+  );
+
+  // PORT 0
+  am_lrx u_lrx0 (
+      .clk(clk),
+      .rst_n(rst_core_n),
+      .gbx_lrx_data(rx0_data),
+      .gbx_lrx_valid(rx0_valid),
+      .csr_lrx_cfg(csr_lrx_cfg_0),
+      .lrx_fecd_valid(lrx_fecd_valid_0),
+      .lrx_fecd_beat(lrx_fecd_beat_0),
+      .lrx_csr_status(lrx_csr_status_0),
+      .lrx_csr_evt_valid(lrx_csr_evt_valid_0),
+      .lrx_csr_evt(lrx_csr_evt_0)
+  );
+
+  am_fecd u_fecd0 (
+      .clk(clk),
+      .rst_n(rst_core_n),
+      .lrx_fecd_valid(lrx_fecd_valid_0),
+      .lrx_fecd_beat(lrx_fecd_beat_0),
+      .csr_fecd_cfg(csr_fecd_cfg_0),
+      .fecd_ohm_valid(fecd_ohm_valid_0),
+      .fecd_ohm_beat(fecd_ohm_beat_0),
+      .fecd_csr_evt_valid(fecd_csr_evt_valid_0),
+      .fecd_csr_evt(fecd_csr_evt_0)
+  );
+
+  am_ohm #(
+      .PORT(1'b0)
+  ) u_ohm0 (
+      .clk(clk),
+      .rst_n(rst_core_n),
+      .fecd_ohm_valid(fecd_ohm_valid_0),
+      .fecd_ohm_beat(fecd_ohm_beat_0),
+      .lrx_ohm_status(lrx_csr_status_0),
+      .csr_ohm_cfg(csr_ohm_cfg_0),
+      .csr_ohm_tti_valid(csr_tti_valid),
+      .csr_ohm_tti(csr_tti),
+      .ohm_gdm_valid(ohm_gdm_valid_0),
+      .ohm_gdm_word(ohm_gdm_word_0),
+      .ohm_port_sf(ohm_port_sf_0),
+      .ohm_ltx_back_valid(ohm_ltx_back_valid_0),
+      .ohm_ltx_back(ohm_ltx_back_0),
+      .ohm_csr_status(ohm_csr_status_0),
+      .ohm_csr_evt_valid(ohm_csr_evt_valid_0),
+      .ohm_csr_evt(ohm_csr_evt_0)
+  );
+
+  am_gdm #(
+      .PORT(1'b0)
+  ) u_gdm0 (
+      .clk(clk),
+      .rst_n(rst_core_n),
+      .ohm_gdm_valid(ohm_gdm_valid_0),
+      .ohm_gdm_word(ohm_gdm_word_0),
+      .ohm_gdm_sf(ohm_port_sf_0),
+      .csr_tbl_wr_valid(csr_tbl_wr_valid),
+      .csr_tbl_wr(csr_tbl_wr),
+      .gmx_gdm_bank(gmx_tx_bank),
+      .gdm_tbuf_valid(gdm_tbuf_valid[0]),
+      .gdm_tbuf_word(gdm_tbuf_word[0]),
+      .gdm_pace_cm_valid(gdm_pace_cm_valid[0]),
+      .gdm_pace_cm(gdm_pace_cm[0]),
+      .gdm_ctx_sf(gdm_ctx_sf_0),
+      .gdm_csr_status(gdm_csr_status_0),
+      .gdm_csr_evt_valid(gdm_csr_evt_valid_0),
+      .gdm_csr_evt(gdm_csr_evt_0)
+  );
+
+  am_ltx #(
+      .PORT(1'b0)
+  ) u_ltx0 (
+      .clk(clk),
+      .rst_n(rst_core_n),
+      .gmx_ltx_valid(gmx_ltx_valid),
+      .gmx_ltx_word(gmx_ltx_word),
+      .ltx_gmx_pull(ltx_gmx_pull[0]),
+      .ohm_ltx_back_valid(ohm_ltx_back_valid_0),
+      .ohm_ltx_back(ohm_ltx_back_0),
+      .csr_ltx_cfg(csr_ltx_cfg_0),
+      .csr_ltx_tti_valid(csr_tti_valid),
+      .csr_ltx_tti(csr_tti),
+      .ltx_gbx_data(tx0_data),
+      .ltx_gbx_valid(tx0_valid),
+      .gbx_ltx_ready(tx0_ready),
+      .ltx_csr_evt_valid(ltx_csr_evt_valid_0),
+      .ltx_csr_evt(ltx_csr_evt_0)
+  );
+
+  // PORT 1
+  am_lrx u_lrx1 (
+      .clk(clk),
+      .rst_n(rst_core_n),
+      .gbx_lrx_data(rx1_data),
+      .gbx_lrx_valid(rx1_valid),
+      .csr_lrx_cfg(csr_lrx_cfg_1),
+      .lrx_fecd_valid(lrx_fecd_valid_1),
+      .lrx_fecd_beat(lrx_fecd_beat_1),
+      .lrx_csr_status(lrx_csr_status_1),
+      .lrx_csr_evt_valid(lrx_csr_evt_valid_1),
+      .lrx_csr_evt(lrx_csr_evt_1)
+  );
+
+  am_fecd u_fecd1 (
+      .clk(clk),
+      .rst_n(rst_core_n),
+      .lrx_fecd_valid(lrx_fecd_valid_1),
+      .lrx_fecd_beat(lrx_fecd_beat_1),
+      .csr_fecd_cfg(csr_fecd_cfg_1),
+      .fecd_ohm_valid(fecd_ohm_valid_1),
+      .fecd_ohm_beat(fecd_ohm_beat_1),
+      .fecd_csr_evt_valid(fecd_csr_evt_valid_1),
+      .fecd_csr_evt(fecd_csr_evt_1)
+  );
+
+  am_ohm #(
+      .PORT(1'b1)
+  ) u_ohm1 (
+      .clk(clk),
+      .rst_n(rst_core_n),
+      .fecd_ohm_valid(fecd_ohm_valid_1),
+      .fecd_ohm_beat(fecd_ohm_beat_1),
+      .lrx_ohm_status(lrx_csr_status_1),
+      .csr_ohm_cfg(csr_ohm_cfg_1),
+      .csr_ohm_tti_valid(csr_tti_valid),
+      .csr_ohm_tti(csr_tti),
+      .ohm_gdm_valid(ohm_gdm_valid_1),
+      .ohm_gdm_word(ohm_gdm_word_1),
+      .ohm_port_sf(ohm_port_sf_1),
+      .ohm_ltx_back_valid(ohm_ltx_back_valid_1),
+      .ohm_ltx_back(ohm_ltx_back_1),
+      .ohm_csr_status(ohm_csr_status_1),
+      .ohm_csr_evt_valid(ohm_csr_evt_valid_1),
+      .ohm_csr_evt(ohm_csr_evt_1)
+  );
+
+  am_gdm #(
+      .PORT(1'b1)
+  ) u_gdm1 (
+      .clk(clk),
+      .rst_n(rst_core_n),
+      .ohm_gdm_valid(ohm_gdm_valid_1),
+      .ohm_gdm_word(ohm_gdm_word_1),
+      .ohm_gdm_sf(ohm_port_sf_1),
+      .csr_tbl_wr_valid(csr_tbl_wr_valid),
+      .csr_tbl_wr(csr_tbl_wr),
+      .gmx_gdm_bank(gmx_tx_bank),
+      .gdm_tbuf_valid(gdm_tbuf_valid[1]),
+      .gdm_tbuf_word(gdm_tbuf_word[1]),
+      .gdm_pace_cm_valid(gdm_pace_cm_valid[1]),
+      .gdm_pace_cm(gdm_pace_cm[1]),
+      .gdm_ctx_sf(gdm_ctx_sf_1),
+      .gdm_csr_status(gdm_csr_status_1),
+      .gdm_csr_evt_valid(gdm_csr_evt_valid_1),
+      .gdm_csr_evt(gdm_csr_evt_1)
+  );
+
+  am_ltx #(
+      .PORT(1'b1)
+  ) u_ltx1 (
+      .clk(clk),
+      .rst_n(rst_core_n),
+      .gmx_ltx_valid(gmx_ltx_valid),
+      .gmx_ltx_word(gmx_ltx_word),
+      .ltx_gmx_pull(ltx_gmx_pull[1]),
+      .ohm_ltx_back_valid(ohm_ltx_back_valid_1),
+      .ohm_ltx_back(ohm_ltx_back_1),
+      .csr_ltx_cfg(csr_ltx_cfg_1),
+      .csr_ltx_tti_valid(csr_tti_valid),
+      .csr_ltx_tti(csr_tti),
+      .ltx_gbx_data(tx1_data),
+      .ltx_gbx_valid(tx1_valid),
+      .gbx_ltx_ready(tx1_ready),
+      .ltx_csr_evt_valid(ltx_csr_evt_valid_1),
+      .ltx_csr_evt(ltx_csr_evt_1)
+  );
+
+  // MAPPER
+  am_gmx u_gmx (
+      .clk(clk),
+      .rst_n(rst_core_n),
+      .csr_tbl_wr_valid(csr_tbl_wr_valid),
+      .csr_tbl_wr(csr_tbl_wr),
+      .csr_gmx_switch_req(csr_gmx_switch_req),
+      .csr_gmx_cfg(csr_gmx_cfg),
+      .gmx_csr_status(gmx_csr_status),
+      .gmx_tx_bank(gmx_tx_bank),
+      .gmx_tx_switch(gmx_tx_switch),
+      .gmx_tbuf_rd_valid(gmx_tbuf_rd_valid),
+      .gmx_tbuf_rd_ctx(gmx_tbuf_rd_ctx),
+      .tbuf_gmx_rd_valid(tbuf_gmx_rd_valid),
+      .tbuf_gmx_rd_word(tbuf_gmx_rd_word),
+      .tbuf_gmx_fill(tbuf_gmx_fill),
+      .ltx_gmx_pull(ltx_gmx_pull),
+      .gmx_ltx_valid(gmx_ltx_valid),
+      .gmx_ltx_word(gmx_ltx_word)
+  );
+
+  // INGRESS BUFFER
+  assign ing_tbuf_wr_valid = {1'b0, ing_tvalid};
+  assign ing_tbuf_wr_word[0] = '{ctx: ing_tdest, sof: ing_tuser, data: ing_tdata};
+  assign ing_tbuf_wr_word[1] = '0;
+  assign ing_tready = tbuf_ing_wr_ready[0];
+
+  am_tbuf #(
+      .EGRESS(1'b0)
+  ) u_tbuf_ing (
+      .clk(clk),
+      .rst_n(rst_core_n),
+      .src_tbuf_wr_valid(ing_tbuf_wr_valid),
+      .src_tbuf_wr_word(ing_tbuf_wr_word),
+      .tbuf_src_wr_ready(tbuf_ing_wr_ready),
+      .dst_tbuf_rd_valid(gmx_tbuf_rd_valid),
+      .dst_tbuf_rd_ctx(gmx_tbuf_rd_ctx),
+      .tbuf_dst_rd_ready(),
+      .tbuf_dst_rd_valid(tbuf_gmx_rd_valid),
+      .tbuf_dst_rd_word(tbuf_gmx_rd_word),
+      .tbuf_dst_fill(tbuf_gmx_fill),
+      .csr_tbl_wr_valid(csr_tbl_wr_valid),
+      .csr_tbl_wr(csr_tbl_wr),
+      .gmx_tbuf_bank(gmx_tx_bank),
+      .gmx_tbuf_switch(gmx_tx_switch),
+      .sel_tbuf_port('0),
+      .flush_tbuf_valid(1'b0),
+      .flush_tbuf_ctx('0),
+      .tbuf_csr_evt_valid(tbuf_ing_csr_evt_valid),
+      .tbuf_csr_evt(tbuf_ing_csr_evt)
+  );
+
+  // EGRESS BUFFER
+  am_tbuf #(
+      .EGRESS(1'b1)
+  ) u_tbuf_egr (
+      .clk(clk),
+      .rst_n(rst_core_n),
+      .src_tbuf_wr_valid(gdm_tbuf_valid),
+      .src_tbuf_wr_word(gdm_tbuf_word),
+      .tbuf_src_wr_ready(),
+      .dst_tbuf_rd_valid(pace_tbuf_rd_valid),
+      .dst_tbuf_rd_ctx(pace_tbuf_rd_ctx),
+      .tbuf_dst_rd_ready(tbuf_pace_rd_ready),
+      .tbuf_dst_rd_valid(tbuf_pace_rd_valid),
+      .tbuf_dst_rd_word(tbuf_pace_rd_word),
+      .tbuf_dst_fill(tbuf_pace_fill),
+      .csr_tbl_wr_valid(csr_tbl_wr_valid),
+      .csr_tbl_wr(csr_tbl_wr),
+      .gmx_tbuf_bank(gmx_tx_bank),
+      .gmx_tbuf_switch(gmx_tx_switch),
+      .sel_tbuf_port(csr_sel_port),
+      .flush_tbuf_valid(1'b0),
+      .flush_tbuf_ctx('0),
+      .tbuf_csr_evt_valid(tbuf_egr_csr_evt_valid),
+      .tbuf_csr_evt(tbuf_egr_csr_evt)
+  );
+
+  // EGRESS PACER
+  am_pace u_pace (
+      .clk(clk),
+      .rst_n(rst_core_n),
+      .csr_tbl_wr_valid(csr_tbl_wr_valid),
+      .csr_tbl_wr(csr_tbl_wr),
+      .gmx_pace_bank(gmx_tx_bank),
+      .gdm_pace_cm_valid(gdm_pace_cm_valid),
+      .gdm_pace_cm(gdm_pace_cm),
+      .sel_pace_port(csr_sel_port),
+      .sf_pace_ctx(sel_ctx_sf),
+      .tbuf_pace_fill(tbuf_pace_fill),
+      .pace_tbuf_rd_valid(pace_tbuf_rd_valid),
+      .pace_tbuf_rd_ctx(pace_tbuf_rd_ctx),
+      .tbuf_pace_rd_ready(tbuf_pace_rd_ready),
+      .tbuf_pace_rd_valid(tbuf_pace_rd_valid),
+      .tbuf_pace_rd_word(tbuf_pace_rd_word),
+      .egr_tdata(egr_tdata),
+      .egr_tvalid(egr_tvalid),
+      .egr_tdest(egr_tdest),
+      .egr_tuser(egr_tuser),
+      .egr_tready(egr_tready),
+      .pace_csr_evt_valid(pace_csr_evt_valid),
+      .pace_csr_evt(pace_csr_evt)
+  );
+
 endmodule
