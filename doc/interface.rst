@@ -72,13 +72,45 @@ the ingress overflow bit of IRQ_STATUS and count in no context counter.
 never because one context is full. A context whose buffer overflows loses its
 own words, is recentered at its next frame start and counts the event.
 
-On egress, each context leaves at its own rate as recovered from its Cm. The
+On egress, each context leaves at its own rate, which the pacer recovers
+from the Cm of the selected port and from the fill of the egress buffer. The
 egress stream honours ``egr_tready`` stalls of any length. Words are held
-while ``egr_tready`` is low, and the context that fell behind catches up
-afterwards at up to one word per cycle. A context whose selected copy has
-failed and whose buffer is empty is sent as ODU-AIS frames at its last rate,
-with FAS and a running MFAS in row 1 columns 1 to 4, zeros in columns 5 to 7
-and all-ones elsewhere. It returns to data at the end of an AIS frame.
+while ``egr_tready`` is low, and a context that fell behind catches up
+afterwards at up to one word per cycle.
+
+Egress pacing
+~~~~~~~~~~~~~
+
+Each context has a credit that grows every cycle by its rate and falls by
+one for each word sent. The pacer sends, in each cycle, the context with the
+largest credit that has at least one word of credit and one word in the
+buffer, and stays idle when none has. The rate is the sum of two terms:
+
+* Cm divided by the multiframe period, which the pacer measures from the
+  spacing of each context's Cm arrivals. Until the first Cm arrives, the
+  nominal Cm of the context table is used.
+* A fill term of 2^-12 words per cycle for each word that the buffer holds
+  above its target. The target is 8 words per slot (SLOT_COUNT), and never
+  less than 8 words.
+
+These rules give the following behaviour at the egress port:
+
+* A context starts, and restarts after a recenter, only once its buffer holds
+  its target fill.
+* After 200 ODU4 frames of settling, the egress word count of every context
+  stays within 2 words of an ideal clock at the true rate of the tributary,
+  while ``egr_tready`` is high.
+* A context whose credit reaches 4 words while its buffer is empty, and whose
+  selected copy is not failed, counts an egress underflow, is recentered and
+  waits for its target fill again.
+* A context whose selected copy has failed and whose buffer is empty is sent
+  as ODU-AIS frames at its last rate, with FAS and a running MFAS in row 1
+  columns 1 to 4, zeros in columns 5 to 7 and all-ones elsewhere. It returns
+  to data at the end of an AIS frame once the copy is good again and the
+  buffer holds its target fill.
+* A change of EGR_SEL for a context, or a change of its context entry at a
+  bank switch, recenters that context only.
+* The Cm of the copy that is not selected is ignored.
 
 Management
 ~~~~~~~~~~
@@ -86,7 +118,7 @@ Management
 The management port is AXI4-Lite with a 16-bit byte address and 32-bit data.
 The write and read channels are independent and each holds one transaction at
 a time. The address and data of a write may arrive in either order. A read
-returns its data three or more cycles after its address handshake.
+returns its data on the third rising edge after its address handshake.
 
 * A register is written only when all four ``wstrb`` bits are set. Otherwise
   the write is ignored with an OKAY response.
@@ -132,21 +164,21 @@ IRQ_STATUS bits are set by the event and stay set until software writes 1 to
 them. A level condition (LOF, LOM, LOS) sets its bit when it is declared, and
 server-fail sets its bit on both edges.
 
-=====  ==================================================
-Bit    Event
-=====  ==================================================
-0, 1   LOF declared, port 0, port 1
-2, 3   LOM declared, port 0, port 1
-4, 5   LOS declared, port 0, port 1
-6, 7   Server-fail change, port 0, port 1
-8      Ingress buffer overflow (any context)
-9      Egress buffer overflow (any context)
-10     JC error (either port)
-11, 12 FEC uncorrectable codeword, port 0, port 1
-13, 14 Line transmit underrun or overrun, port 0, port 1
-15     Transmit table switch done
-16     PM tick
-=====  ==================================================
+======  ==================================================
+Bit     Event
+======  ==================================================
+0, 1    LOF declared, port 0, port 1
+2, 3    LOM declared, port 0, port 1
+4, 5    LOS declared, port 0, port 1
+6, 7    Server-fail change, port 0, port 1
+8       Ingress buffer overflow (any context)
+9       Egress buffer overflow (any context)
+10      JC error (either port)
+11, 12  FEC uncorrectable codeword, port 0, port 1
+13, 14  Line transmit underrun or overrun, port 0, port 1
+15      Transmit table switch done
+16      PM tick
+======  ==================================================
 
 TABLE_CTRL controls the double-buffered slot and context tables.
 
