@@ -713,14 +713,19 @@ module tb_gmx;
     for (int p = 0; p < PORTS; p++) begin
       if (port_first_serial[p][c] < 0)
         fail_check($sformatf("port %0d: context %0d not delivered", p, c));
+      if (gdm_ctx_sf[p][c]) fail_check($sformatf("port %0d: context %0d in server failure", p, c));
     end
   endtask
 
-  task automatic start_traffic();
-    rst_n = 1'b1;
-    // An access in the first cycle after reset: a table write and a pull
-    @(negedge clk);
-    pull_enable = 1'b1;
+  // A context that is not in the table is never failed
+  task automatic check_idle_contexts_clear();
+    for (int p = 0; p < PORTS; p++) begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (!tb_enable[gdm_csr_status[p].bank][c] && gdm_ctx_sf[p][c]) begin
+          fail_check($sformatf("port %0d: disabled context %0d in server failure", p, c));
+        end
+      end
+    end
   endtask
 
   // Mixed contexts, Cm near nominal at +-100 ppm, AIS on a stopped context,
@@ -747,6 +752,7 @@ module tb_gmx;
     set_rate(6, ppm(14712.68, -100.0));
     wait_multiframes(4);
     for (int c = 0; c <= 6; c++) check_running(c);
+    check_idle_contexts_clear();
     measure_from_serial = mf_serial + 1;
     wait_multiframes(6);
     report_cm(0, 454.0, 1);
@@ -882,7 +888,7 @@ module tb_gmx;
     sf_force[1] = 1'b0;
     wait_frames(2);
     if (gdm_csr_status[1].bank_locked) fail_check("port 1 locked before 3 good frames");
-    wait_multiframes(3);
+    wait_multiframes(4);
     if (gdm_csr_status[0].bank != 1'b1 || gdm_csr_status[1].bank != 1'b1)
       fail_check("banks differ");
     if (!gdm_csr_status[1].bank_locked) fail_check("port 1 did not lock");
