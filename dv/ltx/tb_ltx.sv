@@ -11,6 +11,9 @@ module tb_ltx;
   localparam int SEARCH_FRAMES = 8;
   localparam int RS_VECTORS = 64;
   localparam int TAIL_BEATS = 16;  // beats checked before a restart
+  localparam int STALL_TEST_CYCLES = 100;
+  localparam int LONG_STALL_CYCLES = 600;
+  localparam int STALL_RULE_CYCLES = 64;
   localparam int STARVE_CYCLES = 700;  // long enough for a whole ODU4-AIS frame
 
   // CLOCK AND RESET
@@ -93,7 +96,11 @@ module tb_ltx;
   bit drain_to_frame_start = 0;
   bit first_cycle_access = 0;
   bit bei_phase = 0;
+  int bei_frames = 0;
   int request_maint = -1;
+  int stall_cycle = 0;
+  int last_pull_in_stall = -1;
+  bit flushed_in_stall = 0;
   bit request_reconfig = 0;
   am_back_t back_queue[$];
   am_tti_wr_t tti_queue[$];
@@ -309,8 +316,19 @@ module tb_ltx;
       request_reconfig = 0;
     end
     if (bei_phase) begin
-      send_back(random_back($urandom_range(7) == 0));
-      if ($urandom_range(1) == 1) send_back(random_back(0));
+      bei_frames++;
+      if (bei_frames == 2) begin
+        am_back_t value;
+        value = random_back(0);
+        value.sm_bei = 4'd8;
+        send_back(value);
+        send_back(value);
+      end else if (bei_frames == 3) begin
+        send_back(random_back(1));
+      end else begin
+        send_back(random_back(0));
+        if ($urandom_range(1) == 1) send_back(random_back(0));
+      end
     end
   endtask
 
@@ -549,7 +567,7 @@ module tb_ltx;
     wait_frames(4);
     wait_beat(200);
     force_ready_low = 1;
-    repeat (100) @(posedge clk);
+    repeat (STALL_TEST_CYCLES) @(posedge clk);
     force_ready_low = 0;
     wait_frames(3);
     expect_events(0, 0, "clean run");
@@ -588,6 +606,31 @@ module tb_ltx;
     wait_resumed(3);
     expect_events(0, 1, "overrun");
 
+    // LONG STALL WHILE THE OTHER PORT KEEPS THE MAPPER RUNNING
+    // The FIFO overruns and is flushed, and only the stall rule then keeps the
+    // port from pulling.
+    wait_beat(150);
+    start_recenter_window();
+    force_ready_low = 1;
+    force_feed = 1;
+    stall_cycle = 0;
+    repeat (LONG_STALL_CYCLES) begin
+      @(posedge clk);
+      stall_cycle++;
+      if (ltx_gmx_pull) last_pull_in_stall = stall_cycle;
+      if (overruns == 2) force_feed = 0;
+      if (overruns == 2 && int'(u_dut.fifo_level) == 0) flushed_in_stall = 1;
+    end
+    force_feed = 0;
+    force_ready_low = 0;
+    if (!flushed_in_stall) fail("the FIFO was not flushed during the long stall");
+    // Ready reaches the DUT one cycle after the script lowers it, and the pull is registered.
+    if (last_pull_in_stall > STALL_RULE_CYCLES + 3) begin
+      fail($sformatf("still pulling %0d cycles into a stall", last_pull_in_stall));
+    end
+    wait_resumed(3);
+    expect_events(0, 2, "long stall");
+
     // UNDERRUN: A MAPPER WITH NO WORDS
     wait_beat(100);
     start_recenter_window();
@@ -596,7 +639,7 @@ module tb_ltx;
     repeat (STARVE_CYCLES) @(posedge clk);
     starve = 0;
     wait_resumed(3);
-    expect_events(1, 1, "underrun");
+    expect_events(1, 2, "underrun");
 
     // RESET IN MID TRAFFIC
     wait_beat(300);
@@ -628,7 +671,7 @@ module tb_ltx;
 
     // SUMMARY
     expected_underruns = 1;
-    expected_overruns  = 1;
+    expected_overruns  = 2;
     expect_events(expected_underruns, expected_overruns, "end of test");
     if (frames_exact < 30) fail($sformatf("only %0d frames matched byte for byte", frames_exact));
     if (ais_frames == 0) fail("no whole ODU4-AIS frame seen while recentering");
@@ -659,6 +702,7 @@ module tb_ltx;
       end
     end
     $display("RESULT max_fifo_level %0d", max_level);
+    $display("RESULT last_pull_in_stall_cycle %0d", last_pull_in_stall);
     $display("RESULT cycles %0d", cycle);
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");

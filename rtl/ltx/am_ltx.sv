@@ -171,7 +171,6 @@ module am_ltx
   logic fifo_flush;
   logic fifo_overrun;
   logic fifo_pop;
-  logic [WORD_W-1:0] fifo_index;
   logic [7:0] fifo_mfas;
   logic [WORD_BITS-1:0] fifo_data;
   logic [FIFO_LEVEL_W-1:0] fifo_level;
@@ -190,7 +189,6 @@ module am_ltx
       .overrun (fifo_overrun),
       .pull_q  (ltx_gmx_pull),
       .rd_pop  (fifo_pop),
-      .rd_index(fifo_index),
       .rd_mfas (fifo_mfas),
       .rd_data (fifo_data),
       .level_q (fifo_level)
@@ -209,7 +207,9 @@ module am_ltx
   logic [HALF_BITS-1:0] held_half_q;
 
   assign beat_next   = beat_count_q == BEAT_W'(OTU_BEATS - 1) ? '0 : beat_count_q + 1'b1;
-  assign frame_ready = fifo_level >= FIFO_LEVEL_W'(PREFILL) && fifo_index == '0;
+  // Outside ST_RUN nothing is popped, and a flushed FIFO stores from a word
+  // with index 0 on, so its head is then always a frame start.
+  assign frame_ready = fifo_level >= FIFO_LEVEL_W'(PREFILL);
 
   // A frame restarts as soon as the FIFO holds a frame start, and cuts short
   // the AIS frame in progress. Waiting for our own frame boundary would never

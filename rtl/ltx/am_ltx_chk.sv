@@ -60,6 +60,22 @@ module am_ltx_chk
   a_no_pull_when_disabled :
   assert property (@(posedge clk) disable iff (!rst_n) !enable |=> !ltx_gmx_pull);
 
+  // A port whose gearbox holds ready low for more than 64 cycles stops pulling
+  logic [6:0] ready_low_cycles;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_low_cycles <= '0;
+    end else if (gbx_ltx_ready) begin
+      ready_low_cycles <= '0;
+    end else if (ready_low_cycles != '1) begin
+      ready_low_cycles <= ready_low_cycles + 1'b1;
+    end
+  end
+
+  a_no_pull_when_stalled :
+  assert property (@(posedge clk) disable iff (!rst_n) ready_low_cycles > 7'd65 |-> !ltx_gmx_pull);
+
   // EVENTS
   a_overrun_reported :
   assert property (@(posedge clk) disable iff (!rst_n)

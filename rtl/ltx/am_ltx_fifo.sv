@@ -22,7 +22,6 @@ module am_ltx_fifo
 
     // READ SIDE
     input  logic                 rd_pop,
-    output logic [   WORD_W-1:0] rd_index,
     output logic [          7:0] rd_mfas,
     output logic [WORD_BITS-1:0] rd_data,
     output logic [  LEVEL_W-1:0] level_q
@@ -33,7 +32,6 @@ module am_ltx_fifo
 
   typedef struct packed {
     logic [7:0] mfas;
-    logic [WORD_W-1:0] index;
     logic [WORD_BITS-1:0] data;
   } entry_t;
 
@@ -61,7 +59,7 @@ module am_ltx_fifo
 
   always_ff @(posedge clk) begin
     if (store) begin
-      mem_q[wr_ptr_q] <= '{mfas: wr_word.mfas, index: wr_word.index, data: wr_word.data};
+      mem_q[wr_ptr_q] <= '{mfas: wr_word.mfas, data: wr_word.data};
     end
   end
 
@@ -90,9 +88,8 @@ module am_ltx_fifo
   end
 
   // READ PORT
-  assign rd_index = mem_q[rd_ptr_q].index;
-  assign rd_mfas  = mem_q[rd_ptr_q].mfas;
-  assign rd_data  = mem_q[rd_ptr_q].data;
+  assign rd_mfas = mem_q[rd_ptr_q].mfas;
+  assign rd_data = mem_q[rd_ptr_q].data;
 
   // PULL REQUEST
   // Words asked for in the last PULL_WINDOW cycles are counted as already held,
