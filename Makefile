@@ -14,7 +14,10 @@ MACROS := $(wildcard rtl/sim/fakeram7_*.sv)
 TESTS :=
 include $(sort $(wildcard dv/*/test.mk))
 
-.PHONY: all lint lint-verilator lint-slang test elab clean
+# Synthesis and timing on ASAP7: syn-<unit> for each rtl/am_<unit>.f, synth for the whole block
+include syn/syn.mk
+
+.PHONY: all lint lint-verilator lint-slang test elab synth clean
 
 all: lint test elab
 
@@ -42,6 +45,8 @@ test:
 
 elab:
 	@set -e; for b in $(filter am_top,$(BUILDS)) ; do scripts/elab $$b; done
+
+synth: syn-top
 
 clean:
 	rm -rf $(BUILD)
