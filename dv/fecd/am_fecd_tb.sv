@@ -10,6 +10,7 @@ module am_fecd_tb;
   localparam int unsigned DRAIN_CYCLES = 400;
   localparam int unsigned STATUS_UNCORRECTABLE = 1;
   localparam int unsigned STATUS_OTHER_CODEWORD = 2;
+  localparam int unsigned FAMILY_BOUNDARY = 1;
   localparam int unsigned FAMILY_PARTIAL = 2;
   localparam int unsigned FAMILY_GENERATOR = 3;
 
@@ -198,6 +199,7 @@ module am_fecd_tb;
     int unsigned mismatched[MAX_WEIGHT+1];
     int unsigned uncorrectable_checked;
     int unsigned other_codeword_checked;
+    int unsigned boundary_checked;
     int unsigned partial_checked;
     int unsigned generator_checked;
     longint halves_decoded;
@@ -350,6 +352,7 @@ module am_fecd_tb;
             if (store.status(inst.frame, inst.row, k) == STATUS_OTHER_CODEWORD) begin
               other_codeword_checked++;
             end
+            if (store.family(inst.frame, inst.row, k) == FAMILY_BOUNDARY) boundary_checked++;
             if (store.family(inst.frame, inst.row, k) == FAMILY_PARTIAL) partial_checked++;
             if (store.family(inst.frame, inst.row, k) == FAMILY_GENERATOR) generator_checked++;
           end
@@ -586,6 +589,8 @@ module am_fecd_tb;
     $display("RESULT uncorrectable codewords checked unchanged: %0d", board.uncorrectable_checked);
     $display("RESULT codewords decoded to another codeword as reedsolo does: %0d",
              board.other_codeword_checked);
+    $display("RESULT codewords with errors at row, split-beat and parity boundaries: %0d",
+             board.boundary_checked);
     $display("RESULT 9 of 16 symbols of the alpha^1..alpha^15 word: %0d", board.partial_checked);
     $display("RESULT 9 to 16 symbols of a weight-17 codeword: %0d", board.generator_checked);
     $display("RESULT rows decoded: %0d, back-to-back beats: %0d", board.rows_ended,

@@ -1,4 +1,3 @@
-# RS(255,239) decoder against reedsolo vectors; test-fecd-soak is a longer run outside CI.
 TESTS += test-fecd
 
 FECD_VECTORS := $(BUILD)/fecd
@@ -10,11 +9,11 @@ FECD_VSIM_ARGS := -f dv/fecd/am_fecd_test.f -CFLAGS -O0
 test-fecd:
 	python3 dv/fecd/gen_vectors.py --suite ci --frames 64 --correct-frames 40 --seed 1 \
 	  --out $(FECD_VECTORS)/ci > /dev/null
-	scripts/vsim fecd am_fecd_tb $(FECD_VSIM_ARGS) -- \
+	VSIM_SHARED=fecd scripts/vsim fecd am_fecd_tb $(FECD_VSIM_ARGS) -- \
 	  +vectors=$(FECD_VECTORS)/ci +scenario=ci +correct_frames=40
 
 test-fecd-soak:
 	python3 dv/fecd/gen_vectors.py --suite soak --frames 400 --seed 7 \
 	  --out $(FECD_VECTORS)/soak > /dev/null
-	scripts/vsim fecd-soak am_fecd_tb $(FECD_VSIM_ARGS) -- \
+	VSIM_SHARED=fecd scripts/vsim fecd-soak am_fecd_tb $(FECD_VSIM_ARGS) -- \
 	  +vectors=$(FECD_VECTORS)/soak +scenario=soak
