@@ -1,7 +1,8 @@
 rtl/common/am_pkg.sv
 rtl/tbuf/am_tbuf_pkg.sv
 rtl/common/am_ram_sp.sv
-rtl/tbuf/am_tbuf_step.sv
+rtl/tbuf/am_tbuf_head.sv
+rtl/tbuf/am_tbuf_tail.sv
 rtl/tbuf/am_tbuf_bank.sv
 rtl/tbuf/am_tbuf_tables.sv
 rtl/tbuf/am_tbuf.sv

@@ -67,16 +67,16 @@ module tb_tbuf;
       .clk              (clk),
       .rst_n            (rst_n),
       .ctx_q            (ctx_q),
-      .read_take        (read_take),
-      .read_in_range    (read_in_range),
-      .dst_tbuf_rd_ctx  (dst_tbuf_rd_ctx),
-      .w0_valid_q       (2'(w0_valid_q)),
-      .w0_ctx_q         (14'(w0_ctx_q)),
+      .ctx_ring         (ctx_ring),
+      .ctx_ready        (ctx_ready),
+      .ra_valid_q       (ra_valid_q),
+      .ra_in_range_q    (ra_in_range_q),
+      .ra_ctx_q         (ra_ctx_q),
+      .wa_valid_q       (2'(wa_valid_q)),
+      .wa_ctx_q         (14'(wa_ctx_q)),
       .flush_mask       (flush_mask),
       .queue_count      (queue_count),
       .bank_fwd_hit     (bank_fwd_hit),
-      .s2_hit_q         (s2_hit_q),
-      .s2_bank_q        (s2_bank_q),
       .tbuf_src_wr_ready(tbuf_src_wr_ready[0]),
       .src_tbuf_wr_valid(src_tbuf_wr_valid)
   );
@@ -108,6 +108,8 @@ module tb_tbuf;
   am_ctx_word_t [WRITERS-1:0] pend_word;
   logic flush_pend;
   int flush_pend_ctx;
+  logic read_pend;
+  int read_pend_ctx;
   logic [CTX-1:0] sel_prev;
   logic [CTX-1:0] sel_prev2;
 
@@ -125,15 +127,14 @@ module tb_tbuf;
       model.begin_cycle();
       free_start = model.pool_free;
 
-      // reads, then writes of the last cycle, then flushes
-      if (rd_valid && rd_ready) begin
-        e.hit = model.read(int'(rd_ctx), e.data, e.sof);
-        e.ctx = int'(rd_ctx);
-        e.due = cycle + TBUF_RD_LATENCY;
+      // requests of the last cycle: reads, then writes, then flushes
+      if (read_pend) begin
+        e.hit = model.read(read_pend_ctx, e.data, e.sof);
+        e.ctx = read_pend_ctx;
+        e.due = cycle + TBUF_RD_LATENCY - 1;
         expected.push_back(e);
-      end else if (rd_valid && !rd_ready) begin
-        yields++;
       end
+      if (rd_valid && !rd_ready) yields++;
       for (int w = 0; w < WRITERS; w++) begin
         if (pend_valid[w]) begin
           model.write(int'(pend_word[w].ctx), pend_word[w].data, pend_word[w].sof, w, free_start);
@@ -160,6 +161,8 @@ module tb_tbuf;
       end
       flush_pend = flush_valid;
       flush_pend_ctx = int'(flush_ctx);
+      read_pend = rd_valid && rd_ready;
+      read_pend_ctx = int'(rd_ctx);
       if (!EGRESS && wr_valid[0] && !wr_ready[0]) begin
         stall++;
         if (stall > longest_stall) longest_stall = stall;
@@ -169,6 +172,7 @@ module tb_tbuf;
     end else begin
       pend_valid = '0;
       flush_pend = 1'b0;
+      read_pend  = 1'b0;
       expected.delete();
     end
     sel_prev2 <= sel_prev;
@@ -218,6 +222,23 @@ module tb_tbuf;
       end
     end
   end
+
+  // STALE STAGED WRITES
+  int stale_drops[TBUF_BANKS];
+
+  for (genvar b = 0; b < TBUF_BANKS; b++) begin : g_probe
+    always @(posedge clk) begin
+      if (rst_n && dut.g_bank[b].u_bank.count_q != '0 && dut.g_bank[b].u_bank.head_stale)
+        stale_drops[b]++;
+    end
+  end
+
+  function automatic int stale_total();
+    int total;
+    total = 0;
+    foreach (stale_drops[b]) total += stale_drops[b];
+    return total;
+  endfunction
 
   // WATCHDOG
   int limit;
@@ -349,8 +370,61 @@ module tb_tbuf;
     idle();
     step(4);
     model.reset();
-    for (int c = 0; c < CTX; c++) serial[c] = 0;
+    for (int c = 0; c < CTX; c++) begin
+      serial[c] = 0;
+      overflow_events[c] = 0;
+      model_overflows[c] = 0;
+    end
     rst_n = 1'b1;
+  endtask
+
+  // Single table entries and the bank flip
+  task automatic set_slot(bit table_bank, int s, int c);
+    tbl = '0;
+    tbl.bank = table_bank;
+    tbl.index = SLOT_W'(s);
+    tbl.slot.valid = c >= 0;
+    tbl.slot.ctx = CTX_W'(c < 0 ? 0 : c);
+    tbl_valid = 1'b1;
+    step();
+    tbl_valid = 1'b0;
+  endtask
+
+  task automatic set_ctx(bit table_bank, int c, am_odu_kind_e kind, bit sub, int parent, int count,
+                         int first);
+    tbl = '0;
+    tbl.bank = table_bank;
+    tbl.is_ctx = 1'b1;
+    tbl.index = CTX_W'(c);
+    tbl.cfg.enable = count > 0;
+    tbl.cfg.kind = kind;
+    tbl.cfg.sub = sub;
+    tbl.cfg.parent = CTX_W'(parent);
+    tbl.cfg.slot_count = SLOT_W'(count);
+    tbl.cfg.first_slot = SLOT_W'(first);
+    tbl_valid = 1'b1;
+    step();
+    tbl_valid = 1'b0;
+  endtask
+
+  task automatic flip();
+    bank = !bank;
+    bank_switch = 1'b1;
+    step();
+    bank_switch = 1'b0;
+  endtask
+
+  // Move a context to new pages in the model: it starts empty with a new ring
+  function automatic void model_rebuild(int c, int ring_words);
+    model.flush(c);
+    model.ready[c] = ring_words > 0;
+    model.ring_cap[c] = ring_words;
+    serial[c] = 0;
+  endfunction
+
+  // Write exactly n words to context c
+  task automatic fill_to(int c, int n);
+    for (int k = 0; k < n; k++) drive(EGRESS ? int'(sel[c]) : 0, c, -1);
   endtask
 
   // Random traffic: writes to the write set, reads from the read set
@@ -403,6 +477,7 @@ module tb_tbuf;
     flush_ctx = '0;
     pend_valid = '0;
     flush_pend = 1'b0;
+    read_pend = 1'b0;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "random";
     step(3);
     rst_n = 1'b1;
@@ -445,52 +520,62 @@ module tb_tbuf;
         drain(8);
       end
       "offsets": begin
-        // ctx 0 has one slot; ctx 1..7 take the whole pool
+        // contexts 1 to 7 take the whole pool; contexts 0 and 8 are checked at every head offset
         for (int c = 0; c < CTX; c++) slots_of[c] = 0;
         for (int c = 0; c < 8; c++) slots_of[c] = 1;
+        slots_of[8] = 3;
         configure(1'b0);
-        for (int h = 0; h < 4; h++) begin
-          int overflows_before;
-          // move the head of ctx 0 to word h
-          for (int k = 0; k < h; k++) drive(0, 0, -1);
-          for (int k = 0; k < h; k++) drive(0, -1, 0);
-          // exhaust the pool from other contexts
-          for (int k = 0; k < 7 * 84; k++) drive(0, 1 + k % 7, -1);
-          if (model.pool_free != 0) fail("pool not exhausted");
-          overflows_before = model.overflows;
-          for (int k = 0; k < 20; k++) drive(0, 0, -1);
-          step(2);
-          if (model.overflows != overflows_before) fail("overflow inside the reservation");
-          if (fill[0] != 20) fail("ring does not hold 20 words");
-          drive(0, 0, -1);
-          step(2);
-          if (model.overflows != overflows_before + 1) fail("no overflow past the reservation");
-          drain(8);
-          for (int c = 0; c < 8; c++) begin
+        for (int target = 0; target <= 8; target += 8) begin
+          int words;
+          words = 20 * slots_of[target];
+          for (int h = 0; h < 4; h++) begin
+            int overflows_before;
+            int shift;
+            shift = 4 * (target == 0 ? 2 : 7) + h;
+            // move the head to word h of a page inside the ring
+            for (int k = 0; k < shift; k++) drive(0, target, -1);
+            for (int k = 0; k < shift; k++) drive(0, -1, target);
+            // exhaust the pool from other contexts
+            for (int k = 0; k < 7 * 84; k++) drive(0, 1 + k % 7, -1);
+            if (model.pool_free != 0) fail("pool not exhausted");
+            overflows_before = model.overflows;
+            fill_to(target, words);
+            step(2);
+            if (model.overflows != overflows_before) fail("overflow inside the reservation");
+            if (32'(fill[target]) != words)
+              fail($sformatf("ring of ctx %0d holds %0d words", target, fill[target]));
+            drive(0, target, -1);
+            step(2);
+            if (model.overflows != overflows_before + 1) fail("no overflow past the reservation");
+            drain(9);
+            for (int c = 0; c < 9; c++) begin
+              flush_valid = 1'b1;
+              flush_ctx   = CTX_W'(c);
+              step();
+            end
+            flush_valid = 1'b0;
+            step(4);
+            // pool insertion at head offset h: a full ring, then 9 words in three pool pages
+            for (int k = 0; k < shift; k++) drive(0, target, -1);
+            for (int k = 0; k < shift; k++) drive(0, -1, target);
+            fill_to(target, words + 9);
+            if (model.pool_inserts == 0) fail("no pool page inserted");
+            // the tail rejoins the ring behind the first chain, then starts a second chain
+            for (int k = 0; k < 6; k++) drive(0, target, target);
+            for (int k = 0; k < 7; k++) drive(0, -1, target);
+            for (int k = 0; k < 12; k++) drive(0, target, -1);
+            for (int k = 0; k < 5; k++) drive(0, -1, target);
+            for (int k = 0; k < 9; k++) drive(0, target, -1);
+            drain(9);
             flush_valid = 1'b1;
-            flush_ctx   = CTX_W'(c);
+            flush_ctx   = CTX_W'(target);
             step();
+            flush_valid = 1'b0;
+            step(4);
           end
-          flush_valid = 1'b0;
-          step(4);
-          // pool insertion at head offset h: 20 words in the ring, then 9 in the pool
-          for (int k = 0; k < h; k++) drive(0, 0, -1);
-          for (int k = 0; k < h; k++) drive(0, -1, 0);
-          for (int k = 0; k < 29; k++) drive(0, 0, -1);
-          if (model.pool_inserts == 0) fail("no pool page inserted");
-          // interleave: read some, write more so the tail rejoins the ring behind the chain
-          for (int k = 0; k < 6; k++) drive(0, 0, 0);
-          for (int k = 0; k < 7; k++) drive(0, -1, 0);
-          for (int k = 0; k < 12; k++) drive(0, 0, -1);
-          drain(8);
-          flush_valid = 1'b1;
-          flush_ctx   = '0;
-          step();
-          flush_valid = 1'b0;
-          step(4);
         end
         random_traffic(30000, 75, 60, 2, 0);
-        drain(8);
+        drain(9);
       end
       "aligned": begin
         // every context one slot at the same page offset, then one 80-slot ODUflex
@@ -536,14 +621,156 @@ module tb_tbuf;
         idle();
         drain(16);
       end
+      "switch": begin
+        // contexts 0 to 5 keep their traffic while context 7 moves and context 8 is added
+        int moved_owner[SLOTS];
+        for (int c = 0; c < CTX; c++) slots_of[c] = 0;
+        slots_of[0] = 1;
+        slots_of[1] = 2;
+        slots_of[2] = 1;
+        slots_of[3] = 3;
+        slots_of[4] = 1;
+        slots_of[5] = 2;
+        slots_of[6] = 1;
+        slots_of[7] = 2;
+        configure(1'b1);
+        if (EGRESS) sel = '0;
+        random_traffic(4000, 70, 55, 8, 0);
+        for (int c = 6; c < 8; c++) while (model.count(c) > 0) drive(0, -1, c);
+        fork
+          random_traffic(3000, 75, 55, 6, 0);
+          begin
+            bit shadow;
+            shadow = !bank;
+            for (int s = 0; s < SLOTS; s++) begin
+              moved_owner[s] = -1;
+            end
+            // the interleaved map of configure, with context 7 moved to slots 60 and 61
+            begin
+              int next_slot;
+              int left[8];
+              bit any;
+              next_slot = 0;
+              for (int c = 0; c < 8; c++) left[c] = slots_of[c];
+              do begin
+                any = 0;
+                for (int c = 0; c < 8; c++) begin
+                  if (left[c] > 0) begin
+                    moved_owner[next_slot] = (c == 7) ? -1 : c;
+                    next_slot++;
+                    left[c]--;
+                    any = 1;
+                  end
+                end
+              end while (any);
+            end
+            moved_owner[60] = 7;
+            moved_owner[61] = 7;
+            moved_owner[62] = 8;
+            for (int s = 0; s < SLOTS; s++) set_slot(shadow, s, moved_owner[s]);
+            for (int c = 0; c < CTX; c++) begin
+              int first;
+              int count;
+              first = 0;
+              count = 0;
+              for (int s = SLOTS - 1; s >= 0; s--) begin
+                if (moved_owner[s] == c) begin
+                  first = s;
+                  count++;
+                end
+              end
+              set_ctx(shadow, c, ODUFLEX, 1'b0, 0, count, first);
+            end
+            step(600);
+            flip();
+            model_rebuild(7, 40);
+            model_rebuild(8, 20);
+            slots_of[8] = 1;
+          end
+        join
+        step(8);
+        random_traffic(6000, 65, 55, 9, 0);
+        drain(9);
+      end
+      "sub": begin
+        // AMP sub-tributaries fill their own pages exactly, with no pool page
+        int subs[$];
+        int ring_of[CTX];
+        int inserts_before;
+        bit shadow;
+        shadow = !bank;
+        for (int s = 0; s < SLOTS; s++) begin
+          set_slot(shadow, s, s < 31 ? 10 : s < 39 ? 40 : s < 70 ? 50 : -1);
+        end
+        for (int c = 0; c < CTX; c++) ring_of[c] = 0;
+        for (int c = 0; c < CTX; c++) begin
+          if (c == 10) set_ctx(shadow, c, ODU3, 1'b0, 0, 31, 0);
+          else if (c >= 20 && c < 36) begin
+            set_ctx(shadow, c, ODU1, 1'b1, 10, 1, c - 20);
+            ring_of[c] = 36;
+          end else if (c == 40) set_ctx(shadow, c, ODU2, 1'b0, 0, 8, 31);
+          else if (c >= 41 && c < 45) begin
+            set_ctx(shadow, c, ODU1, 1'b1, 40, 1, c - 41);
+            ring_of[c] = 40;
+          end else if (c == 50) set_ctx(shadow, c, ODU3, 1'b0, 0, 31, 39);
+          else if (c == 51) begin
+            set_ctx(shadow, c, ODU2, 1'b1, 50, 4, 4);
+            ring_of[c] = 152;
+          end else if (c == 52) begin
+            set_ctx(shadow, c, ODU1, 1'b1, 50, 1, 0);
+            ring_of[c] = 36;
+          end else if (c >= 53 && c < 61) begin
+            set_ctx(shadow, c, ODU1, 1'b1, 50, 1, c - 45);
+            ring_of[c] = 36;
+          end else set_ctx(shadow, c, ODU0, 1'b0, 0, 0, 0);
+        end
+        step(600);
+        flip();
+        for (int c = 0; c < CTX; c++) begin
+          model_rebuild(c, ring_of[c]);
+          if (ring_of[c] > 0) subs.push_back(c);
+        end
+        model.pool_free += model.released;
+        model.released = 0;
+        step(2000);
+        if (EGRESS) for (int c = 0; c < CTX; c++) sel[c] = c[0];
+        // carriers hold no pages
+        drive(EGRESS ? 0 : 0, 10, 10);
+        drive(0, 40, 50);
+        inserts_before = model.pool_inserts;
+        for (int k = 0; k < 152; k++) begin
+          foreach (subs[i])
+          if (k < ring_of[subs[i]]) drive(EGRESS ? int'(sel[subs[i]]) : 0, subs[i], -1);
+        end
+        step(4);
+        if (model.pool_inserts != inserts_before) fail("sub-tributary ring took a pool page");
+        foreach (subs[i]) begin
+          if (32'(fill[subs[i]]) != ring_of[subs[i]])
+            fail($sformatf("sub %0d holds %0d words", subs[i], fill[subs[i]]));
+        end
+        drain(CTX);
+        for (int k = 0; k < 20000; k++) begin
+          int c;
+          int r;
+          c = subs[$urandom%subs.size()];
+          r = ($urandom % 100 < 55) ? subs[$urandom%subs.size()] : -1;
+          drive(EGRESS ? int'(sel[c]) : 0, c, r);
+        end
+        drain(CTX);
+      end
       default: $fatal(1, "unknown scenario %s", scenario);
     endcase
 
     idle();
     step(200);
     for (int c = 0; c < CTX; c++) begin
-      if (model_overflows[c] > 0 && overflow_events[c] == 0)
-        fail($sformatf("overflow event missing for ctx %0d", c));
+      if (overflow_events[c] != model_overflows[c])
+        fail($sformatf(
+             "ctx %0d reported %0d overflow events, model %0d",
+             c,
+             overflow_events[c],
+             model_overflows[c]
+             ));
     end
     $display("RESULT reads_checked %0d", reads_checked);
     $display("RESULT writes %0d", writes_done);
@@ -552,6 +779,7 @@ module tb_tbuf;
     $display("RESULT pool_pages_inserted %0d", model.pool_inserts);
     if (!EGRESS) $display("RESULT longest_writer_stall_cycles %0d", longest_stall);
     if (EGRESS) $display("RESULT reader_yields %0d", yields);
+    $display("RESULT stale_writes_dropped %0d", stale_total());
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
     $finish;

@@ -42,26 +42,31 @@ module am_tbuf
   localparam int unsigned PAGES = POOL_BASE + POOL_PAGES;
   localparam int unsigned BANK_DEPTH = PAGES * TBUF_PAGE_WORDS / TBUF_BANKS;
   localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
-
-  // The bank flip is taken from the bank level, so the switch pulse is not needed here
-  logic unused_switch;
-  assign unused_switch = gmx_tbuf_switch;
+  localparam int unsigned BANK_W = $clog2(TBUF_BANKS);
 
   // BANK AND ADDRESS OF A CELL
   // Word w of page p sits in bank (p + w) mod 8, so consecutive words and neighbouring slots at
   // the same offset fall in different banks.
-  function automatic logic [2:0] cell_bank(input logic [TBUF_PAGE_W-1:0] page,
-                                           input logic [1:0] word);
-    return page[2:0] + 3'(word);
-  endfunction
+  typedef struct packed {
+    logic [BANK_W-1:0] bank;
+    logic [7:0] addr;
+  } cell_t;
 
-  function automatic logic [7:0] cell_addr(input logic [TBUF_PAGE_W-1:0] page,
-                                           input logic [1:0] word);
-    return 8'({page[TBUF_PAGE_W-1:3], word});
+  function automatic cell_t locate(input logic [TBUF_PAGE_W-1:0] page, input logic [1:0] word);
+    return '{bank: page[BANK_W-1:0] + BANK_W'(word), addr: {page[TBUF_PAGE_W-1:BANK_W], word}};
   endfunction
 
   function automatic logic [TBUF_PAGE_W-1:0] pool_page(input logic [POOL_W-1:0] index);
     return TBUF_PAGE_W'(POOL_BASE) + TBUF_PAGE_W'(index);
+  endfunction
+
+  function automatic am_tbuf_ctx_t flushed(input logic [GEN_W-1:0] gen, input am_tbuf_pos_t start);
+    am_tbuf_ctx_t result;
+    result = '0;
+    result.gen = gen + 1'b1;
+    result.head_pos = start;
+    result.tail_pos = start;
+    return result;
   endfunction
 
   // TABLES
@@ -69,13 +74,12 @@ module am_tbuf
   am_tbuf_ring_t [CTX_COUNT-1:0] ctx_ring;
   logic [CTX_COUNT-1:0] ctx_ready;
   logic [CTX_COUNT-1:0] table_flush;
-  logic tables_bank;
   logic bank_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bank_q <= 1'b0;
-    end else begin
+    end else if (gmx_tbuf_switch) begin
       bank_q <= gmx_tbuf_bank;
     end
   end
@@ -92,28 +96,25 @@ module am_tbuf
       .slot_link       (slot_link),
       .ctx_ring        (ctx_ring),
       .ctx_ready       (ctx_ready),
-      .ctx_flush       (table_flush),
-      .tables_bank     (tables_bank)
+      .ctx_flush       (table_flush)
   );
 
   // CONTEXT STATE
   am_tbuf_ctx_t [CTX_COUNT-1:0] ctx_q;
   logic [CTX_COUNT-1:0][GEN_W-1:0] ctx_gen;
-  logic [CTX_COUNT-1:0][2:0] head_bank;
+  cell_t [CTX_COUNT-1:0] head_cell;
+  logic [CTX_COUNT-1:0][BANK_W-1:0] head_bank;
 
   always_comb begin
-    for (int c = 0; c < CTX_COUNT; c++) begin
+    for (int unsigned c = 0; c < CTX_COUNT; c++) begin
       ctx_gen[c] = ctx_q[c].gen;
-      if (ctx_q[c].head_pool) begin
-        head_bank[c] = cell_bank(pool_page(ctx_q[c].head_page), ctx_q[c].head_word);
+      if (ctx_q[c].chains != '0 && ctx_q[c].head_gap == '0) begin
+        head_cell[c] = locate(pool_page(ctx_q[c].head_page), ctx_q[c].head_word);
       end else begin
-        head_bank[c] = cell_bank(
-          TBUF_PAGE_W'({ctx_q[c].head_pos.slot, 2'b00}) +
-                                 TBUF_PAGE_W'(ctx_q[c].head_pos.slot) +
-                                 TBUF_PAGE_W'(ctx_q[c].head_pos.part),
-          ctx_q[c].head_pos.word
-        );
+        head_cell[c] = locate(ring_page(ctx_q[c].head_pos.slot, ctx_q[c].head_pos.part),
+                              ctx_q[c].head_pos.word);
       end
+      head_bank[c] = head_cell[c].bank;
     end
   end
 
@@ -121,34 +122,40 @@ module am_tbuf
   logic [POOL_PAGES-1:0] pool_used_q;
   logic [POOL_PAGES-1:0][CTX_W-1:0] pool_owner_q;
   am_tbuf_chain_t [POOL_PAGES-1:0] chain_q;
-  logic [1:0] free_valid;
-  logic [1:0][POOL_W-1:0] free_page;
+  logic [WRITERS-1:0] free_valid;
+  logic [WRITERS-1:0][POOL_W-1:0] free_page;
+  am_tbuf_chain_t read_chain;
 
+  // Writer 0 takes the lowest free page and writer 1 the highest, so they never collide.
   always_comb begin
     free_valid = '0;
     free_page  = '0;
-    for (int p = POOL_PAGES - 1; p >= 0; p--) begin
-      if (!pool_used_q[p]) begin
+    for (int unsigned p = 0; p < POOL_PAGES; p++) begin
+      if (!pool_used_q[p] && !free_valid[0]) begin
         free_valid[0] = 1'b1;
         free_page[0]  = POOL_W'(p);
       end
     end
-    for (int p = POOL_PAGES - 1; p >= 0; p--) begin
-      if (!pool_used_q[p] && POOL_W'(p) != free_page[0]) begin
-        free_valid[1] = 1'b1;
-        free_page[1]  = POOL_W'(p);
+    if (WRITERS > 1) begin
+      for (int unsigned p = 0; p < POOL_PAGES; p++) begin
+        if (!pool_used_q[p]) begin
+          free_page[WRITERS-1] = POOL_W'(p);
+        end
       end
+      free_valid[WRITERS-1] = free_valid[0] && free_page[WRITERS-1] != free_page[0];
     end
   end
 
   // BANK QUEUE OCCUPANCY
+  // A write accepted now reaches its queue two cycles later, so the ingress writer is held off
+  // while any queue could not take two more words.
   logic [TBUF_BANKS-1:0][COUNT_W-1:0] queue_count;
   logic [TBUF_BANKS-1:0] bank_busy;
   logic queue_room;
 
   always_comb begin
     queue_room = 1'b1;
-    for (int b = 0; b < TBUF_BANKS; b++) begin
+    for (int unsigned b = 0; b < TBUF_BANKS; b++) begin
       bank_busy[b] = queue_count[b] != '0;
       if (32'(queue_count[b]) + 2 > QUEUE_DEPTH) begin
         queue_room = 1'b0;
@@ -156,41 +163,72 @@ module am_tbuf
     end
   end
 
-  // WRITE INPUT STAGE
-  logic [WRITERS-1:0] w0_valid_q;
-  logic [WRITERS-1:0][CTX_W-1:0] w0_ctx_q;
-  logic [WRITERS-1:0] w0_sof_q;
-  logic [WRITERS-1:0][DATA_BITS-1:0] w0_data_q;
+  // REQUEST STAGE
+  // Requests are registered together with the state of their context, so the wide context
+  // multiplexer and the pointer update sit in different cycles.
   logic [WRITERS-1:0] write_take;
+  logic read_take;
+  logic read_in_range;
+  logic [CTX_W-1:0] read_ctx;
 
   always_comb begin
-    for (int w = 0; w < PORTS; w++) begin
+    for (int unsigned w = 0; w < PORTS; w++) begin
       tbuf_src_wr_ready[w] = EGRESS ? 1'b1 : (w == 0 && queue_room);
     end
-    for (int w = 0; w < WRITERS; w++) begin
+    for (int unsigned w = 0; w < WRITERS; w++) begin
       write_take[w] = src_tbuf_wr_valid[w] && tbuf_src_wr_ready[w] &&
           32'(src_tbuf_wr_word[w].ctx) < CTX_COUNT;
       if (EGRESS && write_take[w]) begin
         write_take[w] = sel_tbuf_port[src_tbuf_wr_word[w].ctx] == w[0];
       end
     end
+    read_in_range = 32'(dst_tbuf_rd_ctx) < CTX_COUNT;
+    read_ctx = read_in_range ? dst_tbuf_rd_ctx : '0;
+    tbuf_dst_rd_ready = EGRESS ? !(read_in_range && bank_busy[head_bank[read_ctx]]) : 1'b1;
+    read_take = dst_tbuf_rd_valid && tbuf_dst_rd_ready;
   end
+
+  logic [WRITERS-1:0] wa_valid_q;
+  logic [WRITERS-1:0][CTX_W-1:0] wa_ctx_q;
+  logic [WRITERS-1:0] wa_sof_q;
+  logic [WRITERS-1:0][DATA_BITS-1:0] wa_data_q;
+  am_tbuf_ctx_t [WRITERS-1:0] wa_state_q;
+  am_tbuf_ring_t [WRITERS-1:0] wa_ring_q;
+  logic [WRITERS-1:0] wa_ready_q;
+  logic ra_valid_q;
+  logic ra_in_range_q;
+  logic [CTX_W-1:0] ra_ctx_q;
+  am_tbuf_ctx_t ra_state_q;
+  am_tbuf_ring_t ra_ring_q;
+  logic ra_ready_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      w0_valid_q <= '0;
+      wa_valid_q <= '0;
+      ra_valid_q <= 1'b0;
     end else begin
-      w0_valid_q <= write_take;
+      wa_valid_q <= write_take;
+      ra_valid_q <= read_take;
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int w = 0; w < WRITERS; w++) begin
+    for (int unsigned w = 0; w < WRITERS; w++) begin
       if (write_take[w]) begin
-        w0_ctx_q[w]  <= src_tbuf_wr_word[w].ctx;
-        w0_sof_q[w]  <= src_tbuf_wr_word[w].sof;
-        w0_data_q[w] <= src_tbuf_wr_word[w].data[DATA_BITS-1:0];
+        wa_ctx_q[w]   <= src_tbuf_wr_word[w].ctx;
+        wa_sof_q[w]   <= src_tbuf_wr_word[w].sof;
+        wa_data_q[w]  <= src_tbuf_wr_word[w].data[DATA_BITS-1:0];
+        wa_state_q[w] <= ctx_q[src_tbuf_wr_word[w].ctx];
+        wa_ring_q[w]  <= ctx_ring[src_tbuf_wr_word[w].ctx];
+        wa_ready_q[w] <= ctx_ready[src_tbuf_wr_word[w].ctx];
       end
+    end
+    if (read_take) begin
+      ra_in_range_q <= read_in_range;
+      ra_ctx_q <= read_ctx;
+      ra_state_q <= ctx_q[read_ctx];
+      ra_ring_q <= ctx_ring[read_ctx];
+      ra_ready_q <= ctx_ready[read_ctx] && read_in_range;
     end
   end
 
@@ -217,149 +255,173 @@ module am_tbuf
 
   assign flush_mask = flush_q | table_flush;
 
-  // READ STEP
-  logic read_take;
-  logic read_in_range;
-  logic [CTX_W-1:0] read_ctx;
-  am_tbuf_ctx_t read_state;
-  logic read_underflow;
-  logic read_pool;
-  logic [TBUF_PAGE_W-1:0] read_page;
-  logic [1:0] read_word;
-  logic release_valid;
-  logic [POOL_W-1:0] release_page;
+  // BYPASS
+  // The registered state is one cycle old. A context flushed or stepped in the last cycle takes
+  // the value written then instead.
+  logic [CTX_COUNT-1:0] flush_last_q;
+  logic read_last_q;
+  logic [CTX_W-1:0] read_last_ctx_q;
+  am_tbuf_ctx_t read_last_state_q;
+  logic [WRITERS-1:0] write_last_q;
+  logic [WRITERS-1:0][CTX_W-1:0] write_last_ctx_q;
+  am_tbuf_ctx_t [WRITERS-1:0] write_last_state_q;
+
+  function automatic am_tbuf_ctx_t bypass(
+      input logic [CTX_W-1:0] ctx, input am_tbuf_ctx_t state, input am_tbuf_pos_t start,
+      input logic [CTX_COUNT-1:0] flush_last, input logic read_last,
+      input logic [CTX_W-1:0] read_last_ctx, input am_tbuf_ctx_t read_last_state,
+      input logic [WRITERS-1:0] write_last, input logic [WRITERS-1:0][CTX_W-1:0] write_last_ctx,
+      input am_tbuf_ctx_t [WRITERS-1:0] write_last_state);
+    am_tbuf_ctx_t result;
+    result = state;
+    if (read_last && read_last_ctx == ctx) begin
+      result = read_last_state;
+    end
+    for (int unsigned w = 0; w < WRITERS; w++) begin
+      if (write_last[w] && write_last_ctx[w] == ctx) begin
+        result = write_last_state[w];
+      end
+    end
+    if (flush_last[ctx]) begin
+      result = flushed(state.gen, start);
+    end
+    return result;
+  endfunction
+
+  am_tbuf_ctx_t read_base;
+  am_tbuf_ctx_t [WRITERS-1:0] write_base;
 
   always_comb begin
-    read_in_range = 32'(dst_tbuf_rd_ctx) < CTX_COUNT;
-    read_ctx = read_in_range ? dst_tbuf_rd_ctx : '0;
-    tbuf_dst_rd_ready = EGRESS ? !(read_in_range && bank_busy[head_bank[read_ctx]]) : 1'b1;
-    read_take = dst_tbuf_rd_valid && tbuf_dst_rd_ready;
+    read_base = bypass(
+      ra_ctx_q,
+      ra_state_q,
+      ra_ring_q.start,
+      flush_last_q,
+      read_last_q,
+      read_last_ctx_q,
+      read_last_state_q,
+      write_last_q,
+      write_last_ctx_q,
+      write_last_state_q
+    );
+    for (int unsigned w = 0; w < WRITERS; w++) begin
+      write_base[w] = bypass(
+        wa_ctx_q[w],
+        wa_state_q[w],
+        wa_ring_q[w].start,
+        flush_last_q,
+        read_last_q,
+        read_last_ctx_q,
+        read_last_state_q,
+        write_last_q,
+        write_last_ctx_q,
+        write_last_state_q
+      );
+    end
   end
 
-  am_tbuf_step #(
-      .SLOT_COUNT(SLOT_COUNT),
-      .CAP_PAGES (CAP_PAGES)
-  ) u_read_step (
-      .ctx_state        (ctx_q[read_ctx]),
-      .ctx_ring         (ctx_ring[read_ctx]),
-      .ctx_ready        (ctx_ready[read_ctx] && read_in_range),
-      .slot_link        (slot_link),
-      .head_chain       (chain_q[ctx_q[read_ctx].head_page]),
-      .do_read          (read_take),
-      .do_write         (1'b0),
-      .write_sof        (1'b0),
-      .pool_free_valid  (1'b0),
-      .pool_free_page   ('0),
-      .step_state       (read_state),
-      .read_underflow   (read_underflow),
-      .read_pool        (read_pool),
-      .read_page        (read_page),
-      .read_word        (read_word),
-      .release_valid    (release_valid),
-      .release_page     (release_page),
-      .write_valid      (),
-      .write_pool       (),
-      .write_page       (),
-      .write_word       (),
-      .write_gen        (),
-      .write_overflow   (),
-      .write_recenter   (),
-      .alloc_valid      (),
-      .chain_write_valid(),
-      .chain_write_page (),
-      .chain_write_link (),
-      .chain_write_split()
+  always_comb begin
+    read_chain = '0;
+    if (32'(read_base.head_page) < POOL_PAGES) begin
+      read_chain = chain_q[read_base.head_page];
+    end
+  end
+
+  // READ STEP
+  am_tbuf_ctx_t  read_state;
+  am_tbuf_read_t read_result;
+
+  am_tbuf_head #(
+      .SLOT_COUNT(SLOT_COUNT)
+  ) u_head (
+      .ctx_state (read_base),
+      .ctx_ring  (ra_ring_q),
+      .ctx_ready (ra_ready_q),
+      .slot_link (slot_link),
+      .head_chain(read_chain),
+      .do_read   (ra_valid_q),
+      .head_state(read_state),
+      .head_read (read_result)
   );
 
   // WRITE STEPS
-  // A write step also applies a read of the same context in the same cycle, read first.
+  // A write to the context read in the same cycle starts from the state after the read.
+  am_tbuf_ctx_t [WRITERS-1:0] write_start;
   am_tbuf_ctx_t [WRITERS-1:0] write_state;
-  logic [WRITERS-1:0] write_valid;
-  logic [WRITERS-1:0] write_pool;
-  logic [WRITERS-1:0][TBUF_PAGE_W-1:0] write_page;
-  logic [WRITERS-1:0][1:0] write_word;
-  logic [WRITERS-1:0][GEN_W-1:0] write_gen;
-  logic [WRITERS-1:0] write_overflow;
-  logic [WRITERS-1:0] write_recenter;
-  logic [WRITERS-1:0] alloc_valid;
-  logic [WRITERS-1:0] chain_write_valid;
-  logic [WRITERS-1:0][POOL_W-1:0] chain_write_page;
-  logic [WRITERS-1:0] chain_write_link;
-  am_tbuf_split_t [WRITERS-1:0] chain_write_split;
+  am_tbuf_write_t [WRITERS-1:0] write_result;
   logic [WRITERS-1:0] write_with_read;
 
-  for (genvar w = 0; w < WRITERS; w++) begin : g_write_step
-    assign write_with_read[w] = read_take && read_in_range && dst_tbuf_rd_ctx == w0_ctx_q[w];
+  for (genvar w = 0; w < WRITERS; w++) begin : g_tail
+    assign write_with_read[w] = ra_valid_q && ra_in_range_q && ra_ctx_q == wa_ctx_q[w];
+    assign write_start[w] = write_with_read[w] ? read_state : write_base[w];
 
-    am_tbuf_step #(
+    am_tbuf_tail #(
         .SLOT_COUNT(SLOT_COUNT),
         .CAP_PAGES (CAP_PAGES)
-    ) u_write_step (
-        .ctx_state        (ctx_q[w0_ctx_q[w]]),
-        .ctx_ring         (ctx_ring[w0_ctx_q[w]]),
-        .ctx_ready        (ctx_ready[w0_ctx_q[w]]),
-        .slot_link        (slot_link),
-        .head_chain       (chain_q[ctx_q[w0_ctx_q[w]].head_page]),
-        .do_read          (write_with_read[w]),
-        .do_write         (w0_valid_q[w]),
-        .write_sof        (w0_sof_q[w]),
-        .pool_free_valid  (free_valid[w]),
-        .pool_free_page   (free_page[w]),
-        .step_state       (write_state[w]),
-        .read_underflow   (),
-        .read_pool        (),
-        .read_page        (),
-        .read_word        (),
-        .release_valid    (),
-        .release_page     (),
-        .write_valid      (write_valid[w]),
-        .write_pool       (write_pool[w]),
-        .write_page       (write_page[w]),
-        .write_word       (write_word[w]),
-        .write_gen        (write_gen[w]),
-        .write_overflow   (write_overflow[w]),
-        .write_recenter   (write_recenter[w]),
-        .alloc_valid      (alloc_valid[w]),
-        .chain_write_valid(chain_write_valid[w]),
-        .chain_write_page (chain_write_page[w]),
-        .chain_write_link (chain_write_link[w]),
-        .chain_write_split(chain_write_split[w])
+    ) u_tail (
+        .ctx_state      (write_start[w]),
+        .ctx_ring       (wa_ring_q[w]),
+        .ctx_ready      (wa_ready_q[w]),
+        .slot_link      (slot_link),
+        .do_write       (wa_valid_q[w]),
+        .write_sof      (wa_sof_q[w]),
+        .pool_free_valid(free_valid[w]),
+        .pool_free_page (free_page[w]),
+        .tail_state     (write_state[w]),
+        .tail_write     (write_result[w])
     );
   end
 
   // STATE UPDATE
+  logic read_commit;
+  logic [WRITERS-1:0] write_commit;
   logic [CTX_COUNT-1:0] release_mask;
 
   always_comb begin
+    read_commit  = ra_valid_q && ra_in_range_q && !flush_mask[ra_ctx_q];
     release_mask = flush_mask;
-    for (int w = 0; w < WRITERS; w++) begin
-      if (w0_valid_q[w] && write_recenter[w]) begin
-        release_mask[w0_ctx_q[w]] = 1'b1;
+    for (int unsigned w = 0; w < WRITERS; w++) begin
+      write_commit[w] = wa_valid_q[w] && !flush_mask[wa_ctx_q[w]];
+      if (wa_valid_q[w] && write_result[w].recenter) begin
+        release_mask[wa_ctx_q[w]] = 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctx_q <= '0;
+      for (int unsigned c = 0; c < CTX_COUNT; c++) begin
+        ctx_q[c] <= '0;
+      end
+      flush_last_q <= '0;
+      read_last_q <= 1'b0;
+      read_last_ctx_q <= '0;
+      read_last_state_q <= '0;
+      write_last_q <= '0;
+      write_last_ctx_q <= '0;
+      write_last_state_q <= '0;
     end else begin
-      for (int c = 0; c < CTX_COUNT; c++) begin
+      for (int unsigned c = 0; c < CTX_COUNT; c++) begin
         if (flush_mask[c]) begin
-          ctx_q[c] <= '0;
-          ctx_q[c].gen <= ctx_q[c].gen + 1'b1;
-          ctx_q[c].head_pos <= ctx_ring[c].start;
-          ctx_q[c].tail_pos <= ctx_ring[c].start;
+          ctx_q[c] <= flushed(ctx_q[c].gen, ctx_ring[c].start);
         end else begin
-          if (read_take && read_in_range && dst_tbuf_rd_ctx == CTX_W'(c)) begin
+          if (read_commit && ra_ctx_q == CTX_W'(c)) begin
             ctx_q[c] <= read_state;
           end
-          for (int w = 0; w < WRITERS; w++) begin
-            if (w0_valid_q[w] && w0_ctx_q[w] == CTX_W'(c)) begin
+          for (int unsigned w = 0; w < WRITERS; w++) begin
+            if (write_commit[w] && wa_ctx_q[w] == CTX_W'(c)) begin
               ctx_q[c] <= write_state[w];
             end
           end
         end
       end
+      flush_last_q <= flush_mask;
+      read_last_q <= read_commit;
+      read_last_ctx_q <= ra_ctx_q;
+      read_last_state_q <= read_state;
+      write_last_q <= write_commit;
+      write_last_ctx_q <= wa_ctx_q;
+      write_last_state_q <= write_state;
     end
   end
 
@@ -370,31 +432,29 @@ module am_tbuf
       pool_owner_q <= '0;
       chain_q      <= '0;
     end else begin
-      for (int p = 0; p < POOL_PAGES; p++) begin
+      for (int unsigned p = 0; p < POOL_PAGES; p++) begin
         if (pool_used_q[p] && release_mask[pool_owner_q[p]]) begin
           pool_used_q[p] <= 1'b0;
-          chain_q[p] <= '0;
         end
       end
-      if (release_valid) begin
-        pool_used_q[release_page] <= 1'b0;
-        chain_q[release_page] <= '0;
+      if (read_commit && read_result.release_valid) begin
+        pool_used_q[read_result.release_page] <= 1'b0;
       end
-      for (int w = 0; w < WRITERS; w++) begin
-        if (w0_valid_q[w] && !release_mask[w0_ctx_q[w]]) begin
-          if (chain_write_valid[w]) begin
-            if (chain_write_link[w]) begin
-              chain_q[chain_write_page[w]].link_valid <= 1'b1;
-              chain_q[chain_write_page[w]].link <= free_page[w];
-            end else begin
-              chain_q[chain_write_page[w]].split_valid <= 1'b1;
-              chain_q[chain_write_page[w]].split_pos   <= chain_write_split[w].pos;
-              chain_q[chain_write_page[w]].split_first <= chain_write_split[w].first;
-            end
+      for (int unsigned w = 0; w < WRITERS; w++) begin
+        if (write_commit[w] && !write_result[w].recenter) begin
+          if (write_result[w].chain_valid && write_result[w].chain_link) begin
+            chain_q[write_result[w].chain_page].link_valid <= 1'b1;
+            chain_q[write_result[w].chain_page].link <= free_page[w];
           end
-          if (alloc_valid[w]) begin
+          if (write_result[w].chain_valid && !write_result[w].chain_link) begin
+            chain_q[write_result[w].chain_page].chain_valid <= 1'b1;
+            chain_q[write_result[w].chain_page].chain_first <= free_page[w];
+            chain_q[write_result[w].chain_page].chain_gap   <= write_result[w].chain_gap;
+          end
+          if (write_result[w].alloc) begin
             pool_used_q[free_page[w]]  <= 1'b1;
-            pool_owner_q[free_page[w]] <= w0_ctx_q[w];
+            pool_owner_q[free_page[w]] <= wa_ctx_q[w];
+            chain_q[free_page[w]]      <= '0;
           end
         end
       end
@@ -405,91 +465,73 @@ module am_tbuf
   logic [TBUF_BANKS-1:0][WRITERS-1:0] enq_valid;
   am_tbuf_tag_t [WRITERS-1:0] enq_tag;
   logic [WRITERS-1:0][TBUF_PAGE_W-1:0] enq_page;
+  cell_t [WRITERS-1:0] enq_cell;
 
   always_comb begin
     enq_valid = '0;
-    for (int w = 0; w < WRITERS; w++) begin
-      enq_page[w] = write_pool[w] ? pool_page(POOL_W'(write_page[w])) : write_page[w];
-      enq_tag[w] = '{
-          addr: cell_addr(enq_page[w], write_word[w]),
-          ctx: w0_ctx_q[w],
-          gen: write_gen[w],
-          sof: w0_sof_q[w]
-      };
-      if (w0_valid_q[w] && write_valid[w] && !flush_mask[w0_ctx_q[w]]) begin
-        enq_valid[cell_bank(enq_page[w], write_word[w])][w] = 1'b1;
+    for (int unsigned w = 0; w < WRITERS; w++) begin
+      enq_page[w] = write_result[w].pool ? pool_page(POOL_W'(write_result[w].page)) :
+          write_result[w].page;
+      enq_cell[w] = locate(enq_page[w], write_result[w].word);
+      enq_tag[w] = '{addr: enq_cell[w].addr, ctx: wa_ctx_q[w], gen: write_result[w].gen};
+      if (write_commit[w] && write_result[w].valid) begin
+        enq_valid[enq_cell[w].bank][w] = 1'b1;
       end
     end
   end
 
   // READ PIPELINE
-  // Stage 1 holds the cell, stage 2 reads the bank and looks up staged writes, stage 3 selects
-  // between the RAM and the forwarded word, and the output register follows.
+  // Stage 1 reads the bank and looks up its staging queue, stage 2 selects between the RAM and
+  // the forwarded word, and the output register follows.
+  logic [TBUF_PAGE_W-1:0] read_cell_page;
   logic s1_valid_q;
   logic s1_hit_q;
-  logic [2:0] s1_bank_q;
+  logic [BANK_W-1:0] s1_bank_q;
   am_tbuf_tag_t s1_tag_q;
   logic s2_valid_q;
   logic s2_hit_q;
-  logic [2:0] s2_bank_q;
-  am_tbuf_tag_t s2_tag_q;
-  logic s3_valid_q;
-  logic s3_hit_q;
-  logic [2:0] s3_bank_q;
-  logic [CTX_W-1:0] s3_ctx_q;
-  logic s3_fwd_q;
-  logic [DATA_BITS-1:0] s3_fwd_data_q;
-  logic s3_fwd_sof_q;
+  logic [BANK_W-1:0] s2_bank_q;
+  logic [CTX_W-1:0] s2_ctx_q;
+  logic s2_fwd_q;
+  logic [DATA_BITS-1:0] s2_fwd_data_q;
+  logic s2_fwd_sof_q;
 
-  logic [TBUF_PAGE_W-1:0] read_cell_page;
   logic [TBUF_BANKS-1:0] bank_fwd_hit;
   logic [TBUF_BANKS-1:0][DATA_BITS-1:0] bank_fwd_data;
   logic [TBUF_BANKS-1:0] bank_fwd_sof;
   logic [TBUF_BANKS-1:0][DATA_BITS-1:0] bank_ram_data;
   logic [TBUF_BANKS-1:0] bank_ram_sof;
 
-  assign read_cell_page = read_pool ? pool_page(POOL_W'(read_page)) : read_page;
+  cell_t read_cell;
+
+  always_comb begin
+    read_cell_page = read_result.pool ? pool_page(POOL_W'(read_result.page)) : read_result.page;
+    read_cell = locate(read_cell_page, read_result.word);
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_valid_q <= 1'b0;
-      s2_valid_q <= 1'b0;
-      s3_valid_q <= 1'b0;
       s1_hit_q   <= 1'b0;
+      s2_valid_q <= 1'b0;
       s2_hit_q   <= 1'b0;
-      s3_hit_q   <= 1'b0;
     end else begin
-      s1_valid_q <= read_take;
-      s1_hit_q   <= read_take && !read_underflow;
+      s1_valid_q <= ra_valid_q;
+      s1_hit_q   <= ra_valid_q && !read_result.underflow;
       s2_valid_q <= s1_valid_q;
       s2_hit_q   <= s1_hit_q;
-      s3_valid_q <= s2_valid_q;
-      s3_hit_q   <= s2_hit_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    s1_bank_q <= cell_bank(read_cell_page, read_word);
-    s1_tag_q <= '{
-        addr: cell_addr(read_cell_page, read_word),
-        ctx: dst_tbuf_rd_ctx,
-        gen: ctx_q[read_ctx].gen,
-        sof: 1'b0
-    };
+    s1_bank_q <= read_cell.bank;
+    s1_tag_q <= '{addr: read_cell.addr, ctx: ra_ctx_q, gen: read_base.gen};
     s2_bank_q <= s1_bank_q;
-    s2_tag_q <= s1_tag_q;
-    s3_bank_q <= s2_bank_q;
-    s3_ctx_q <= s2_tag_q.ctx;
-    s3_fwd_q <= bank_fwd_hit[s2_bank_q];
-    s3_fwd_data_q <= bank_fwd_data[s2_bank_q];
-    s3_fwd_sof_q <= bank_fwd_sof[s2_bank_q];
+    s2_ctx_q <= s1_tag_q.ctx;
+    s2_fwd_q <= bank_fwd_hit[s1_bank_q];
+    s2_fwd_data_q <= bank_fwd_data[s1_bank_q];
+    s2_fwd_sof_q <= bank_fwd_sof[s1_bank_q];
   end
-
-  logic [1:0] keep_valid;
-  am_tbuf_tag_t [1:0] keep_tag;
-
-  assign keep_valid = {s2_hit_q, s1_hit_q};
-  assign keep_tag   = {s2_tag_q, s1_tag_q};
 
   for (genvar b = 0; b < TBUF_BANKS; b++) begin : g_bank
     am_tbuf_bank #(
@@ -503,12 +545,11 @@ module am_tbuf
         .rst_n      (rst_n),
         .enq_valid  (enq_valid[b]),
         .enq_tag    (enq_tag),
-        .enq_data   (w0_data_q),
-        .read_valid (s2_hit_q && s2_bank_q == 3'(b)),
-        .read_tag   (s2_tag_q),
+        .enq_sof    (wa_sof_q),
+        .enq_data   (wa_data_q),
+        .read_valid (s1_hit_q && 32'(s1_bank_q) == b),
+        .read_tag   (s1_tag_q),
         .ctx_gen    (ctx_gen),
-        .keep_valid (keep_valid),
-        .keep_tag   (keep_tag),
         .fwd_hit    (bank_fwd_hit[b]),
         .fwd_data   (bank_fwd_data[b]),
         .fwd_sof    (bank_fwd_sof[b]),
@@ -523,38 +564,57 @@ module am_tbuf
     if (!rst_n) begin
       tbuf_dst_rd_valid <= 1'b0;
     end else begin
-      tbuf_dst_rd_valid <= s3_valid_q;
+      tbuf_dst_rd_valid <= s2_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
     tbuf_dst_rd_word <= '0;
-    tbuf_dst_rd_word.ctx <= s3_ctx_q;
-    if (s3_hit_q) begin
-      tbuf_dst_rd_word.sof <= s3_fwd_q ? s3_fwd_sof_q : bank_ram_sof[s3_bank_q];
-      tbuf_dst_rd_word.data[DATA_BITS-1:0] <= s3_fwd_q ? s3_fwd_data_q : bank_ram_data[s3_bank_q];
+    tbuf_dst_rd_word.ctx <= s2_ctx_q;
+    if (s2_hit_q) begin
+      tbuf_dst_rd_word.sof <= s2_fwd_q ? s2_fwd_sof_q : bank_ram_sof[s2_bank_q];
+      tbuf_dst_rd_word.data[DATA_BITS-1:0] <= s2_fwd_q ? s2_fwd_data_q : bank_ram_data[s2_bank_q];
     end
   end
 
   // FILL
   always_comb begin
-    for (int c = 0; c < CTX_COUNT; c++) begin
+    for (int unsigned c = 0; c < CTX_COUNT; c++) begin
       tbuf_dst_fill[c] = ctx_q[c].count;
     end
   end
 
   // EVENTS
+  // Pending events are served round robin, one context a cycle, so each waits at most CTX_COUNT
+  // cycles. A context overflows again only after it recenters at its next frame start and refills
+  // its ring, which takes longer for any LO ODU frame, so overflow events are not merged.
+  // Underflows of one context merge while pending.
   logic [CTX_COUNT-1:0] overflow_q;
   logic [CTX_COUNT-1:0] underflow_q;
+  logic [CTX_W-1:0] event_next_q;
+  logic [CTX_COUNT-1:0] event_pending;
+  logic [CTX_COUNT-1:0] event_ahead;
   logic event_valid;
+  logic event_found;
   logic [CTX_W-1:0] event_ctx;
 
   always_comb begin
-    event_valid = 1'b0;
+    event_pending = overflow_q | underflow_q;
+    for (int unsigned c = 0; c < CTX_COUNT; c++) begin
+      event_ahead[c] = event_pending[c] && CTX_W'(c) >= event_next_q;
+    end
+    event_valid = event_pending != '0;
+    event_found = 1'b0;
     event_ctx   = '0;
-    for (int c = CTX_COUNT - 1; c >= 0; c--) begin
-      if (overflow_q[c] || underflow_q[c]) begin
-        event_valid = 1'b1;
+    for (int unsigned c = 0; c < CTX_COUNT; c++) begin
+      if (event_ahead[c] && !event_found) begin
+        event_found = 1'b1;
+        event_ctx   = CTX_W'(c);
+      end
+    end
+    for (int unsigned c = 0; c < CTX_COUNT; c++) begin
+      if (event_pending[c] && !event_found) begin
+        event_found = 1'b1;
         event_ctx   = CTX_W'(c);
       end
     end
@@ -564,6 +624,7 @@ module am_tbuf
     if (!rst_n) begin
       overflow_q <= '0;
       underflow_q <= '0;
+      event_next_q <= '0;
       tbuf_csr_evt_valid <= 1'b0;
       tbuf_csr_evt <= '0;
     end else begin
@@ -574,22 +635,19 @@ module am_tbuf
           ctx: event_ctx
       };
       if (event_valid) begin
-        overflow_q[event_ctx]  <= 1'b0;
+        overflow_q[event_ctx] <= 1'b0;
         underflow_q[event_ctx] <= 1'b0;
+        event_next_q <= event_ctx + 1'b1;
       end
-      for (int w = 0; w < WRITERS; w++) begin
-        if (w0_valid_q[w] && write_overflow[w] && !flush_mask[w0_ctx_q[w]]) begin
-          overflow_q[w0_ctx_q[w]] <= 1'b1;
+      for (int unsigned w = 0; w < WRITERS; w++) begin
+        if (write_commit[w] && write_result[w].overflow) begin
+          overflow_q[wa_ctx_q[w]] <= 1'b1;
         end
       end
-      if (read_take && read_underflow && read_in_range) begin
-        underflow_q[read_ctx] <= 1'b1;
+      if (ra_valid_q && ra_in_range_q && read_result.underflow) begin
+        underflow_q[ra_ctx_q] <= 1'b1;
       end
     end
   end
-
-  // Out-of-range reads are answered but cannot be named in an event
-  logic unused_tables_bank;
-  assign unused_tables_bank = tables_bank;
 
 endmodule

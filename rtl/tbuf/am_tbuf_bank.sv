@@ -15,13 +15,12 @@ module am_tbuf_bank
 
     input logic         [WRITERS-1:0]                enq_valid,
     input am_tbuf_tag_t [WRITERS-1:0]                enq_tag,
+    input logic         [WRITERS-1:0]                enq_sof,
     input logic         [WRITERS-1:0][DATA_BITS-1:0] enq_data,
 
     input logic                                    read_valid,
     input am_tbuf_tag_t                            read_tag,
     input logic         [CTX_COUNT-1:0][GEN_W-1:0] ctx_gen,
-    input logic         [          1:0]            keep_valid,
-    input am_tbuf_tag_t [          1:0]            keep_tag,
 
     output logic                 fwd_hit,
     output logic [DATA_BITS-1:0] fwd_data,
@@ -32,79 +31,89 @@ module am_tbuf_bank
 );
 
   localparam int unsigned ADDR_W = $clog2(DEPTH);
+  localparam int unsigned WRITERS_W = $clog2(WRITERS + 1);
+  localparam int unsigned INDEX_W = $clog2(QUEUE_DEPTH);
 
   am_tbuf_tag_t [QUEUE_DEPTH-1:0] tag_q;
+  logic [QUEUE_DEPTH-1:0] sof_q;
   logic [QUEUE_DEPTH-1:0][DATA_BITS-1:0] data_q;
   logic [COUNT_W-1:0] count_q;
+  logic [WRITERS_W-1:0] fresh_q;  // entries added at the last edge
 
   // RETIRE
-  // A stale entry still wanted by a read accepted before its flush is written, since a newer
-  // write to the same address always sits behind it in this queue.
+  // A read takes the RAM, so only a stale entry leaves the queue in a read cycle. Stale entries
+  // are dropped unwritten because their page may already belong to someone else.
   logic head_stale;
-  logic head_kept;
   logic retire;
   logic retire_write;
 
   always_comb begin
-    head_kept = 1'b0;
-    for (int k = 0; k < 2; k++) begin
-      if (keep_valid[k] && keep_tag[k].ctx == tag_q[0].ctx && keep_tag[k].gen == tag_q[0].gen) begin
-        head_kept = 1'b1;
-      end
-    end
     head_stale = 1'b1;
     if (32'(tag_q[0].ctx) < CTX_COUNT) begin
       head_stale = ctx_gen[tag_q[0].ctx] != tag_q[0].gen;
     end
-    head_stale = head_stale && !head_kept;
     retire = count_q != '0 && (head_stale || !read_valid);
     retire_write = retire && !head_stale;
   end
 
   // QUEUE
-  logic [COUNT_W-1:0] base;
+  logic [  COUNT_W-1:0] base;
+  logic [WRITERS_W-1:0] enq_count;
 
   always_comb begin
     base = count_q - COUNT_W'(retire);
+    enq_count = '0;
+    for (int unsigned w = 0; w < WRITERS; w++) begin
+      enq_count = enq_count + {{(WRITERS_W - 1) {1'b0}}, enq_valid[w]};
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= '0;
+      fresh_q <= '0;
     end else begin
-      count_q <= base + COUNT_W'($countones(enq_valid));
+      count_q <= base + COUNT_W'(enq_count);
+      fresh_q <= enq_count;
     end
   end
 
   always_ff @(posedge clk) begin
     logic [COUNT_W-1:0] slot;
     if (retire) begin
-      for (int k = 0; k < QUEUE_DEPTH - 1; k++) begin
+      for (int unsigned k = 0; k < QUEUE_DEPTH - 1; k++) begin
         tag_q[k]  <= tag_q[k+1];
+        sof_q[k]  <= sof_q[k+1];
         data_q[k] <= data_q[k+1];
       end
     end
     slot = base;
-    for (int w = 0; w < WRITERS; w++) begin
+    for (int unsigned w = 0; w < WRITERS; w++) begin
       if (enq_valid[w] && 32'(slot) < QUEUE_DEPTH) begin
-        tag_q[slot]  <= enq_tag[w];
-        data_q[slot] <= enq_data[w];
+        tag_q[INDEX_W'(slot)]  <= enq_tag[w];
+        sof_q[INDEX_W'(slot)]  <= enq_sof[w];
+        data_q[INDEX_W'(slot)] <= enq_data[w];
         slot = slot + 1'b1;
       end
     end
   end
 
   // FORWARD
+  // Entries added at the last edge were stepped after the read, so they may hold a newer word for
+  // the same cell and are left out.
+  logic [COUNT_W-1:0] visible;
+
   always_comb begin
+    visible  = count_q - COUNT_W'(fresh_q);
     fwd_hit  = 1'b0;
     fwd_data = '0;
     fwd_sof  = 1'b0;
-    for (int k = 0; k < QUEUE_DEPTH; k++) begin
-      if (COUNT_W'(k) < count_q && tag_q[k].addr == read_tag.addr && tag_q[k].ctx == read_tag.ctx &&
-          tag_q[k].gen == read_tag.gen) begin
+    for (int unsigned k = 0; k < QUEUE_DEPTH; k++) begin
+      if (COUNT_W'(k) < visible && tag_q[k].addr == read_tag.addr &&
+          tag_q[k].ctx == read_tag.ctx && tag_q[k].gen == read_tag.gen) begin
         fwd_hit  = 1'b1;
         fwd_data = data_q[k];
-        fwd_sof  = tag_q[k].sof;
+        fwd_sof  = sof_q[k];
       end
     end
   end
@@ -140,7 +149,7 @@ module am_tbuf_bank
       .ram_en   (ram_en),
       .ram_we   (ram_we),
       .ram_addr (ram_addr),
-      .ram_wdata(tag_q[0].sof),
+      .ram_wdata(sof_q[0]),
       .ram_rdata(ram_sof)
   );
 

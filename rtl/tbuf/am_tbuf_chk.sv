@@ -12,16 +12,16 @@ module am_tbuf_chk
     input logic clk,
     input logic rst_n,
     input am_tbuf_ctx_t [CTX_COUNT-1:0] ctx_q,
-    input logic read_take,
-    input logic read_in_range,
-    input logic [CTX_W-1:0] dst_tbuf_rd_ctx,
-    input logic [1:0] w0_valid_q,
-    input logic [1:0][CTX_W-1:0] w0_ctx_q,
+    input am_tbuf_ring_t [CTX_COUNT-1:0] ctx_ring,
+    input logic [CTX_COUNT-1:0] ctx_ready,
+    input logic ra_valid_q,
+    input logic ra_in_range_q,
+    input logic [CTX_W-1:0] ra_ctx_q,
+    input logic [1:0] wa_valid_q,
+    input logic [1:0][CTX_W-1:0] wa_ctx_q,
     input logic [CTX_COUNT-1:0] flush_mask,
     input logic [TBUF_BANKS-1:0][$clog2(QUEUE_DEPTH+1)-1:0] queue_count,
     input logic [TBUF_BANKS-1:0] bank_fwd_hit,
-    input logic s2_hit_q,
-    input logic [2:0] s2_bank_q,
     input logic tbuf_src_wr_ready,
     input logic [PORTS-1:0] src_tbuf_wr_valid
 );
@@ -31,9 +31,9 @@ module am_tbuf_chk
 
   always_comb begin
     touched = flush_mask;
-    if (read_take && read_in_range) touched[dst_tbuf_rd_ctx] = 1'b1;
-    for (int w = 0; w < 2; w++) begin
-      if (w0_valid_q[w] && 32'(w0_ctx_q[w]) < CTX_COUNT) touched[w0_ctx_q[w]] = 1'b1;
+    if (ra_valid_q && ra_in_range_q) touched[ra_ctx_q] = 1'b1;
+    for (int unsigned w = 0; w < 2; w++) begin
+      if (wa_valid_q[w] && 32'(wa_ctx_q[w]) < CTX_COUNT) touched[wa_ctx_q[w]] = 1'b1;
     end
   end
 
@@ -45,10 +45,23 @@ module am_tbuf_chk
     a_cap :
     assert property (@(posedge clk) disable iff (!rst_n) 32'(ctx_q[c].held) <= CAP_PAGES);
 
+    a_ring_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) ctx_ready[c] |->
+        32'(ctx_q[c].ring_count) <= 4 * (32'(ctx_ring[c].last) + 1))
+    else $error("context %0d holds more ring words than its pages", c);
+
+    a_fill_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        32'(ctx_q[c].count) <= 32'(ctx_q[c].ring_count) + 4 * 32'(ctx_q[c].held))
+    else $error("context %0d counts more words than its cells", c);
+
+    a_chains_held :
+    assert property (@(posedge clk) disable iff (!rst_n) ctx_q[c].chains <= ctx_q[c].held);
+
     a_gen_on_flush :
     assert property (@(posedge clk) disable iff (!rst_n) flush_mask[c] |=> ctx_q[c].gen == $past(
         ctx_q[c].gen
-    ) + 1'b1 && ctx_q[c].count == '0);
+    ) + 1'b1 && ctx_q[c].count == '0 && ctx_q[c].held == '0);
   end
 
   // STAGING QUEUES
@@ -57,9 +70,8 @@ module am_tbuf_chk
     assert property (@(posedge clk) disable iff (!rst_n) 32'(queue_count[b]) <= QUEUE_DEPTH)
     else $error("bank %0d staging queue overflow", b);
 
-    a_forward_only_when_read :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        bank_fwd_hit[b] && s2_hit_q && s2_bank_q == 3'(b) |-> queue_count[b] != '0);
+    a_forward_from_queue :
+    assert property (@(posedge clk) disable iff (!rst_n) bank_fwd_hit[b] |-> queue_count[b] != '0);
   end
 
   // WRITER STALL BOUND

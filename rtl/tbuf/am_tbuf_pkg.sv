@@ -8,14 +8,9 @@ package am_tbuf_pkg;
   localparam int unsigned HELD_W = 5;
   localparam int unsigned PART_W = 3;
   localparam int unsigned CHAINS_W = 5;
+  localparam int unsigned RING_W = 11;  // ring words, up to 20 per slot
 
-  typedef enum logic [1:0] {
-    TAIL_RING     = 2'd0,
-    TAIL_POOL     = 2'd1,
-    TAIL_POOL_END = 2'd2
-  } am_tbuf_tail_e;
-
-  // Cell of a ring: page (5 * slot + part), word, and page index from the ring start
+  // Ring cell: page (5 * slot + part), word, and page index from the ring start
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
     logic [PART_W-1:0] part;
@@ -23,31 +18,24 @@ package am_tbuf_pkg;
     logic [TBUF_PAGE_W-1:0] index;
   } am_tbuf_pos_t;
 
-  // Pool chain inserted in front of a ring cell
-  typedef struct packed {
-    logic valid;
-    logic armed;  // the head has passed pos since the chain was made
-    am_tbuf_pos_t pos;
-    logic [POOL_W-1:0] first;
-  } am_tbuf_split_t;
-
+  // Pointers of one context. Pool pages form chains that sit between ring words in FIFO order.
+  // A chain is read after the ring words counted by its gap, so no ring position is stored.
   typedef struct packed {
     logic recenter;
     logic [GEN_W-1:0] gen;
     logic [FILL_W-1:0] count;
+    logic [RING_W-1:0] ring_count;
     logic [HELD_W-1:0] held;
     logic [CHAINS_W-1:0] chains;
-    logic head_pool;
+    logic [RING_W-1:0] head_gap;  // ring words ahead of the oldest chain
+    logic [RING_W-1:0] tail_gap;  // ring words behind the newest chain
+    am_tbuf_pos_t head_pos;
     logic [POOL_W-1:0] head_page;
     logic [1:0] head_word;
-    am_tbuf_pos_t head_pos;
-    am_tbuf_split_t split;
-    am_tbuf_tail_e tail_mode;
+    am_tbuf_pos_t tail_pos;
+    logic tail_pool;  // last word went to a pool page
     logic [POOL_W-1:0] tail_page;
     logic [1:0] tail_word;
-    am_tbuf_pos_t tail_pos;
-    am_tbuf_pos_t back_pos;  // where the tail rejoins the ring
-    logic [POOL_W-1:0] last_page;  // newest pool page of the tail
   } am_tbuf_ctx_t;
 
   typedef struct packed {
@@ -55,20 +43,73 @@ package am_tbuf_pkg;
     logic [TBUF_PAGE_W-1:0] last;  // ring pages minus one
   } am_tbuf_ring_t;
 
-  // Per pool page: the next page of its chain, or the chain that follows it
+  // Per pool page: the next page of its chain, or the first page and gap of the next chain
   typedef struct packed {
     logic link_valid;
     logic [POOL_W-1:0] link;
-    logic split_valid;
-    am_tbuf_pos_t split_pos;
-    logic [POOL_W-1:0] split_first;
+    logic chain_valid;
+    logic [POOL_W-1:0] chain_first;
+    logic [RING_W-1:0] chain_gap;
   } am_tbuf_chain_t;
+
+  // Outcome of the read side of a step
+  typedef struct packed {
+    logic underflow;
+    logic pool;
+    logic [TBUF_PAGE_W-1:0] page;
+    logic [1:0] word;
+    logic release_valid;
+    logic [POOL_W-1:0] release_page;
+  } am_tbuf_read_t;
+
+  // Outcome of the write side of a step, with the chain record it leaves on a pool page
+  typedef struct packed {
+    logic valid;
+    logic pool;
+    logic [TBUF_PAGE_W-1:0] page;
+    logic [1:0] word;
+    logic [GEN_W-1:0] gen;
+    logic overflow;
+    logic recenter;
+    logic alloc;
+    logic chain_valid;
+    logic [POOL_W-1:0] chain_page;
+    logic chain_link;
+    logic [RING_W-1:0] chain_gap;
+  } am_tbuf_write_t;
 
   typedef struct packed {
     logic [7:0] addr;
     logic [CTX_W-1:0] ctx;
     logic [GEN_W-1:0] gen;
-    logic sof;
   } am_tbuf_tag_t;
+
+  // RING HELPERS
+  function automatic logic [TBUF_PAGE_W-1:0] ring_page(input logic [SLOT_W-1:0] slot,
+                                                       input logic [PART_W-1:0] part);
+    return {slot, 2'b00} + TBUF_PAGE_W'(slot) + TBUF_PAGE_W'(part);
+  endfunction
+
+  // next_slot is the slot linked after pos.slot
+  function automatic am_tbuf_pos_t ring_next(input am_tbuf_pos_t pos, input am_tbuf_ring_t ring,
+                                             input logic [SLOT_W-1:0] next_slot);
+    am_tbuf_pos_t next;
+    next = pos;
+    if (pos.word != 2'd3) begin
+      next.word = pos.word + 2'd1;
+    end else if (pos.index == ring.last) begin
+      next = ring.start;
+    end else if (pos.part == PART_W'(TBUF_PAGES_PER_SLOT - 1)) begin
+      next.slot  = next_slot;
+      next.part  = '0;
+      next.word  = '0;
+      next.index = pos.index + 1'b1;
+    end else begin
+      next.part  = pos.part + 1'b1;
+      next.word  = '0;
+      next.index = pos.index + 1'b1;
+    end
+    return next;
+  endfunction
 
 endpackage

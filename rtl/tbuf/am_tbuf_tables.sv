@@ -15,8 +15,7 @@ module am_tbuf_tables
     output logic          [SLOT_COUNT-1:0][SLOT_W-1:0] slot_link,
     output am_tbuf_ring_t [ CTX_COUNT-1:0]             ctx_ring,
     output logic          [ CTX_COUNT-1:0]             ctx_ready,
-    output logic          [ CTX_COUNT-1:0]             ctx_flush,
-    output logic                                       tables_bank
+    output logic          [ CTX_COUNT-1:0]             ctx_flush
 );
 
   localparam int unsigned CARRIER_W = $clog2(CARRIER_SLOTS_MAX);
@@ -45,7 +44,7 @@ module am_tbuf_tables
   function automatic logic [SLOT_W+PART_W-1:0] odu3_start(input logic [CARRIER_W-1:0] f);
     logic [SLOT_W+PART_W-1:0] result;
     result = '0;
-    for (int k = 0; k < CARRIER_SLOTS_MAX; k++) begin
+    for (int unsigned k = 0; k < CARRIER_SLOTS_MAX; k++) begin
       if (f == CARRIER_W'(k)) begin
         result = {SLOT_W'((19 * k / 2) / 5), PART_W'((19 * k / 2) % 5)};
       end
@@ -196,7 +195,7 @@ module am_tbuf_tables
               changed_q[walk_index_q] <= 1'b1;
             end
           end
-          default: begin
+          WALK_SUB, WALK_IDLE: begin
             if (walk_entry.sub && 32'(walk_entry.parent) < CTX_COUNT &&
                 changed_q[walk_entry.parent]) begin
               changed_q[walk_index_q] <= 1'b1;
@@ -221,7 +220,7 @@ module am_tbuf_tables
               walk_q <= WALK_SUB;
               walk_index_q <= '0;
             end
-            default: begin
+            WALK_SUB, WALK_IDLE: begin
               walk_q <= WALK_IDLE;
               clean_q[walk_bank_q] <= 1'b1;
             end
@@ -236,8 +235,9 @@ module am_tbuf_tables
   end
 
   // APPLY AT THE BANK FLIP
-  // Changed contexts lose readiness at the flip and are flushed one cycle later, once their new
-  // ring is in place. Direct contexts are ready the cycle after that, sub-tributaries after relink.
+  // Changed contexts lose readiness at the flip and are flushed once their new ring is in place,
+  // at the flip for direct contexts and after the relink walk for sub-tributaries. They are ready
+  // again the cycle after their flush.
   logic [CTX_COUNT-1:0] ready_q;
   logic [CTX_COUNT-1:0] flush_q;
   logic [CTX_COUNT-1:0] direct_q;
@@ -253,28 +253,35 @@ module am_tbuf_tables
   logic [TBUF_PAGE_W-1:0] relink_last_q;
   logic relink_pick_valid;
   logic [CTX_W-1:0] relink_pick;
-  ctx_entry_t pick_entry;
-  ctx_entry_t pick_parent;
+  logic [CTX_W-1:0] pick_parent;
+  am_odu_kind_e pick_kind;
+  logic [SLOT_W-1:0] pick_first;
+  am_odu_kind_e parent_kind;
+  logic [SLOT_W-1:0] parent_first;
   logic [SLOT_W+PART_W-1:0] pick_start;
 
   always_comb begin
     relink_pick_valid = 1'b0;
     relink_pick = '0;
-    for (int c = CTX_COUNT - 1; c >= 0; c--) begin
-      if (relink_q[c]) begin
+    for (int unsigned c = 0; c < CTX_COUNT; c++) begin
+      if (relink_q[c] && !relink_pick_valid) begin
         relink_pick_valid = 1'b1;
         relink_pick = CTX_W'(c);
       end
     end
-    pick_entry  = entry_q[applied_q][relink_pick];
-    pick_parent = '0;
-    if (32'(pick_entry.parent) < CTX_COUNT) begin
-      pick_parent = entry_q[applied_q][pick_entry.parent];
+    pick_parent = entry_q[applied_q][relink_pick].parent;
+    pick_kind = entry_q[applied_q][relink_pick].kind;
+    pick_first = entry_q[applied_q][relink_pick].first_slot;
+    parent_kind = ODU0;
+    parent_first = '0;
+    if (32'(pick_parent) < CTX_COUNT) begin
+      parent_kind  = entry_q[applied_q][pick_parent].kind;
+      parent_first = entry_q[applied_q][pick_parent].first_slot;
     end
-    if (pick_parent.kind == ODU3) begin
-      pick_start = odu3_start(CARRIER_W'(pick_entry.first_slot));
+    if (parent_kind == ODU3) begin
+      pick_start = odu3_start(pick_first[CARRIER_W-1:0]);
     end else begin
-      pick_start = {SLOT_W'({pick_entry.first_slot, 1'b0}), PART_W'(0)};
+      pick_start = {SLOT_W'({pick_first, 1'b0}), PART_W'(0)};
     end
   end
 
@@ -298,14 +305,14 @@ module am_tbuf_tables
       if (apply) begin
         flush_q <= changed_q;
         relink_busy_q <= 1'b0;
-        for (int c = 0; c < CTX_COUNT; c++) begin
+        for (int unsigned c = 0; c < CTX_COUNT; c++) begin
           if (changed_q[c]) begin
             ready_q[c]  <= 1'b0;
             relink_q[c] <= 1'b0;
             if (entry_q[bank_in][c].enable && !entry_q[bank_in][c].sub && !carrier_q[bank_in][c]) begin
               direct_q[c] <= 1'b1;
               ring_q[c].start <= '{slot: entry_q[bank_in][c].first_slot, default: '0};
-              ring_q[c].last <= TBUF_PAGE_W'({entry_q[bank_in][c].slot_count, 2'b00}) +
+              ring_q[c].last <= {entry_q[bank_in][c].slot_count, 2'b00} +
                   TBUF_PAGE_W'(entry_q[bank_in][c].slot_count) - 1'b1;
             end else if (entry_q[bank_in][c].enable && entry_q[bank_in][c].sub) begin
               relink_q[c] <= 1'b1;
@@ -316,7 +323,8 @@ module am_tbuf_tables
         if (relink_steps_q == '0) begin
           relink_busy_q <= 1'b0;
           relink_q[relink_ctx_q] <= 1'b0;
-          ready_q[relink_ctx_q] <= 1'b1;
+          flush_q[relink_ctx_q] <= 1'b1;
+          direct_q[relink_ctx_q] <= 1'b1;
           ring_q[relink_ctx_q].start <= '{slot: relink_slot_q, part: relink_part_q, default: '0};
           ring_q[relink_ctx_q].last <= relink_last_q;
         end else begin
@@ -326,12 +334,12 @@ module am_tbuf_tables
       end else if (relink_pick_valid) begin
         relink_busy_q  <= 1'b1;
         relink_ctx_q   <= relink_pick;
-        relink_slot_q  <= pick_parent.first_slot;
+        relink_slot_q  <= parent_first;
         relink_steps_q <= pick_start[PART_W+:SLOT_W];
         relink_part_q  <= pick_start[PART_W-1:0];
-        if (pick_parent.kind != ODU3) begin
+        if (parent_kind != ODU3) begin
           relink_last_q <= TBUF_PAGE_W'(9);
-        end else if (pick_entry.kind == ODU2 || pick_entry.kind == ODU2E) begin
+        end else if (pick_kind == ODU2 || pick_kind == ODU2E) begin
           relink_last_q <= TBUF_PAGE_W'(37);
         end else begin
           relink_last_q <= TBUF_PAGE_W'(8);
@@ -342,10 +350,9 @@ module am_tbuf_tables
 
   always_comb begin
     slot_link = link_q[applied_q];
-    ctx_ring = ring_q;
+    ctx_ring  = ring_q;
     ctx_ready = ready_q;
     ctx_flush = flush_q;
-    tables_bank = applied_q;
   end
 
 endmodule
