@@ -266,12 +266,17 @@ module am_pace
     logic commit_hit;
     logic [FILL_W:0] target;
     logic [1:0] reads_pending;
+    logic [FILL_W:0] avail_keep;
+    logic [FILL_W:0] avail_take;
     logic [FILL_W:0] avail_next;
     logic signed [ERROR_W-1:0] fill_error;
     logic signed [RATE_W+2:0] correction;
     logic signed [RATE_W+2:0] rate_sum;
     logic signed [LAG_W-1:0] lag;
-    logic signed [LAG_W:0] lag_sum;
+    logic signed [LAG_W:0] lag_grow;
+    logic signed [LAG_W:0] lag_take;
+    logic [LAG_W-1:0] lag_grow_sat;
+    logic [LAG_W-1:0] lag_take_sat;
     logic [LAG_W-1:0] lag_next;
     logic signed [LAG_INT_W-1:0] lag_int;
     logic running;
@@ -292,31 +297,25 @@ module am_pace
     // Fill seen by the scheduler, less reads the buffer has not counted yet
     always_comb begin
       reads_pending = '0;
-      for (int unsigned k = 0; k <= FILL_LAG; k++) begin
+      for (int unsigned k = 1; k <= FILL_LAG; k++) begin
         reads_pending = reads_pending + 2'(read_valid[k] && read_ctx[k] == CTX_ID);
       end
     end
 
-    assign avail_next = {1'b0, tbuf_pace_fill[c]} - (FILL_W + 1)'(reads_pending);
+    // Both outcomes of a pick are prepared so the late pick only selects one
+    assign avail_keep = {1'b0, tbuf_pace_fill[c]} - (FILL_W + 1)'(reads_pending);
+    assign avail_take = avail_keep - {{FILL_W{1'b0}}, 1'b1};
+    assign avail_next = commit_hit && !commit_ais ? avail_take : avail_keep;
     assign fill_error = $signed({2'b00, avail_q[c]}) - $signed({1'b0, target});
     assign correction = $signed(
         {{(RATE_W + 3 - ERROR_W) {fill_error[ERROR_W-1]}}, fill_error}
     ) <<< (RATE_FRAC - KP_SHIFT);
     assign rate_sum = $signed({3'b000, rate_ff_q[c]}) + correction;
-    assign lag_sum = $signed(
-        {lag[LAG_W-1], lag}
-    ) + $signed(
-        {(LAG_W + 1 - RATE_W)'(0), rate_q[c]}
-    ) - (commit_hit ? $signed(
-        {1'b0, LAG_ONE}
-    ) : $signed(
-        (LAG_W + 1)'(0)
-    ));
-    assign lag_next = lag_sum > $signed(
-        {1'b0, LAG_MAX}
-    ) ? LAG_MAX : lag_sum < $signed(
-        {1'b1, LAG_MIN}
-    ) ? LAG_MIN : lag_sum[LAG_W-1:0];
+    assign lag_grow = $signed({lag[LAG_W-1], lag}) + $signed({(LAG_W + 1 - RATE_W)'(0), rate_q[c]});
+    assign lag_take = lag_grow - $signed({1'b0, LAG_ONE});
+    assign lag_grow_sat = lag_grow > $signed({1'b0, LAG_MAX}) ? LAG_MAX : lag_grow[LAG_W-1:0];
+    assign lag_take_sat = lag_take < $signed({1'b1, LAG_MIN}) ? LAG_MIN : lag_take[LAG_W-1:0];
+    assign lag_next = commit_hit ? lag_take_sat : lag_grow_sat;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

@@ -42,6 +42,7 @@ module am_pace_sched
   localparam int unsigned GROUPS = (CONTEXTS + GROUP - 1) / GROUP;
   localparam int unsigned OUT_W = $clog2(OUT_DEPTH);
   localparam int unsigned CREDIT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned ROUND = 2 ** $clog2(GROUPS);
   localparam logic [KEY_W-1:0] KEY_WORD = KEY_W'(4);
 
   typedef struct packed {
@@ -63,6 +64,11 @@ module am_pace_sched
     logic sof;
     logic [WORD_BITS-1:0] data;
   } out_entry_t;
+
+  // Pairwise maximum; the lower context wins a tie
+  function automatic candidate_t better(input candidate_t left, input candidate_t right);
+    return right.valid && (!left.valid || right.key > left.key) ? right : left;
+  endfunction
 
   // STAGE C REGISTERS
   logic cand_valid_q;
@@ -88,38 +94,33 @@ module am_pace_sched
     end
 
     for (int unsigned g = 0; g < GROUPS; g++) begin
-      group_best[g] = '0;
+      candidate_t [GROUP-1:0] level;
       for (int unsigned k = 0; k < GROUP; k++) begin
-        if (g * GROUP + k < CONTEXTS) begin
-          if (entry[g*GROUP+k].valid
-              && (!group_best[g].valid || entry[g*GROUP+k].key > group_best[g].key)) begin
-            group_best[g] = entry[g*GROUP+k];
-          end
+        level[k] = g * GROUP + k < CONTEXTS ? entry[g*GROUP+k] : '0;
+      end
+      for (int unsigned width = GROUP / 2; width > 0; width /= 2) begin
+        for (int unsigned k = 0; k < width; k++) begin
+          level[k] = better(level[2*k], level[2*k+1]);
         end
       end
+      group_best[g] = level[0];
     end
   end
 
   // STAGE B: CORRECT AGAIN, THEN THE OVERALL MAXIMUM
-  logic best_valid;
-  logic [KEY_W-1:0] best_key;
-  logic [CTX_W-1:0] best_ctx;
+  candidate_t [ROUND-1:0] final_level;
 
   always_comb begin
-    best_valid = 1'b0;
-    best_key   = '0;
-    best_ctx   = '0;
-    for (int unsigned g = 0; g < GROUPS; g++) begin
-      candidate_t group;
-      group = group_best_q[g];
-      if (cand_valid_q && group.ctx == cand_ctx_q) begin
-        group.valid = group.valid && group.spare;
-        group.key   = group.key >= KEY_WORD ? group.key - KEY_WORD : '0;
+    for (int unsigned g = 0; g < ROUND; g++) begin
+      final_level[g] = g < GROUPS ? group_best_q[g] : '0;
+      if (cand_valid_q && final_level[g].ctx == cand_ctx_q) begin
+        final_level[g].valid = final_level[g].valid && final_level[g].spare;
+        final_level[g].key   = final_level[g].key >= KEY_WORD ? final_level[g].key - KEY_WORD : '0;
       end
-      if (group.valid && (!best_valid || group.key > best_key)) begin
-        best_valid = 1'b1;
-        best_key   = group.key;
-        best_ctx   = group.ctx;
+    end
+    for (int unsigned width = ROUND / 2; width > 0; width /= 2) begin
+      for (int unsigned k = 0; k < width; k++) begin
+        final_level[k] = better(final_level[2*k], final_level[2*k+1]);
       end
     end
   end
@@ -146,8 +147,8 @@ module am_pace_sched
       cand_ctx_q   <= '0;
     end else begin
       group_best_q <= group_best;
-      cand_valid_q <= best_valid;
-      cand_ctx_q   <= best_ctx;
+      cand_valid_q <= final_level[0].valid;
+      cand_ctx_q   <= final_level[0].ctx;
     end
   end
 
