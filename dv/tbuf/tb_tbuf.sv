@@ -587,6 +587,31 @@ module tb_tbuf;
           drive(EGRESS ? c % 2 : 0, c, (round > 2) ? (c + 40) % CTX : -1);
         end
         drain(CTX);
+        // Context 0 writes the bank that a read of context 8 holds, then is flushed while that
+        // write is still staged and is written again at once. Slots 0 and 8 share their banks.
+        for (int k = 0; k < 4; k++) begin
+          for (int c = 0; c <= 8; c += 8) begin
+            flush_valid = 1'b1;
+            flush_ctx   = CTX_W'(c);
+            step();
+          end
+          flush_valid = 1'b0;
+          step(4);
+          fill_to(0, k);
+          fill_to(8, k + 1);
+          for (int i = 0; i < k; i++) drive(0, -1, 0);
+          for (int i = 0; i < k; i++) drive(0, -1, 8);
+          step(4);
+          drive(0, 0, 8);
+          flush_valid = 1'b1;
+          flush_ctx   = '0;
+          step();
+          flush_valid = 1'b0;
+          drive(0, 0, -1);
+          step(4);
+          drain(9);
+        end
+        if (stale_total() < 4) fail($sformatf("only %0d stale writes dropped", stale_total()));
         for (int c = 0; c < CTX; c++) slots_of[c] = 0;
         slots_of[5] = 80;
         configure(1'b0);
