@@ -1,0 +1,40 @@
+rtl/common/am_pkg.sv
+rtl/common/am_rst_sync.sv
+rtl/common/am_ram_sp.sv
+rtl/fecd/am_fecd_pkg.sv
+rtl/fecd/am_fecd_syn.sv
+rtl/fecd/am_fecd_ribm_stage.sv
+rtl/fecd/am_fecd_kes.sv
+rtl/fecd/am_fecd_chien.sv
+rtl/fecd/am_fecd_delay.sv
+rtl/fecd/am_fecd_apply.sv
+rtl/fecd/am_fecd.sv
+rtl/tbuf/am_tbuf_pkg.sv
+rtl/tbuf/am_tbuf_head.sv
+rtl/tbuf/am_tbuf_tail.sv
+rtl/tbuf/am_tbuf_bank.sv
+rtl/tbuf/am_tbuf_tables.sv
+rtl/tbuf/am_tbuf.sv
+rtl/csr/am_csr_counters.sv
+rtl/csr/am_csr.sv
+rtl/lrx/am_lrx_hunt.sv
+rtl/lrx/am_lrx_shift.sv
+rtl/lrx/am_lrx_descramble.sv
+rtl/lrx/am_lrx.sv
+rtl/ltx/am_ltx_fifo.sv
+rtl/ltx/am_ltx_rsenc.sv
+rtl/ltx/am_ltx_scr.sv
+rtl/ltx/am_ltx.sv
+rtl/ohm/am_ohm_strip.sv
+rtl/ohm/am_ohm_tti.sv
+rtl/ohm/am_ohm_level.sv
+rtl/ohm/am_ohm.sv
+rtl/pace/am_pace_rate.sv
+rtl/pace/am_pace_sched.sv
+rtl/pace/am_pace.sv
+rtl/gmx/am_gmx_tbl.sv
+rtl/gmx/am_gmx_cm.sv
+rtl/gmx/am_gmx.sv
+rtl/gdm/am_gdm_dec.sv
+rtl/gdm/am_gdm.sv
+rtl/am_top.sv
