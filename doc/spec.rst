@@ -274,6 +274,23 @@ index, 0 to 509, and the alignment flags.
   frame counters advance only on received beats.
 * A bit slip or a change of offset is recovered without a reset.
 
+Alignment details that the testbench relies on:
+
+* The frame found by the hunt counts as the first correct FAS. A match at the
+  same place one frame later declares in frame. Only one candidate offset is
+  tracked at a time, so a false match elsewhere costs one frame of hunting.
+* LOF and LOM are declared or cleared at the N-th frame start after the state
+  change, not counting the beat on which the state changed. During LOS no beats
+  arrive, so LOF and LOM do not advance.
+* In multiframe needs 2 consecutive frames whose MFAS is the previous value plus
+  one. While in multiframe the expected MFAS runs free, and while out of
+  multiframe it follows the received value. MFAS errors are counted while out
+  of frame too, and FAS errors only while in frame.
+* The descrambler keystream is 16 ones followed by
+  k(n) = k(n-1) ^ k(n-3) ^ k(n-12) ^ k(n-16), starting at the MFAS byte.
+* The first three output beats after reset carry index 0 with every alignment
+  flag set and meaningless data.
+
 The decoder advances on valid beats. Its data path is a fixed delay of at least
 two rows, built from one-port RAM banks. One key-equation solver serves the 16
 codewords of a row, pipelined across codewords, one Berlekamp-Massey iteration
@@ -292,6 +309,26 @@ am_ohm strips the FEC columns and emits 478 ODU4 words per frame. It terminates
 SM and monitors the ODU4 PM and TCM levels. The port declares server failure on
 LOS, LOF, LOM, an ODU4 AIS, OCI or LCK in PM, or TSF of a sink level. While it is
 failed, its ODU4 words carry ODU4-AIS and the failure flag.
+
+Monitoring details:
+
+* A frame is monitored when its words 0 to 477 arrive in order with no OOF,
+  LOF, OOM, LOM, LOS or index slip. In a frame that is not monitored, defect
+  state and persistence counts are held and every count for that frame is zero.
+* BIP-8 is judged only when the previous frame was monitored too.
+* TTI is judged over a whole 64-frame multiframe that is monitored and in MFAS
+  order. The result then passes through the same persistence as the other
+  defects. A persistence setting of 0 acts as 1.
+* PM AIS, OCI or LCK fails the port even when PM is transparent, but it shows in
+  the status only when PM is a sink. TSF is AIS, OCI, LCK or LTC of any sink
+  level.
+* SM BDI is sent on LOS, LOF, LOM or SM TIM, and SM BIAE follows the declared
+  SM IAE. A sink level's BDI is sent on line failure, on its own AIS, OCI, LCK
+  or LTC, or on its TIM.
+* An extra backward update, with every BEI zero, is made whenever the line
+  failure state changes, because no frame ends during LOS.
+* Row 1 columns 1 to 7 (FAS, MFAS and SM) of the words passed on are zero,
+  because SM is terminated.
 
 Line transmit and the bridge
 ----------------------------
@@ -353,6 +390,20 @@ never forwarded.
 Head, tail, counts and pages of a context change only on its own writes, reads,
 recenter or reconfiguration.
 
+Buffer details:
+
+* Word w of page p sits in bank (p + w) mod 8, so consecutive words of a context
+  and neighbouring slots at the same offset fall in different banks.
+* Fullness is a count of the words a context holds in its ring, so the ring
+  holds exactly 20n words at every head offset. Each pool chain records how many
+  ring words come before it, and reads follow those counts.
+* Sub-tributary pages: in an ODU3 carrier, carrier slot f starts at page
+  floor(19f/2) of the carrier's page list and an ODU1 takes 9 pages. An ODU2 in
+  an ODU3 takes 38 pages on an aligned group of 4 carrier slots. In an ODU2
+  carrier, carrier slot f starts at page 10f and an ODU1 takes 10 pages.
+* One overflow event is raised per overflow, for the first word dropped after a
+  flush or recenter. Ingress words whose TDEST is 80 or more are dropped.
+
 Mapper and demapper
 -------------------
 
@@ -368,6 +419,23 @@ read-modify-write with forwarding for back-to-back slots of one context.
 * The demapper delineates each LO ODU by its FAS at lane 0 of a word every 478
   words (2 hits to lock, 5 misses to lose) and reports loss of LO frame as
   context server failure on that port.
+
+Mapper and demapper details:
+
+* A switch request is announced for one whole multiframe, and the bank flips at
+  the boundary after that, so that every receiver can see 3 agreeing frames
+  first. The flip therefore comes one or two boundaries after the request.
+* The Cm loop aims at a fill of 10n words, half the reservation. Cm is the
+  nominal value plus a quarter of the fill error, with the fraction carried from
+  one multiframe to the next, and it is clamped to [0, P].
+* A newly enabled context starts as ODU-AIS. It moves to data at the first
+  frame-start word it reads once its fill has reached the target. While in AIS
+  it drains any surplus at its own positions.
+* The demapper reads the 80 stored JC values after the multiframe byte of frame
+  79, once the next bank is settled, so the Cm reports to the pacer come as a
+  burst at each multiframe end, at most one per cycle.
+* A recovered port delivers again from a multiframe start, once its bank is
+  confirmed and the context has a fresh Cm.
 
 Egress pacer
 ------------
