@@ -13,12 +13,13 @@ module tb_ltx;
   localparam int TAIL_BEATS = 16;  // beats checked before a restart
   localparam int STALL_TEST_CYCLES = 100;
   localparam int LONG_STALL_CYCLES = 600;
+  localparam int DISABLE_CYCLES = 300;
   localparam int STALL_RULE_CYCLES = 64;
-  localparam int STARVE_CYCLES = 700;  // long enough for a whole ODU4-AIS frame
+  localparam int STARVE_CYCLES = 1100;  // long enough for a whole ODU4-AIS frame
 
   // CLOCK AND RESET
   logic   clk = 1'b0;
-  logic   rst_n = 1'b0;
+  logic   rst_n = 1'b1;
   longint cycle = 0;
 
   always #1 clk = ~clk;
@@ -101,13 +102,19 @@ module tb_ltx;
   int stall_cycle = 0;
   int last_pull_in_stall = -1;
   bit flushed_in_stall = 0;
+  longint disable_cycle = 0;
+  bit pulled_while_disabled = 0;
   bit request_reconfig = 0;
   am_back_t back_queue[$];
   am_tti_wr_t tti_queue[$];
 
   // GEARBOX
+  int ready_percent = 97;
+
+  initial void'($value$plusargs("ready_percent=%d", ready_percent));
+
   always @(posedge clk) begin
-    gbx_ltx_ready <= !force_ready_low && $urandom_range(99) >= 3;
+    gbx_ltx_ready <= !force_ready_low && $urandom_range(99) < ready_percent;
   end
 
   // BRIDGE MODEL
@@ -531,6 +538,8 @@ module tb_ltx;
     am_ltx_cfg_t cfg;
     int expected_underruns;
     int expected_overruns;
+    // A falling edge before the first clock applies the asynchronous reset at once
+    #0.5 rst_n = 1'b0;
     model  = new();
     source = new(200);
     check_rs_vectors();
@@ -636,10 +645,27 @@ module tb_ltx;
     start_recenter_window();
     starve = 1;
     wait (underruns != 0);
-    repeat (STARVE_CYCLES) @(posedge clk);
+    repeat (STARVE_CYCLES * 100 / ready_percent) @(posedge clk);
     starve = 0;
     wait_resumed(3);
     expect_events(1, 2, "underrun");
+
+    // PORT DISABLED AND ENABLED AGAIN
+    wait_beat(250);
+    csr_ltx_cfg.enable <= 1'b0;
+    disable_cycle = cycle;
+    repeat (DISABLE_CYCLES) begin
+      @(posedge clk);
+      if (ltx_gmx_pull && cycle > disable_cycle + 2) pulled_while_disabled = 1;
+    end
+    if (pulled_while_disabled) fail("pulling while disabled");
+    if (ltx_gbx_valid) fail("valid still high after the port was disabled");
+    pos = 0;
+    check_state = CHK_SEARCH;
+    previous_complete = 0;
+    csr_ltx_cfg.enable <= 1'b1;
+    wait_resumed(3);
+    expect_events(1, 2, "disable");
 
     // RESET IN MID TRAFFIC
     wait_beat(300);
@@ -703,6 +729,7 @@ module tb_ltx;
     end
     $display("RESULT max_fifo_level %0d", max_level);
     $display("RESULT last_pull_in_stall_cycle %0d", last_pull_in_stall);
+    $display("RESULT ready_percent %0d", ready_percent);
     $display("RESULT cycles %0d", cycle);
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");

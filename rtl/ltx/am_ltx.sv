@@ -1,4 +1,4 @@
-// Line transmit for one OTU4 port: skew FIFO, framing, overhead, BIP-8, FEC and scrambling.
+// Line transmit of one OTU4 port.
 module am_ltx
   import am_pkg::*;
 #(
@@ -38,13 +38,14 @@ module am_ltx
   localparam int unsigned STALL_CYCLES = 64;
   localparam int unsigned STALL_W = $clog2(STALL_CYCLES + 2);
   localparam int unsigned PENDING_W = 8;
+  localparam int unsigned BEI_MAX = 8;
   localparam int unsigned TTI_LEVELS = LEVELS + 1;  // SM, PM, TCM1..6
   localparam int unsigned HALF_BITS = WORD_BITS / 2;
   localparam logic [ROWS-1:0][BEAT_W-1:0] ROW_LAST_BEAT = {9'd501, 9'd374, 9'd246, 9'd119};
   localparam logic [BEAT_W-1:0] FRAME_LAST_ODU_BEAT = ROW_LAST_BEAT[ROWS-1];
 
   typedef enum logic [1:0] {
-    ST_IDLE     = 2'd0,  // no beats; waiting for a frame start in the FIFO
+    ST_IDLE     = 2'd0,  // no beats until the FIFO holds a frame start
     ST_RUN      = 2'd1,
     ST_RECENTER = 2'd2   // ODU4-AIS beats until the FIFO holds a frame start again
   } state_e;
@@ -62,7 +63,7 @@ module am_ltx
     logic              rs_finish;
     logic              rs_straddle;    // pair is the previous second half and this first half
     logic [1:0]        parity_halves;  // bit 1 lanes 0-1, bit 0 lanes 2-3
-    logic [3:0]        parity_first;   // parity symbol of lanes 0-1; lanes 2-3 carry the next
+    logic [3:0]        parity_first;   // parity symbol in lanes 0-1, the next one in lanes 2-3
   } beat_info_t;
 
   // BEAT GEOMETRY
@@ -90,7 +91,7 @@ module am_ltx
           info.oh_row   = 2'(r);
         end
         if (beat == first && split_start) begin
-          info.odu_lanes = info.odu_lanes | 4'b1100;
+          info.odu_lanes = 4'b1100;
           info.oh_lanes  = 4'b0100;
           info.half_use  = 1'b1;
         end else if (beat == last && !split_start) begin
@@ -127,16 +128,13 @@ module am_ltx
   endfunction
 
   function automatic logic [7:0] maint_byte(input am_maint_e maint);
-    case (maint)
-      MAINT_OCI: return OCI_BYTE;
-      MAINT_LCK: return LCK_BYTE;
-      MAINT_NONE, MAINT_AIS: return AIS_BYTE;
-      default: return AIS_BYTE;
-    endcase
+    if (maint == MAINT_OCI) return OCI_BYTE;
+    if (maint == MAINT_LCK) return LCK_BYTE;
+    return AIS_BYTE;
   endfunction
 
   function automatic logic [3:0] bei_clip(input logic [3:0] bei);
-    return bei > 4'd8 ? 4'd0 : bei;
+    return bei > 4'(BEI_MAX) ? 4'd0 : bei;
   endfunction
 
   // PIPELINE ADVANCE
@@ -314,7 +312,7 @@ module am_ltx
   assign pattern_on = ais_s1 || csr_ltx_cfg.maint != MAINT_NONE;
   assign pattern = ais_s1 ? AIS_BYTE : maint_byte(csr_ltx_cfg.maint);
 
-  // Row 1 columns 1-7 keep their bytes; BIP covers columns 8-3824 only.
+  // Row 1 columns 1-7 keep their bytes, and BIP covers columns 8 to 3824 only.
   always_comb begin
     data_d2 = data_s1;
     fold_d2 = '0;
@@ -388,7 +386,7 @@ module am_ltx
 
   // BACKWARD DEFECTS AND BEI
   // Counts are accumulated because received and transmitted frames are not
-  // aligned; each frame sends at most 8 and keeps the rest.
+  // aligned. A frame sends at most 8 and keeps the rest.
   logic [LEVELS:0][PENDING_W-1:0] bei_pending_q;  // SM at index LEVELS
   logic [LEVELS:0][PENDING_W-1:0] bei_pending_d;
   logic [LEVELS:0][3:0] bei_send;
@@ -408,7 +406,7 @@ module am_ltx
     end
     bei_take[LEVELS] = oh_step && info_s2.oh_row == 2'd0 && !sm_biae_q;
     for (int unsigned l = 0; l <= LEVELS; l++) begin
-      bei_send[l] = bei_pending_q[l] > PENDING_W'(RS_T) ? 4'(RS_T) : bei_pending_q[l][3:0];
+      bei_send[l] = bei_pending_q[l] > PENDING_W'(BEI_MAX) ? 4'(BEI_MAX) : bei_pending_q[l][3:0];
     end
   end
 

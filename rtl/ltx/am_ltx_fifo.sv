@@ -35,7 +35,7 @@ module am_ltx_fifo
     logic [WORD_BITS-1:0] data;
   } entry_t;
 
-  entry_t mem_q[DEPTH];
+  entry_t [DEPTH-1:0] entries_q;
   logic [PTR_W-1:0] wr_ptr_q;
   logic [PTR_W-1:0] rd_ptr_q;
   logic accepting_q;  // a word with index 0 has been taken since the last flush
@@ -57,9 +57,12 @@ module am_ltx_fifo
   assign overrun = offered && full;
   assign drop_all = flush || overrun || !enable;
 
-  always_ff @(posedge clk) begin
-    if (store) begin
-      mem_q[wr_ptr_q] <= '{mfas: wr_word.mfas, data: wr_word.data};
+  // One enable per entry keeps the storage in flops rather than an inferred memory.
+  for (genvar e = 0; e < DEPTH; e++) begin : g_entry
+    always_ff @(posedge clk) begin
+      if (store && wr_ptr_q == PTR_W'($unsigned(e))) begin
+        entries_q[e] <= '{mfas: wr_word.mfas, data: wr_word.data};
+      end
     end
   end
 
@@ -88,8 +91,8 @@ module am_ltx_fifo
   end
 
   // READ PORT
-  assign rd_mfas = mem_q[rd_ptr_q].mfas;
-  assign rd_data = mem_q[rd_ptr_q].data;
+  assign rd_mfas = entries_q[rd_ptr_q].mfas;
+  assign rd_data = entries_q[rd_ptr_q].data;
 
   // PULL REQUEST
   // Words asked for in the last PULL_WINDOW cycles are counted as already held,
