@@ -129,10 +129,11 @@ module am_fecd_chk
     fecd_csr_evt_valid |-> fecd_csr_evt.bytes <= 6'(WORD_BYTES) &&
       fecd_csr_evt.uncorrectable <= 5'(CHIEN_ENGINES));
 
-  // SOLVER LATENCY
-  // Cycles from the row hand-off to the last correction write of that row.
+  // SOLVER LATENCY AND DROPPED ROWS
+  // Latency counts cycles from the row hand-off to the last correction write of that row.
   int unsigned job_age;
   int unsigned max_fix_latency;
+  int unsigned dropped_rows;
   logic job_open;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -140,7 +141,11 @@ module am_fecd_chk
       job_age <= 0;
       job_open <= 1'b0;
       max_fix_latency <= 0;
+      dropped_rows <= 0;
     end else begin
+      if (syn_kes_valid && kes_queue_busy) begin
+        dropped_rows <= dropped_rows + 1;
+      end
       if (syn_kes_valid && !kes_queue_busy) begin
         job_age  <= 1;
         job_open <= 1'b1;

@@ -537,6 +537,7 @@ module am_fecd_tb;
     $display("RESULT realignment halves decoded %0d, passed unchanged %0d, not checked %0d",
              board.halves_decoded - decoded_before, board.halves_passed - passed_before,
              board.halves_skipped - skipped_before);
+    $display("RESULT realignment rows dropped by the busy solver: %0d", u_dut.u_chk.dropped_rows);
   endtask
 
   task automatic run_soak();
