@@ -198,7 +198,7 @@ package ltx_tb_pkg;
       endcase
     endfunction
 
-    // Unscrambled OTU4 frame; pattern is 0 for none or an am_maint_e code
+    // Unscrambled OTU4 frame, with pattern 0 for none or an am_maint_e code
     function void build(input odu_frame_t odu_in, input byte unsigned mfas, input int pattern,
                         input byte unsigned bip, input byte unsigned sm_byte,
                         input byte unsigned tti_bytes[LEVELS+1], output otu_frame_t otu);

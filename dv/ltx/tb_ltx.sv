@@ -1,4 +1,4 @@
-// Line transmit testbench: one am_ltx against the reference models.
+// Testbench of one am_ltx against the reference models.
 `timescale 1ns / 1ps
 
 module tb_ltx;
@@ -118,8 +118,8 @@ module tb_ltx;
   end
 
   // BRIDGE MODEL
-  // A pull buys the next word LATENCY cycles later; force_feed stands for the
-  // other port pulling, starve for a mapper that has no word.
+  // A pull buys the next word LATENCY cycles later. force_feed stands for the
+  // other port pulling, and starve for a mapper that has no word.
   logic [LATENCY-1:0] pull_history = '0;
   int source_seq = 0;
   int source_word = 0;
@@ -256,7 +256,7 @@ module tb_ltx;
     return 1;
   endfunction
 
-  // Compare with the expected frame; seq < 0 means a frame of ODU4-AIS
+  // Mismatching bytes against the expected frame, where seq -1 is ODU4-AIS
   function automatic int compare(int seq, const ref otu_frame_t actual, input bit report);
     odu_frame_t odu;
     otu_frame_t expected;
