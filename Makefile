@@ -25,8 +25,9 @@ lint: lint-verilator lint-slang
 
 lint-verilator:
 	@set -e; for b in $(BUILDS); do \
+	  macros=$$(grep -q am_ram_sp rtl/$$b.f && echo "$(MACROS)" || true); \
 	  echo "verilator -Wall $$b"; \
-	  verilator --lint-only -Wall --top-module $$b -f rtl/$$b.f $(MACROS) rtl/lint.vlt; \
+	  verilator --lint-only -Wall --top-module $$b -f rtl/$$b.f $$macros rtl/lint.vlt; \
 	done
 
 # The shared package serves every unit, so a build that uses part of it is not at fault.
@@ -36,8 +37,9 @@ SLANG_WAIVERS += -Wno-empty-output-connection
 
 lint-slang:
 	@set -e; for b in $(BUILDS); do \
+	  macros=$$(grep -q am_ram_sp rtl/$$b.f && echo "$(MACROS)" || true); \
 	  echo "slang $$b"; \
-	  slang --top $$b -f rtl/$$b.f $(MACROS) -Weverything $(SLANG_WAIVERS) --error-limit 50 -q; \
+	  slang --top $$b -f rtl/$$b.f $$macros -Weverything -Werror $(SLANG_WAIVERS) --error-limit 50 -q; \
 	done
 
 test:
