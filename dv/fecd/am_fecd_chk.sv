@@ -28,7 +28,11 @@ module am_fecd_chk
     input fix_write_t [CHIEN_ENGINES-1:0] chien_apply_write,
 
     input logic       locate_valid_q,
-    input logic [1:0] locate_parity_q
+    input logic [1:0] locate_parity_q,
+
+    input logic                    delay_access,
+    input logic [DELAY_BANK_W-1:0] delay_write_bank,
+    input logic [DELAY_BANK_W-1:0] delay_read_bank
 );
 
   localparam int unsigned LATENCY_CYCLES = 6;
@@ -86,6 +90,11 @@ module am_fecd_chk
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {fecd_ohm_valid, fecd_csr_evt_valid}
   ));
+
+  // ONE-PORT BANKS
+  a_bank_ports :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    delay_access |-> delay_write_bank != delay_read_bank);
 
   // SOLVER OCCUPANCY
   a_clean_row_taken :

@@ -85,7 +85,10 @@ module am_fecd_tb;
       .chien_apply_valid(chien_apply_valid),
       .chien_apply_write(chien_apply_write),
       .locate_valid_q(u_apply.locate_valid_q),
-      .locate_parity_q(u_apply.locate_parity_q)
+      .locate_parity_q(u_apply.locate_parity_q),
+      .delay_access(in_valid_q),
+      .delay_write_bank(u_delay.write_ptr_q[1:0]),
+      .delay_read_bank(u_delay.read_ptr[1:0])
   );
 
   // CLOCK AND WATCHDOG
