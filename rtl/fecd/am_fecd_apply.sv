@@ -234,6 +234,7 @@ module am_fecd_apply
       group_bytes_q <= group_bytes_d;
       group_ones_q <= group_ones_d;
       group_zeros_q <= group_zeros_d;
+      // A failed codeword counts when it is decided, before its bytes leave.
       group_uncorrectable_q <= (3'(chien_apply_uncorrectable_q[0]) +
           3'(chien_apply_uncorrectable_q[1])) + (3'(chien_apply_uncorrectable_q[2]) +
           3'(chien_apply_uncorrectable_q[3]));

@@ -28,6 +28,9 @@ module am_fecd_delay
   // The read slot is the one written 255 beats ago, which always sits in another bank than the
   // write because 255 is not a multiple of the bank count.
   assign read_ptr = write_ptr_q - DELAY_PTR_W'(DELAY_BEATS);
+
+  // Nothing leaves until 255 beats have entered since reset, so stale RAM words never reach
+  // the output.
   assign primed   = fill_q == DELAY_PTR_W'(DELAY_BEATS);
 
   always_ff @(posedge clk or negedge rst_n) begin
