@@ -136,11 +136,13 @@ class am_tb_env;
     // rst_n may start low without an edge, so flops only reset at the first clock.
     reset_cycles = reset_off ? 0 : reset_cycles + 1;
     if (reset_cycles > 2 && (ing_vif.tready || axil.vif.awready || axil.vif.wready ||
-                             axil.vif.arready)) begin
+                             axil.vif.arready || line_vif[0].tx_valid || line_vif[1].tx_valid)) begin
       reset_accept_errors++;
       if (reset_accept_errors == 1) begin
-        $display("ERROR %0t: ready during reset (ing %0b aw %0b w %0b ar %0b)", $time,
-                 ing_vif.tready, axil.vif.awready, axil.vif.wready, axil.vif.arready);
+        $display(
+            "ERROR %0t: active during reset (ing_tready %0b aw %0b w %0b ar %0b tx valid %0b%0b)",
+            $time, ing_vif.tready, axil.vif.awready, axil.vif.wready, axil.vif.arready,
+            line_vif[1].tx_valid, line_vif[0].tx_valid);
       end
     end
 

@@ -168,6 +168,7 @@ class am_tb_line_monitor;
         end else begin
           fas_errors++;
           misses++;
+          if (fas_errors <= 3) $display("NOTE %0t: line %0d FAS error", $time, port);
           if (!confirmed || misses >= 3) begin
             resyncs++;
             locked = 0;
@@ -217,6 +218,10 @@ class am_tb_line_monitor;
       for (int c = 0; c < FEC_CODEWORDS; c++) begin
         if (!am_tb_rs::syndromes_zero(frame, OTU_COLS * r + c, FEC_CODEWORDS)) begin
           fec_bad_codewords++;
+          if (fec_bad_codewords <= 3) begin
+            $display("NOTE %0t: line %0d codeword %0d of row %0d fails its syndromes", $time, port,
+                     c, r + 1);
+          end
         end
       end
     end

@@ -1,7 +1,8 @@
 // SCOREBOARD
 // Sinks 0 and 1 are the transmitted lines as the monitors demap them, sink 2
 // is the egress stream. Every sink must see each context's words in order and
-// unchanged. A resync (after a reset) accepts a forward jump once.
+// unchanged. A resync (after a reset) accepts a forward jump once. Egress may
+// start at any LO frame start, because the demapper needs two FAS to lock.
 class am_tb_scoreboard;
   localparam int SINKS = 3;
   localparam int EGRESS = 2;
@@ -20,6 +21,8 @@ class am_tb_scoreboard;
   longint unsigned cm_data[PORTS][CONTEXTS];
   int cm_min[PORTS][CONTEXTS];
   int cm_max[PORTS][CONTEXTS];
+  longint unsigned skipped_frames[CONTEXTS];
+  int unsigned unaligned_resumes[CONTEXTS];
   longint unsigned egress_first_cycle[CONTEXTS];
   longint unsigned egress_last_cycle[CONTEXTS];
   int unsigned errors;
@@ -31,6 +34,8 @@ class am_tb_scoreboard;
     for (int c = 0; c < CONTEXTS; c++) begin
       streams[c] = null;
       ais_allowed[c] = 1;
+      skipped_frames[c] = 0;
+      unaligned_resumes[c] = 0;
       for (int p = 0; p < PORTS; p++) begin
         cm_sum[p][c]  = 0;
         cm_data[p][c] = 0;
@@ -80,6 +85,10 @@ class am_tb_scoreboard;
     for (int c = 0; c < CONTEXTS; c++) if (started[sink][c]) resync[sink][c] = 1;
   endfunction
 
+  function void resync_context(int sink, int unsigned ctx);
+    if (started[sink][ctx]) resync[sink][ctx] = 1;
+  endfunction
+
   static function bit is_ais(logic [WORD_BITS-1:0] data);
     return data[WORD_BITS-1-LANE_BITS-:LANE_BITS] == '1;
   endfunction
@@ -123,13 +132,16 @@ class am_tb_scoreboard;
       return;
     end
     if (!started[sink][ctx]) begin
-      if (expect_zero[sink][ctx] && seq != 0) begin
+      if (sink == EGRESS && expect_zero[sink][ctx] && seq % ODU_WORDS == 0) begin
+        skipped_frames[ctx] += seq / ODU_WORDS;
+      end else if (expect_zero[sink][ctx] && seq != 0) begin
         order_errors++;
         lost_words[sink][ctx] += seq;
         error($sformatf("%s: first word is seq %0d, words 0 to %0d lost", where, seq, seq - 1));
       end
       started[sink][ctx] = 1;
     end else if (resync[sink][ctx]) begin
+      if (sink == EGRESS && seq % ODU_WORDS != 0) unaligned_resumes[ctx]++;
       if (seq < next_seq[sink][ctx]) begin
         order_errors++;
         error($sformatf(

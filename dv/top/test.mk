@@ -1,7 +1,8 @@
 # Top-level tests and the environment self-test
 TOP_TB := +incdir+dv/tb dv/tb/am_tb_if.sv dv/tb/am_tb_pkg.sv
 
-# The buffer probes need the integrated top; the empty shell builds without them
+# The buffer probes need the integrated top; the empty shell builds without them.
+# Every top-level test runs the same build.
 ifneq ($(wildcard rtl/am_top.f),)
 TOP_RTL := -f rtl/am_top.f $(wildcard rtl/sim/*.sv) +define+AM_TB_TBUF_PROBE
 else
@@ -10,7 +11,7 @@ endif
 
 TOP_BENCH := $(TOP_RTL) $(TOP_TB) dv/top/am_top_tests.sv dv/tb/tb_top.sv
 
-TESTS += test-top-tb-selftest test-top-odu0-p0 test-top-odu0-p1 test-top-tx-stall
+TESTS += test-top-tb-selftest test-top-odu0-p0 test-top-odu0-p1 test-top-tx-stall test-top-failures
 
 test-top-tb-selftest:
 	@mkdir -p build/sim/top-tb-selftest
@@ -18,12 +19,15 @@ test-top-tb-selftest:
 	@scripts/vsim top-tb-selftest tb_selftest rtl/common/am_pkg.sv $(TOP_TB) dv/tb/tb_selftest.sv
 
 test-top-odu0-p0:
-	@SEED=3 scripts/vsim top-odu0-p0 tb_top $(TOP_BENCH) -- +TEST=odu0 +PORT=0
+	@VSIM_SHARED=top SEED=3 scripts/vsim top-odu0-p0 tb_top $(TOP_BENCH) -- +TEST=odu0 +PORT=0
 
 test-top-odu0-p1:
-	@SEED=5 scripts/vsim top-odu0-p1 tb_top $(TOP_BENCH) -- +TEST=odu0 +PORT=1
+	@VSIM_SHARED=top SEED=5 scripts/vsim top-odu0-p1 tb_top $(TOP_BENCH) -- +TEST=odu0 +PORT=1
 
 test-top-tx-stall:
-	@SEED=7 scripts/vsim top-tx-stall tb_top $(TOP_BENCH) -- +TEST=tx_stall +PORT=0
+	@VSIM_SHARED=top SEED=7 scripts/vsim top-tx-stall tb_top $(TOP_BENCH) -- +TEST=tx_stall +PORT=0
 
-.PHONY: test-top-tb-selftest test-top-odu0-p0 test-top-odu0-p1 test-top-tx-stall
+test-top-failures:
+	@VSIM_SHARED=top SEED=11 scripts/vsim top-failures tb_top $(TOP_BENCH) -- +TEST=failures
+
+.PHONY: test-top-tb-selftest test-top-odu0-p0 test-top-odu0-p1 test-top-tx-stall test-top-failures
