@@ -106,8 +106,9 @@ These rules give the following behaviour at the egress port:
 * A context whose selected copy has failed and whose buffer is empty is sent
   as ODU-AIS frames at its last rate, with FAS and a running MFAS in row 1
   columns 1 to 4, zeros in columns 5 to 7 and all-ones elsewhere. It returns
-  to data at the end of an AIS frame once the copy is good again and the
-  buffer holds its target fill.
+  to data as soon as the buffer holds its target fill, whether or not the copy
+  is still marked failed. The AIS frame in progress is then cut short, because
+  the egress buffer holds far less than one LO ODU frame.
 * A change of EGR_SEL for a context, or a change of its context entry at a
   bank switch, recenters that context only.
 * The Cm of the copy that is not selected is ignored.

@@ -451,7 +451,9 @@ cycle stays idle rather than send a word that is not there.
   up afterwards.
 * A context whose selected copy has failed and that has no buffered word is sent
   as ODU-AIS frames at its last known rate, so that a tributary whose two ports
-  are both down still shows AIS downstream.
+  are both down still shows AIS downstream. Buffered words end the AIS at once,
+  and the AIS frame in progress is cut short, because the egress buffer holds
+  far less than one LO frame.
 * After 200 ODU4 frames of settling, the egress word count of every context
   stays within 2 words of an ideal clock at its true rate.
 

@@ -72,6 +72,7 @@ module tb_pace;
   logic [7:0] ais_mfas[CONTEXTS];
   int unsigned egress_count[CONTEXTS];
   int unsigned ais_frames = 0;
+  int unsigned ais_cut_frames = 0;
   int unsigned underflows = 0;
   int unsigned errors = 0;
   int unsigned resyncs = 0;
@@ -236,12 +237,13 @@ module tb_pace;
       ais_index[c]  = 1;
       return;
     end
-    if (ais_active[c] && ais_index[c] != 0) begin
-      if (egr_tdata != '1 || egr_tuser) fail($sformatf("AIS word %0d of %0d", ais_index[c], c));
+    // Buffered data ends an AIS frame early
+    if (ais_active[c] && ais_index[c] != 0 && egr_tdata == '1 && !egr_tuser) begin
       ais_index[c] = ais_index[c] + 1 == ODU_WORDS ? 0 : ais_index[c] + 1;
       if (ais_index[c] == 0) ais_frames++;
       return;
     end
+    if (ais_active[c] && ais_index[c] != 0) ais_cut_frames++;
     ais_active[c] = 1'b0;
     if (egr_tdata[WORD_BITS-1-:8] != 8'(c) || egr_tdata[215:0] != '0) begin
       fail($sformatf("data of context %0d carries %h", c, egr_tdata[WORD_BITS-1-:40]));
@@ -365,6 +367,7 @@ module tb_pace;
     $display("RESULT frames_sampled %0d", samples);
     $display("RESULT egress_words %0d", egress_count.sum());
     $display("RESULT ais_frames %0d", ais_frames);
+    $display("RESULT ais_frames_cut_by_data %0d", ais_cut_frames);
     $display("RESULT stall_cycles %0d", stall_cycles);
     $display("RESULT underflow_events %0d", underflows);
     if (underflows != 0) fail("underflow events");

@@ -391,8 +391,10 @@ module am_pace
                 underflow_pending_q[c] <= 1'b1;
               end
             end
+            // Buffered words end AIS at once, even inside an AIS frame, because the egress buffer
+            // holds far less than one LO frame and would otherwise overflow.
             CTX_AIS: begin
-              if (frame_end && !sf_pace_ctx[c] && fill_ready) begin
+              if (fill_ready) begin
                 state_q[c] <= CTX_RUN;
               end
             end

@@ -163,6 +163,18 @@ module am_tbuf
     end
   end
 
+  // RESET RELEASE
+  // The ingress port accepts nothing until the first edge after reset.
+  logic live_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
   // REQUEST STAGE
   // Requests are registered together with the state of their context, so the wide context
   // multiplexer and the pointer update sit in different cycles.
@@ -173,7 +185,7 @@ module am_tbuf
 
   always_comb begin
     for (int unsigned w = 0; w < PORTS; w++) begin
-      tbuf_src_wr_ready[w] = EGRESS ? 1'b1 : (w == 0 && queue_room);
+      tbuf_src_wr_ready[w] = EGRESS ? 1'b1 : (live_q && w == 0 && queue_room);
     end
     for (int unsigned w = 0; w < WRITERS; w++) begin
       write_take[w] = src_tbuf_wr_valid[w] && tbuf_src_wr_ready[w] &&
