@@ -1,7 +1,8 @@
 // SCOREBOARD
 // Sinks 0 and 1 are the transmitted lines as the monitors demap them, sink 2
 // is the egress stream. Every sink must see each context's words in order and
-// unchanged. A resync (after a reset) accepts a forward jump once. Egress may
+// unchanged. A resync (armed at a reset or a failure) accepts one forward jump,
+// and words in order before it leave the resync armed. Egress may
 // start at any LO frame start, because the demapper needs two FAS to lock.
 class am_tb_scoreboard;
   localparam int SINKS = 3;
@@ -140,7 +141,7 @@ class am_tb_scoreboard;
         error($sformatf("%s: first word is seq %0d, words 0 to %0d lost", where, seq, seq - 1));
       end
       started[sink][ctx] = 1;
-    end else if (resync[sink][ctx]) begin
+    end else if (resync[sink][ctx] && seq != next_seq[sink][ctx]) begin
       if (sink == EGRESS && seq % ODU_WORDS != 0) unaligned_resumes[ctx]++;
       if (seq < next_seq[sink][ctx]) begin
         order_errors++;

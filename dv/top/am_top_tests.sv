@@ -37,6 +37,10 @@ package am_top_tests;
       link[1] = LINK_CLEAN;
     endfunction
 
+    function void note(string message);
+      $display("NOTE %0t: %s", $time, message);
+    endfunction
+
     task abort(string message);
       env.scoreboard.error(message);
       env.report();
@@ -67,7 +71,7 @@ package am_top_tests;
 
     function void start(am_top_context entry);
       entry.client.running = 1;
-      entry.running_since = env.cycle_count;
+      entry.running_since  = env.cycle_count;
     endfunction
 
     // A LO ODU0 frame spans about 84 ODU4 frames and LO frame lock needs two,
@@ -334,6 +338,7 @@ package am_top_tests;
       bit [31:0] jc;
       int unsigned injected;
       env.pulse_pm_tick();
+      note("single bit errors on the channel");
       injected = 0;
       for (int i = 0; i < 20; i++) begin
         env.channel[port].bit_errors_pending = 1;
@@ -370,8 +375,10 @@ package am_top_tests;
       bit [31:0] overflows;
       env.starve_check[stalled] = 0;
       env.monitor[stalled].demap_enable = 0;
+      note($sformatf("port %0d transmit stalls", stalled));
       env.tx_gearbox[stalled].stall_left = 45000;
       env.wait_cycles(45000);
+      note($sformatf("port %0d transmit resumes", stalled));
       env.wait_frames(4);
       env.scoreboard.resync_sink(stalled);
       env.monitor[stalled].demap_enable = 1;
@@ -402,6 +409,7 @@ package am_top_tests;
       set_ais_allowed(0);
 
       // TRAFFIC CHANGE
+      note("ingress hold of 400 cycles");
       entry.client.hold_cycles = 400;
       env.wait_frames(120);
       check_defects("first run");
@@ -410,6 +418,7 @@ package am_top_tests;
 
       // RESET UNDER TRAFFIC
       set_ais_allowed(1);
+      note("reset under traffic");
       env.reset_dut(40, REG_VERSION, VERSION_VALUE);
       bring_up();
       env.wait_frames(120);
@@ -456,8 +465,10 @@ package am_top_tests;
       // TABLE SWITCH WHILE PORT 1 IS IN LOF
       second = add_odu0(0);
       write_bank(!bank);
+      note("port 1 receives garbage");
       set_link(1, LINK_GARBAGE);
       wait_lof(1);
+      note("switch with port 1 in LOF");
       switch_to(!bank);
       wait_port_bank(0);
       start(second);
@@ -465,11 +476,13 @@ package am_top_tests;
       check_defects("switch during LOF");
 
       // PORT 1 BACK, SECOND CONTEXT MOVED TO IT
+      note("port 1 clean again");
       set_link(1, LINK_CLEAN);
       wait_port_bank(1);
       write_bank(!bank);
       env.scoreboard.ais_allowed[second.ctx] = 1;
       second.port = 1;
+      note($sformatf("ctx %0d moves to port 1", second.ctx));
       select_ports();
       env.scoreboard.resync_context(am_tb_scoreboard::EGRESS, second.ctx);
       env.wait_frames(120);
@@ -480,18 +493,21 @@ package am_top_tests;
       // BOTH PORTS DOWN, BACK IN REVERSE ORDER
       set_ais_allowed(1);
       foreach (ais_before[c]) ais_before[c] = env.scoreboard.ais_words[am_tb_scoreboard::EGRESS][c];
+      foreach (plan[i]) env.scoreboard.resync_context(am_tb_scoreboard::EGRESS, plan[i].ctx);
+      note("both ports lose signal");
       set_link(0, LINK_LOS);
       set_link(1, LINK_LOS);
       env.wait_frames(60);
       check_defects("both ports down");
       expect_ais("both_down", ais_before, 100);
+      note("port 1 back");
       set_link(1, LINK_CLEAN);
       wait_port_bank(1);
       env.wait_frames(10);
       check_defects("port 1 back");
+      note("port 0 back");
       set_link(0, LINK_CLEAN);
       wait_port_bank(0);
-      foreach (plan[i]) env.scoreboard.resync_context(am_tb_scoreboard::EGRESS, plan[i].ctx);
       env.wait_frames(120);
       set_ais_allowed(0);
       env.wait_frames(100);
