@@ -14,6 +14,9 @@ MACROS := $(wildcard rtl/sim/fakeram7_*.sv)
 TESTS :=
 include $(sort $(wildcard dv/*/test.mk))
 
+# Proofs (make formal) and the same properties as SVA in simulation
+include dv/formal/formal.mk
+
 # Synthesis and timing on ASAP7: syn-<unit> for each rtl/am_<unit>.f, synth for the whole block
 include syn/syn.mk
 
