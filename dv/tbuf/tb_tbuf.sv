@@ -62,7 +62,8 @@ module tb_tbuf;
       .EGRESS     (EGRESS),
       .CTX_COUNT  (CTX_COUNT),
       .QUEUE_DEPTH(QUEUE_DEPTH),
-      .CAP_PAGES  (CAP_PAGES)
+      .CAP_PAGES  (CAP_PAGES),
+      .BANK_DEPTH (BANK_DEPTH)
   ) u_chk (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -77,6 +78,10 @@ module tb_tbuf;
       .flush_mask       (flush_mask),
       .queue_count      (queue_count),
       .bank_fwd_hit     (bank_fwd_hit),
+      .write_commit     (2'(write_commit)),
+      .enq_tag          ((2 * $bits(am_tbuf_tag_t))'(enq_tag)),
+      .s1_hit_q         (s1_hit_q),
+      .s1_tag_q         (s1_tag_q),
       .tbuf_src_wr_ready(tbuf_src_wr_ready[0]),
       .src_tbuf_wr_valid(src_tbuf_wr_valid)
   );

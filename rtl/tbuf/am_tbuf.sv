@@ -40,7 +40,9 @@ module am_tbuf
   localparam int unsigned WRITERS = EGRESS ? 2 : 1;
   localparam int unsigned POOL_BASE = TBUF_PAGES_PER_SLOT * SLOT_COUNT;
   localparam int unsigned PAGES = POOL_BASE + POOL_PAGES;
-  localparam int unsigned BANK_DEPTH = PAGES * TBUF_PAGE_WORDS / TBUF_BANKS;
+  // A cell sits at bank address {page / 8, word}, so a last group of fewer than eight pages
+  // still takes four rows in every bank.
+  localparam int unsigned BANK_DEPTH = (PAGES + TBUF_BANKS - 1) / TBUF_BANKS * TBUF_PAGE_WORDS;
   localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned BANK_W = $clog2(TBUF_BANKS);
 

@@ -7,6 +7,7 @@ module am_tbuf_chk
     parameter int unsigned CTX_COUNT   = CONTEXTS,
     parameter int unsigned QUEUE_DEPTH = 4,
     parameter int unsigned CAP_PAGES   = TBUF_CAP_PAGES,
+    parameter int unsigned BANK_DEPTH  = 256,
     parameter int unsigned STALL_LIMIT = 200
 ) (
     input logic clk,
@@ -22,6 +23,10 @@ module am_tbuf_chk
     input logic [CTX_COUNT-1:0] flush_mask,
     input logic [TBUF_BANKS-1:0][$clog2(QUEUE_DEPTH+1)-1:0] queue_count,
     input logic [TBUF_BANKS-1:0] bank_fwd_hit,
+    input logic [1:0] write_commit,
+    input am_tbuf_tag_t [1:0] enq_tag,
+    input logic s1_hit_q,
+    input am_tbuf_tag_t s1_tag_q,
     input logic tbuf_src_wr_ready,
     input logic [PORTS-1:0] src_tbuf_wr_valid
 );
@@ -73,6 +78,21 @@ module am_tbuf_chk
     a_forward_from_queue :
     assert property (@(posedge clk) disable iff (!rst_n) bank_fwd_hit[b] |-> queue_count[b] != '0);
   end
+
+  // CELL ADDRESSES
+  for (genvar w = 0; w < 2; w++) begin : g_writer
+    a_write_in_bank :
+    assert property (@(posedge clk) disable iff (!rst_n) write_commit[w] |->
+        32'(enq_tag[w].addr) < BANK_DEPTH)
+    else
+      $error(
+          "write of writer %0d addresses row %0d of a %0d-row bank", w, enq_tag[w].addr, BANK_DEPTH
+      );
+  end
+
+  a_read_in_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) s1_hit_q |-> 32'(s1_tag_q.addr) < BANK_DEPTH)
+  else $error("read addresses row %0d of a %0d-row bank", s1_tag_q.addr, BANK_DEPTH);
 
   // WRITER STALL BOUND
   int stall;
