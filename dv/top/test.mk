@@ -1,13 +1,8 @@
 # Top-level tests and the environment self-test
 TOP_TB := +incdir+dv/tb dv/tb/am_tb_if.sv dv/tb/am_tb_pkg.sv
 
-# The buffer probes need the integrated top; the empty shell builds without them.
-# Every top-level test runs the same build.
-ifneq ($(wildcard rtl/am_top.f),)
+# Every top-level test runs the same build
 TOP_RTL := -f rtl/am_top.f $(wildcard rtl/sim/*.sv) +define+AM_TB_TBUF_PROBE
-else
-TOP_RTL := rtl/common/am_pkg.sv rtl/am_top.sv
-endif
 
 TOP_BENCH := $(TOP_RTL) $(TOP_TB) dv/top/am_top_tests.sv dv/tb/tb_top.sv
 
