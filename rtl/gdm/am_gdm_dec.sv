@@ -201,6 +201,8 @@ module am_gdm_dec
   assign fas = (d3_data_q[WORD_BITS-1-:FAS_BITS] == FAS_PATTERN);
 
   // LO frame: 2 hits to lock, 5 misses to lose
+  // A FAS seen while hunting marks a frame start too, so the first frame after lock-up
+  // leaves with its start flag.
   always_comb begin
     lo_new = d3_lo_q;
     sof = 1'b0;
@@ -228,8 +230,9 @@ module am_gdm_dec
           lo_new.cand = 1'b0;
         end
       end else if (fas) begin
+        sof = 1'b1;
         lo_new.cand = 1'b1;
-        lo_new.pos  = WORD_W'(1);
+        lo_new.pos = WORD_W'(1);
       end
     end
   end
