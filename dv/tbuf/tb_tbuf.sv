@@ -579,6 +579,20 @@ module tb_tbuf;
             step(4);
           end
         end
+        // 20 + 64 words fit with the head at word h of the oldest pool page
+        for (int h = 0; h < 4; h++) begin
+          int overflows_before;
+          overflows_before = model.overflows;
+          fill_to(0, 20 + 4 * TBUF_CAP_PAGES);
+          for (int k = 0; k < 20 + h; k++) drive(0, -1, 0);
+          fill_to(0, 20 + h);
+          step(2);
+          if (model.overflows != overflows_before)
+            fail($sformatf("cap reached at head word %0d", h));
+          if (32'(fill[0]) != 20 + 4 * TBUF_CAP_PAGES)
+            fail($sformatf("ctx 0 holds %0d words at head word %0d", fill[0], h));
+          drain(1);
+        end
         random_traffic(30000, 75, 60, 2, 0);
         drain(9);
       end

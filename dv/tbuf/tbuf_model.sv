@@ -143,7 +143,7 @@ class tbuf_model;
       entry.page = -1;
       ring_words[c]++;
       tail_page[c] = -1;
-    end else if (held[c] < cap_pages && free_at_start > writer) begin
+    end else if (fifo[c].size() - ring_words[c] < 4 * cap_pages && free_at_start > writer) begin
       page_serial++;
       entry.page = page_serial;
       page_reads[page_serial] = 0;

@@ -48,7 +48,15 @@ module am_tbuf_chk
     else $error("context %0d moved without its own traffic", c);
 
     a_cap :
-    assert property (@(posedge clk) disable iff (!rst_n) 32'(ctx_q[c].held) <= CAP_PAGES);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        32'(ctx_q[c].pooled) < (CAP_PAGES + 1) * TBUF_PAGE_WORDS &&
+        32'(ctx_q[c].held) <= CAP_PAGES + 1)
+    else $error("context %0d holds more pool words or pages than its cap allows", c);
+
+    a_pooled :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        32'(ctx_q[c].count) == 32'(ctx_q[c].ring_count) + 32'(ctx_q[c].pooled))
+    else $error("context %0d pool word count disagrees with its fill", c);
 
     a_ring_bound :
     assert property (@(posedge clk) disable iff (!rst_n) ctx_ready[c] |->

@@ -29,6 +29,7 @@ module am_tbuf_head
         // Pool page of the oldest chain
       end else if (state.chains != '0 && state.head_gap == '0) begin
         state.count = state.count - 1'b1;
+        state.pooled = state.pooled - 1'b1;
         head_read.pool = 1'b1;
         head_read.page = TBUF_PAGE_W'(state.head_page);
         head_read.word = state.head_word;

@@ -6,6 +6,7 @@ package am_tbuf_pkg;
   localparam int unsigned POOL_W = 7;
   localparam int unsigned GEN_W = 8;
   localparam int unsigned HELD_W = 5;
+  localparam int unsigned POOLED_W = 7;  // unread pool words, up to the cap plus three
   localparam int unsigned PART_W = 3;
   localparam int unsigned CHAINS_W = 5;
   localparam int unsigned RING_W = 11;  // ring words, up to 20 per slot
@@ -26,6 +27,7 @@ package am_tbuf_pkg;
     logic [FILL_W-1:0] count;
     logic [RING_W-1:0] ring_count;
     logic [HELD_W-1:0] held;
+    logic [POOLED_W-1:0] pooled;
     logic [CHAINS_W-1:0] chains;
     logic [RING_W-1:0] head_gap;  // ring words ahead of the oldest chain
     logic [RING_W-1:0] tail_gap;  // ring words behind the newest chain

@@ -52,6 +52,7 @@ module am_tbuf_tail
         tail_write.page = TBUF_PAGE_W'(state.tail_page);
         tail_write.word = state.tail_word;
         state.count = state.count + 1'b1;
+        state.pooled = state.pooled + 1'b1;
         state.tail_word = state.tail_word + 2'd1;
 
       end else if (!ring_full) begin
@@ -66,12 +67,15 @@ module am_tbuf_tail
           state.tail_gap = state.tail_gap + 1'b1;
         end
 
-      end else if (state.held < HELD_W'(CAP_PAGES) && pool_free_valid) begin
+        // Cap unread pool words rather than pages. A partly read oldest page would otherwise
+        // cost up to three of the 64 words.
+      end else if (32'(state.pooled) < CAP_PAGES * TBUF_PAGE_WORDS && pool_free_valid) begin
         tail_write.valid = 1'b1;
         tail_write.pool = 1'b1;
         tail_write.page = TBUF_PAGE_W'(pool_free_page);
         tail_write.alloc = 1'b1;
         state.count = state.count + 1'b1;
+        state.pooled = state.pooled + 1'b1;
         state.held = state.held + 1'b1;
 
         // Extend the open chain, start the first chain, or queue a chain behind the newest
