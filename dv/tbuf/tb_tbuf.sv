@@ -95,6 +95,7 @@ module tb_tbuf;
   int cycle;
   int errors;
   int reads_checked;
+  bit fill_unchecked[CTX];  // context whose move is still pending in the design
   int writes_done;
   int longest_stall;
   int stall;
@@ -208,7 +209,7 @@ module tb_tbuf;
         end
       end
       for (int c = 0; c < CTX; c++) begin
-        if (32'(fill[c]) != model.count(c)) begin
+        if (!fill_unchecked[c] && 32'(fill[c]) != model.count(c)) begin
           fail($sformatf("fill of ctx %0d is %0d, model %0d", c, fill[c], model.count(c)));
         end
       end
@@ -735,6 +736,47 @@ module tb_tbuf;
         step(8);
         random_traffic(6000, 65, 55, 9, 0);
         drain(9);
+
+        // Context 8 moves to slot 63 with a flip that comes before the walk of the new bank
+        // ends. The old bank is then written to match at once and must not hide the move.
+        begin
+          bit shadow;
+          shadow = !bank;
+          for (int s = 0; s < SLOTS; s++) set_slot(shadow, s, moved_owner[s]);
+          for (int c = 0; c < CTX; c++) begin
+            int first;
+            int count;
+            first = 0;
+            count = 0;
+            for (int s = SLOTS - 1; s >= 0; s--) begin
+              if (moved_owner[s] == c) begin
+                first = s;
+                count++;
+              end
+            end
+            set_ctx(shadow, c, ODUFLEX, 1'b0, 0, count, first);
+          end
+          step(600);
+          fill_to(8, 10);
+          moved_owner[62] = -1;
+          moved_owner[63] = 8;
+          set_slot(shadow, 62, -1);
+          set_slot(shadow, 63, 8);
+          set_ctx(shadow, 8, ODUFLEX, 1'b0, 0, 1, 63);
+          // The move takes effect when the walk ends, so the fill of context 8 is left
+          // unchecked until then and it gets no traffic.
+          flip();
+          fill_unchecked[8] = 1'b1;
+          model_rebuild(8, 20);
+          set_slot(!shadow, 62, -1);
+          set_slot(!shadow, 63, 8);
+          set_ctx(!shadow, 8, ODUFLEX, 1'b0, 0, 1, 63);
+          random_traffic(1000, 70, 55, 6, 0);
+          fill_unchecked[8] = 1'b0;
+          if (fill[8] != '0) fail($sformatf("context 8 kept %0d words across its move", fill[8]));
+          random_traffic(4000, 65, 55, 9, 0);
+          drain(9);
+        end
       end
       "sub": begin
         // AMP sub-tributaries fill their own pages exactly, with no pool page

@@ -61,6 +61,12 @@ module am_tbuf_tables
   logic [1:0] clean_q;
   logic applied_q;
 
+  // Copy of the bank in force, taken at the flip. Writes aimed at the old bank can arrive
+  // before the walk of the new bank has finished, so comparisons use this copy.
+  logic [SLOT_COUNT-1:0] force_valid_q;
+  logic [SLOT_COUNT-1:0][CTX_W-1:0] force_ctx_q;
+  ctx_entry_t [CTX_COUNT-1:0] force_entry_q;
+
   logic [SLOT_COUNT-1:0] top_q;
   logic [CTX_COUNT-1:0] seen_q;
   logic [CTX_COUNT-1:0][SLOT_W-1:0] low_q;
@@ -119,9 +125,21 @@ module am_tbuf_tables
 
   always_comb begin
     walk_ctx = slot_ctx_q[walk_bank_q][walk_index_q];
-    old_ctx = slot_ctx_q[!walk_bank_q][walk_index_q];
+    old_ctx = force_ctx_q[walk_index_q];
     walk_entry = entry_q[walk_bank_q][walk_index_q];
-    old_entry = entry_q[!walk_bank_q][walk_index_q];
+    old_entry = force_entry_q[walk_index_q];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      force_valid_q <= '0;
+      force_ctx_q   <= '0;
+      force_entry_q <= '0;
+    end else if (apply) begin
+      force_valid_q <= slot_valid_q[bank_in];
+      force_ctx_q   <= slot_ctx_q[bank_in];
+      force_entry_q <= entry_q[bank_in];
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -167,12 +185,12 @@ module am_tbuf_tables
               seen_q[walk_ctx] <= 1'b1;
               low_q[walk_ctx]  <= walk_index_q;
             end
-            if (slot_valid_q[0][walk_index_q] != slot_valid_q[1][walk_index_q] ||
-                slot_ctx_q[0][walk_index_q] != slot_ctx_q[1][walk_index_q]) begin
+            if (slot_valid_q[walk_bank_q][walk_index_q] != force_valid_q[walk_index_q] ||
+                walk_ctx != old_ctx) begin
               if (slot_valid_q[walk_bank_q][walk_index_q] && 32'(walk_ctx) < CTX_COUNT) begin
                 changed_q[walk_ctx] <= 1'b1;
               end
-              if (slot_valid_q[!walk_bank_q][walk_index_q] && 32'(old_ctx) < CTX_COUNT) begin
+              if (force_valid_q[walk_index_q] && 32'(old_ctx) < CTX_COUNT) begin
                 changed_q[old_ctx] <= 1'b1;
               end
             end
@@ -269,14 +287,14 @@ module am_tbuf_tables
         relink_pick = CTX_W'(c);
       end
     end
-    pick_parent = entry_q[applied_q][relink_pick].parent;
-    pick_kind = entry_q[applied_q][relink_pick].kind;
-    pick_first = entry_q[applied_q][relink_pick].first_slot;
+    pick_parent = force_entry_q[relink_pick].parent;
+    pick_kind = force_entry_q[relink_pick].kind;
+    pick_first = force_entry_q[relink_pick].first_slot;
     parent_kind = ODU0;
     parent_first = '0;
     if (32'(pick_parent) < CTX_COUNT) begin
-      parent_kind  = entry_q[applied_q][pick_parent].kind;
-      parent_first = entry_q[applied_q][pick_parent].first_slot;
+      parent_kind  = force_entry_q[pick_parent].kind;
+      parent_first = force_entry_q[pick_parent].first_slot;
     end
     if (parent_kind == ODU3) begin
       pick_start = odu3_start(pick_first[CARRIER_W-1:0]);
