@@ -5,11 +5,11 @@ module tb_formal_sva;
   localparam int unsigned DATA_BITS = 64;
   localparam int unsigned SLOT_COUNT = 4;
   localparam int unsigned CAP_PAGES = 2;
-  localparam int unsigned POOL_PAGES = CTX_COUNT * CAP_PAGES;
-  // A partly read pool page still counts against the cap, so the guaranteed room is one word
-  // of the oldest page plus the other pages in full.
+  // The cap counts unread pool words, so a context can hold one page more than the cap while
+  // its oldest page is partly read. The pool has room for that on every context.
+  localparam int unsigned POOL_PAGES = CTX_COUNT * (CAP_PAGES + 1);
   localparam int unsigned CAPACITY = TBUF_PAGES_PER_SLOT * TBUF_PAGE_WORDS +
-      TBUF_PAGE_WORDS * (CAP_PAGES - 1) + 1;
+      TBUF_PAGE_WORDS * CAP_PAGES;
   localparam int unsigned TRACKED = 0;
   localparam int unsigned RUN_CYCLES = 240000;
   localparam int unsigned RESET_CYCLE = 120000;
