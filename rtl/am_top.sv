@@ -132,6 +132,7 @@ module am_top
 
   // MULTIPLEXING
   logic [PORTS-1:0] ltx_gmx_pull;
+  logic [PORTS-1:0] ltx_gmx_sync;
   am_gmx_status_t gmx_csr_status;
   logic gmx_tx_bank;
   logic gmx_tx_switch;
@@ -317,6 +318,7 @@ module am_top
       .gmx_ltx_valid(gmx_ltx_valid),
       .gmx_ltx_word(gmx_ltx_word),
       .ltx_gmx_pull(ltx_gmx_pull[0]),
+      .ltx_gmx_sync(ltx_gmx_sync[0]),
       .ohm_ltx_back_valid(ohm_ltx_back_valid_0),
       .ohm_ltx_back(ohm_ltx_back_0),
       .csr_ltx_cfg(csr_ltx_cfg_0),
@@ -405,6 +407,7 @@ module am_top
       .gmx_ltx_valid(gmx_ltx_valid),
       .gmx_ltx_word(gmx_ltx_word),
       .ltx_gmx_pull(ltx_gmx_pull[1]),
+      .ltx_gmx_sync(ltx_gmx_sync[1]),
       .ohm_ltx_back_valid(ohm_ltx_back_valid_1),
       .ohm_ltx_back(ohm_ltx_back_1),
       .csr_ltx_cfg(csr_ltx_cfg_1),
@@ -434,6 +437,7 @@ module am_top
       .tbuf_gmx_rd_word(tbuf_gmx_rd_word),
       .tbuf_gmx_fill(tbuf_gmx_fill),
       .ltx_gmx_pull(ltx_gmx_pull),
+      .ltx_gmx_sync(ltx_gmx_sync),
       .gmx_ltx_valid(gmx_ltx_valid),
       .gmx_ltx_word(gmx_ltx_word)
   );

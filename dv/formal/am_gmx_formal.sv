@@ -45,6 +45,7 @@ module am_gmx_formal
       .tbuf_gmx_rd_word  (free_rd_word),
       .tbuf_gmx_fill     (free_fill),
       .ltx_gmx_pull      (free_pull),
+      .ltx_gmx_sync      ('1),
       .gmx_ltx_valid     (ltx_valid),
       .gmx_ltx_word      (ltx_word)
   );

@@ -112,6 +112,7 @@ module tb_formal_sva;
       .tbuf_gmx_rd_word  (gmx_rd_word),
       .tbuf_gmx_fill     (gmx_fill),
       .ltx_gmx_pull      (gmx_pull),
+      .ltx_gmx_sync      ('1),
       .gmx_ltx_valid     (gmx_out_valid),
       .gmx_ltx_word      (gmx_out_word)
   );

@@ -5,6 +5,7 @@ module am_gmx_chk
     input logic                     clk,
     input logic                     rst_n,
     input logic         [PORTS-1:0] ltx_gmx_pull,
+    input logic         [PORTS-1:0] ltx_gmx_sync,
     input logic                     gmx_ltx_valid,
     input am_odu_word_t             gmx_ltx_word,
     input logic                     gmx_tbuf_rd_valid,
@@ -29,7 +30,7 @@ module am_gmx_chk
   a_pull_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
       (cycles_since_reset > GMX_PULL_LATENCY) |-> (gmx_ltx_valid == $past(
-      |ltx_gmx_pull, GMX_PULL_LATENCY
+      (|ltx_gmx_sync) ? |(ltx_gmx_pull & ltx_gmx_sync) : |ltx_gmx_pull, GMX_PULL_LATENCY
   )));
 
   logic seen_word_q;

@@ -8,10 +8,14 @@ module tb_gmx;
   // CLOCK AND RESET
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic gdm_reset = 1'b0;  // demappers alone
+  logic gdm_rst_n;
   longint unsigned cycle = 0;
   longint unsigned watchdog_cycles = 4_000_000;
 
   always #1.111ns clk = !clk;
+
+  assign gdm_rst_n = rst_n && !gdm_reset;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -34,6 +38,10 @@ module tb_gmx;
   am_ctx_word_t tbuf_gmx_rd_word;
   logic [CONTEXTS-1:0][FILL_W-1:0] tbuf_gmx_fill;
   logic [PORTS-1:0] ltx_gmx_pull;
+  logic [PORTS-1:0] ltx_gmx_sync;
+
+  // Both modelled ports stay in frame sync
+  assign ltx_gmx_sync = '1;
   logic gmx_ltx_valid;
   am_odu_word_t gmx_ltx_word;
 
@@ -65,6 +73,7 @@ module tb_gmx;
       .tbuf_gmx_rd_word  (tbuf_gmx_rd_word),
       .tbuf_gmx_fill     (tbuf_gmx_fill),
       .ltx_gmx_pull      (ltx_gmx_pull),
+      .ltx_gmx_sync      (ltx_gmx_sync),
       .gmx_ltx_valid     (gmx_ltx_valid),
       .gmx_ltx_word      (gmx_ltx_word)
   );
@@ -74,7 +83,7 @@ module tb_gmx;
         .PORT(1'(p))
     ) u_gdm (
         .clk              (clk),
-        .rst_n            (rst_n),
+        .rst_n            (gdm_rst_n),
         .ohm_gdm_valid    (ohm_gdm_valid[p]),
         .ohm_gdm_word     (ohm_gdm_word[p]),
         .ohm_gdm_sf       (ohm_gdm_sf[p]),
@@ -273,6 +282,7 @@ module tb_gmx;
   int corrupt_announce[PORTS];  // frames left whose bank bit is inverted
   int corrupt_jc3_frame[PORTS];  // multiframe index whose JC3 is inverted once, or -1
   int force_jc_frame[PORTS];  // multiframe index whose JC carries an oversized Cm once, or -1
+  bit row4_ais[PORTS];  // ODU4 AIS in the row 4 overhead lane of frames 3 to 79
   logic [PORTS-1:0] line_valid_q[$];
   am_odu_word_t line_word_q[PORTS][$];
 
@@ -304,6 +314,9 @@ module tb_gmx;
             w.data[199:192]   = crc8_model(16'hFFF0);
             force_jc_frame[p] = -1;
           end
+        end
+        if (w.index == ODU_ROW_WORD[3] && row4_ais[p] && line_mf_of_frame() > 2) begin
+          w.data[127:64] = {8{AIS_BYTE}};
         end
         if (sf_force[p]) begin
           w.sf   = 1'b1;
@@ -613,7 +626,7 @@ module tb_gmx;
                        ));
           end
         end
-        if (sf_force[p]) begin
+        if (sf_force[p] || gdm_reset) begin
           port_fail_serial[p] = mf_serial;
           for (int c = 0; c < CONTEXTS; c++) begin
             port_resync[p][c] = 1'b1;
@@ -896,6 +909,62 @@ module tb_gmx;
     check_running(1);
   endtask
 
+  // Demapper reset at line frame 40. The JC store must come out empty, so the contexts whose JC
+  // frames are skipped get no Cm report from the first scan.
+  task automatic run_gdm_reset();
+    map_context(0, 0, '{5}, 454.0);
+    map_context(0, 1, '{20}, 454.0);
+    map_context(0, 2, '{60}, 454.0);
+    set_rate(0, ppm(454.0, 100.0));
+    set_rate(1, ppm(454.0, -100.0));
+    set_rate(2, 454.0);
+    wait_multiframes(4);
+    for (int c = 0; c <= 2; c++) check_running(c);
+
+    @(posedge clk iff (gmx_ltx_valid && gmx_ltx_word.index == ODU_ROW_WORD[3]
+        && line_frame_mf == 40));
+    @(negedge clk);
+    gdm_reset = 1'b1;
+    repeat (5) @(negedge clk);
+    gdm_reset = 1'b0;
+    wait_multiframes(4);
+    for (int c = 0; c <= 2; c++) check_running(c);
+  endtask
+
+  // Switch with ODU4 AIS on port 1 in every frame but 0 to 2. Frame 0 follows a frame without a
+  // valid index, so it is not in multiframe and port 1 sees only 2 agreeing frames.
+  task automatic run_bank_ais();
+    map_context(0, 0, '{1}, 454.0);
+    map_context(0, 1, '{2}, 454.0);
+    set_rate(0, ppm(454.0, 100.0));
+    set_rate(1, ppm(454.0, -100.0));
+    wait_multiframes(4);
+    check_running(0);
+    check_running(1);
+
+    // Same map in bank 1, so the data does not depend on the bank in force
+    clear_bank(1);
+    map_context(1, 0, '{1}, 454.0);
+    map_context(1, 1, '{2}, 454.0);
+    row4_ais[1] = 1'b1;
+    wait_multiframes(1);
+    request_switch();
+    while (gmx_tx_bank != 1'b1) @(posedge clk);
+    wait_multiframes(2);
+    $display("RESULT bank under ODU4 AIS: port 0 %0d, port 1 %0d", gdm_csr_status[0].bank,
+             gdm_csr_status[1].bank);
+    if (gdm_csr_status[0].bank != 1'b1) fail_check("port 0 did not follow the transmit bank");
+    if (gdm_csr_status[1].bank != 1'b0) fail_check("port 1 took a bank next to ODU4 AIS");
+    check_running(0);
+    check_running(1);
+
+    row4_ais[1] = 1'b0;
+    wait_multiframes(2);
+    if (gdm_csr_status[1].bank != 1'b1) fail_check("port 1 kept its bank after the AIS cleared");
+    check_running(0);
+    check_running(1);
+  endtask
+
   initial begin
     csr_gmx_cfg = '0;
     csr_gmx_cfg.ais_idle_cycles = 16'd2000;
@@ -904,6 +973,7 @@ module tb_gmx;
       corrupt_announce[p] = 0;
       corrupt_jc3_frame[p] = -1;
       force_jc_frame[p] = -1;
+      row4_ais[p] = 1'b0;
     end
     for (int c = 0; c < CONTEXTS; c++) begin
       step[c] = 0;
@@ -931,6 +1001,8 @@ module tb_gmx;
       "flex80": run_flex80();
       "cmrange": run_cm_range();
       "bank": run_bank();
+      "gdm_reset": run_gdm_reset();
+      "bank_ais": run_bank_ais();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     for (int p = 0; p < PORTS; p++) begin

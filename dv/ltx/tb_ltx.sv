@@ -47,6 +47,7 @@ module tb_ltx;
       .gmx_ltx_valid     (gmx_ltx_valid),
       .gmx_ltx_word      (gmx_ltx_word),
       .ltx_gmx_pull      (ltx_gmx_pull),
+      .ltx_gmx_sync      (),
       .ohm_ltx_back_valid(ohm_ltx_back_valid),
       .ohm_ltx_back      (ohm_ltx_back),
       .csr_ltx_cfg       (csr_ltx_cfg),

@@ -23,6 +23,7 @@ module am_gmx
 
     // LINE TRANSMIT
     input  logic         [PORTS-1:0] ltx_gmx_pull,
+    input  logic         [PORTS-1:0] ltx_gmx_sync,
     output logic                     gmx_ltx_valid,
     output am_odu_word_t             gmx_ltx_word
 );
@@ -112,7 +113,10 @@ module am_gmx
   logic pending_q;
   logic switch_q;
 
-  assign issue = |ltx_gmx_pull;
+  // PULL RULE
+  // Only ports in frame sync set the pace. A port that is resynchronizing after a recenter
+  // takes the words the others ask for, so it never overfills a healthy port's FIFO.
+  assign issue = (|ltx_gmx_sync) ? |(ltx_gmx_pull & ltx_gmx_sync) : |ltx_gmx_pull;
   assign tb_consume = (tb_word_q != ROW4_WORD);
   assign tb_last_word = (tb_word_q == LAST_WORD);
   assign mf_end = issue && tb_last_word && (tb_mf_q == LAST_MF);

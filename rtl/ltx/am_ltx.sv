@@ -11,6 +11,7 @@ module am_ltx
     input  logic         gmx_ltx_valid,
     input  am_odu_word_t gmx_ltx_word,
     output logic         ltx_gmx_pull,
+    output logic         ltx_gmx_sync,
 
     // BACKWARD VALUES FROM THE OWN RECEIVER
     input logic     ohm_ltx_back_valid,
@@ -186,6 +187,7 @@ module am_ltx
       .wr_word (gmx_ltx_word),
       .overrun (fifo_overrun),
       .pull_q  (ltx_gmx_pull),
+      .in_sync (ltx_gmx_sync),
       .rd_pop  (fifo_pop),
       .rd_mfas (fifo_mfas),
       .rd_data (fifo_data),

@@ -19,6 +19,7 @@ module am_ltx_fifo
     input  am_odu_word_t wr_word,
     output logic         overrun,   // offered word dropped on a full FIFO
     output logic         pull_q,
+    output logic         in_sync,   // storing since a word with index 0
 
     // READ SIDE
     input  logic                 rd_pop,
@@ -89,6 +90,8 @@ module am_ltx_fifo
       end
     end
   end
+
+  assign in_sync = accepting_q;
 
   // READ PORT
   assign rd_mfas = entries_q[rd_ptr_q].mfas;
