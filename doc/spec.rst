@@ -338,9 +338,16 @@ FIFO of 32 words.
 
 * A port pulls while it is enabled, its tx ready has not been low for more than
   64 cycles, and its FIFO with the words in flight is below half full.
-* am_gmx emits a word in every cycle in which any port pulls. A port that did
-  not pull and whose FIFO is full drops the word, counts an overrun and
-  recenters alone.
+* am_gmx emits a word in every cycle in which a port that is in sync pulls. A
+  port is in sync from the first word with index 0 that its FIFO stores after a
+  recenter. When no port is in sync, any pulling port sets the pace. A
+  resynchronizing port therefore takes the words the others ask for and can
+  never overfill a healthy port's FIFO.
+* A port that did not pull and whose FIFO is full drops the word, counts an
+  overrun and recenters alone.
+* After a recenter the FIFO stores from the next word with index 0. Once it
+  holds 8 words a new OTU4 frame starts at once, and the ODU4-AIS frame sent in
+  the meantime is cut short, so the far end sees one frame alignment hit.
 * A FIFO that runs empty while its line needs a beat counts an underrun and
   recenters alone.
 
