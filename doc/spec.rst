@@ -376,11 +376,11 @@ as 512 pages of 4 words.
   sub-tributaries by carrier slot (9 pages per ODU1 in an ODU3, 38 per ODU2 in
   an ODU3, 10 per ODU1 in an ODU2).
 * The other 112 pages form a pool. When a ring is full, a pool page is inserted
-  behind the tail, and a context may hold at most 16 pool pages (64 words).
-  When head and tail share a page, the split offset is recorded with the
-  inserted pages. The head then reads the rest of the shared page, the ring and
-  the start of the shared page before the pool pages, so the order is kept at
-  every head offset. A pool page leaves when the head has emptied it.
+  behind the tail, and a context may hold at most 64 unread pool words. While
+  its oldest pool page is partly read, that takes up to 17 pages.
+  Each chain of inserted pool pages records how many ring words are older
+  than it, and the head reads those first, so the order is kept at every head
+  offset, also when head and tail share a page. A pool page leaves when the head has emptied it.
 * Every word carries a frame-start tag.
 * On overflow (ring full and no pool page allowed) the context drops the word,
   recenters at its next frame start and counts the event. Nothing else moves.
