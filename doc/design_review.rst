@@ -27,7 +27,7 @@ First review
      - The mapper advances on the ports that pull. A port with tx ready low for
        more than 64 cycles stops pulling, and its FIFO overruns and recenters
        alone.
-     - @R1@
+     - test-top-tx-stall (port 1 stalled for 45,000 cycles), test-ltx-backpressure
    * - R2
      - Ten ODU2e fill the ODU4 (0.903 writes and reads per cycle). One in-order
        write queue with reads winning is served at 0.887 per cycle and
@@ -35,7 +35,7 @@ First review
      - critical
      - A staging queue per bank and pages rotating through the banks. The side
        that cannot wait wins, the other yields.
-     - @R2@
+     - test-tbuf-aligned, test-tbuf-egress-aligned. The queue depth is not yet proved formally.
    * - R3
      - With 4-word pages and the head at word 3, five pages hold only 17 words.
        The 18th needs a pool page while others hold the whole pool, so a context
@@ -43,21 +43,21 @@ First review
      - critical
      - A context's pages form a ring used as a circular buffer, so 5n pages
        hold exactly 20n words. Pool pages join only a full ring.
-     - @R3@
+     - test-tbuf-offsets
    * - R4
      - An ODU3 carrier with 16 ODU1 reserves 155 pages it never uses, while the
        ODU1s overflow when failed ODU0s take the pool.
      - critical
      - A carrier holds no pages. Its pages are split among its sub-tributaries
        by carrier slot.
-     - @R4@
+     - test-tbuf-sub for the page split. The top-level carrier test is not written, because am_amp is not built.
    * - R5
      - A carrier's buffer fill is always zero, so its Cm is 0 or pinned at P and
        every AMP sub-tributary starves.
      - critical
      - Carrier Cm comes from a virtual fill that rises at the carrier's nominal
        rate and falls per carrier word sent.
-     - @R5@
+     - Not written: am_amp is not built.
    * - R6
      - LCK on a carrier turns its multiframe byte into 0x55, so a receiver reads
        bank 0 and maps a sub-slot to a context that has moved. AIS after LOF
@@ -65,7 +65,7 @@ First review
      - critical
      - A bank is accepted only from in-frame, in-multiframe frames with a valid
        index and no AIS, OCI or LCK, after 3 agreeing frames.
-     - @R6@
+     - test-gdm-bank, test-top-failures (switch during LOF on port 1). Carrier cases wait for am_amp.
    * - R7
      - A 9-error codeword gets a degree-8 locator with 2 roots. Correcting the
        roots on the way out, before the mismatch is known, damages 2 more
@@ -73,27 +73,27 @@ First review
      - critical
      - Chien search and Forney values right behind the solver, corrections held
        until the codeword leaves a longer delay line.
-     - @R7@
+     - test-fecd (every output byte against reedsolo for 9 to 16 errors)
    * - R8
      - Three chained Berlekamp-Massey iterations per cycle take 2.4 to 3.5 ns
        against a 2.22 ns period.
      - major
      - One solver pipelined across codewords, one iteration per stage.
-     - @R8@
+     - test-fecd (back-to-back rows), make syn-fecd
    * - R9
      - A switch flushes context X while one of its writes is staged. The freed
        page goes to context Y, and X's stale write later overwrites Y's word.
      - major
      - Every staged write carries its context's generation number. Stale
        entries are dropped and never forwarded.
-     - @R9@
+     - test-tbuf-aligned (flush with a staged write and the page reused), make formal (tbuf_isolation), test-formal-sva
    * - R10
      - A one-bit epoch brings back an old count two intervals later, and after
        reset RAM rows hold random counts and defect state.
      - major
      - A valid bitmap per bank in flops, cleared at the flip and at reset.
        State rows initialised on context enable.
-     - @R10@
+     - Not written: the counters are in flops for now, and am_looh, whose state is in SRAM, is not built.
    * - R11
      - Picking the largest lag of 80 contexts and feeding back the decrement
        takes about 7 ns. A naive pipeline underflows or caps a context below an
@@ -101,13 +101,13 @@ First review
      - major
      - Pipelined selection with in-flight correction, idling rather than
        sending a missing word.
-     - @R11@
+     - test-pace-flex, test-pace-odu3
    * - R12
      - The overhead engine needs about 13 macros before job queues and about 20
        with them, not 8 to 10.
      - major
      - Memory table corrected. Job queues sized for aligned frames.
-     - @R12@
+     - Not written: am_looh is not built.
 
 Second review
 -------------
@@ -130,7 +130,7 @@ Second review
      - LOS after a programmable number of cycles without rx valid declares
        server failure. The pacer sends ODU-AIS at the last rate for a failed
        context with no buffered word.
-     - @S1@
+     - test-lrx (LOS), test-top-failures (both ports down sends AIS on egress). Selector movement waits for am_snc.
    * - S2
      - Both skew FIFOs are full. Port 1 drops tx ready, the mapper stops at once
        and port 0 runs dry in about 20 cycles, well before the 64-cycle
@@ -138,7 +138,7 @@ Second review
      - critical
      - The mapper emits a word whenever any port pulls. A full FIFO drops the
        word, counts an overrun and recenters alone.
-     - @S2@
+     - test-top-tx-stall, test-ltx-backpressure
    * - S3
      - A full one-slot ring with head and tail in the same page gets a pool
        page. Linked after or before the shared page, it sends word 21 ahead of
@@ -146,7 +146,7 @@ Second review
      - critical
      - The split offset is recorded with the inserted page. The head reads the
        rest of the ring and the start of the shared page before the pool page.
-     - @S3@
+     - test-tbuf-offsets (pool insertion at every head offset)
    * - S4
      - Two chips face each other with the current table in bank 0 and an old
        one in bank 1. One is reset, loads the current table into bank 1 and
@@ -154,7 +154,7 @@ Second review
      - major
      - Specified management rule: both banks are loaded after reset, and after
        each change the live table is copied into the idle bank.
-     - @S4@
+     - Not written: the two-chip test needs two instances of the block.
    * - S5
      - Nine symbols of a weight-16 codeword as the error pattern give register
        length 8 with a degree-7 locator and 7 roots. The degree-equals-roots
@@ -162,7 +162,7 @@ Second review
      - critical
      - A codeword is corrected only when L is at most 8 and L, the locator
        degree and the root count are equal.
-     - @S5@
+     - test-fecd (9 symbols of the weight-16 word with roots alpha^1 to alpha^15)
    * - S6
      - Port 1 loses its signal for hours. Management switches to bank 1, and
        port 1 keeps bank 0, which may not be rewritten. No table change is
@@ -171,4 +171,4 @@ Second review
      - A failed port (or carrier) releases its bank and follows the transmit
        bank. After recovery it delivers nothing until 3 good frames confirm the
        announced bank.
-     - @S6@
+     - test-gdm-bank (a failed port follows the transmit bank)
