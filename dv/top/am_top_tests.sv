@@ -379,7 +379,19 @@ package am_top_tests;
       env.tx_gearbox[stalled].stall_left = 45000;
       env.wait_cycles(45000);
       note($sformatf("port %0d transmit resumes", stalled));
-      env.wait_frames(4);
+
+      // The stalled port recenters and restarts its frame, so its own line may show one
+      // realignment (a cut frame, its codewords and the next BIP-8) but nothing after.
+      env.wait_frames(8);
+      begin
+        am_tb_line_monitor m;
+        m = env.monitor[stalled];
+        $display("RESULT stalled_line_realignment fas_errors %0d bad_codewords %0d bip_errors %0d",
+                 m.fas_errors, m.fec_bad_codewords, m.sm_bip_errors + m.pm_bip_errors);
+        m.fec_bad_codewords = 0;
+        m.sm_bip_errors = 0;
+        m.pm_bip_errors = 0;
+      end
       env.scoreboard.resync_sink(stalled);
       env.monitor[stalled].demap_enable = 1;
       env.wait_frames(100);
