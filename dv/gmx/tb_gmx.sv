@@ -10,12 +10,15 @@ module tb_gmx;
   logic rst_n = 1'b0;
   logic gdm_reset = 1'b0;  // demappers alone
   logic gdm_rst_n;
+  logic far_end_fixed = 1'b0;  // table writes reach the demappers only
+  logic gmx_tbl_wr_valid;
   longint unsigned cycle = 0;
   longint unsigned watchdog_cycles = 4_000_000;
 
   always #1.111ns clk = !clk;
 
   assign gdm_rst_n = rst_n && !gdm_reset;
+  assign gmx_tbl_wr_valid = csr_tbl_wr_valid && !far_end_fixed;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -60,7 +63,7 @@ module tb_gmx;
   am_gmx u_gmx (
       .clk               (clk),
       .rst_n             (rst_n),
-      .csr_tbl_wr_valid  (csr_tbl_wr_valid),
+      .csr_tbl_wr_valid  (gmx_tbl_wr_valid),
       .csr_tbl_wr        (csr_tbl_wr),
       .csr_gmx_switch_req(csr_gmx_switch_req),
       .csr_gmx_cfg       (csr_gmx_cfg),
@@ -909,8 +912,8 @@ module tb_gmx;
     check_running(1);
   endtask
 
-  // Demapper reset at line frame 40. The JC store must come out empty, so the contexts whose JC
-  // frames are skipped get no Cm report from the first scan.
+  // Near-end reset at line frame 40 while the far-end mapper runs on. The JC store must come out
+  // empty, so the contexts whose JC frames are skipped get no Cm report from the first scan.
   task automatic run_gdm_reset();
     map_context(0, 0, '{5}, 454.0);
     map_context(0, 1, '{20}, 454.0);
@@ -927,7 +930,14 @@ module tb_gmx;
     gdm_reset = 1'b1;
     repeat (5) @(negedge clk);
     gdm_reset = 1'b0;
-    wait_multiframes(4);
+
+    // Reload the cleared demapper tables
+    far_end_fixed = 1'b1;
+    map_context(0, 0, '{5}, 454.0);
+    map_context(0, 1, '{20}, 454.0);
+    map_context(0, 2, '{60}, 454.0);
+    far_end_fixed = 1'b0;
+    wait_multiframes(6);
     for (int c = 0; c <= 2; c++) check_running(c);
   endtask
 

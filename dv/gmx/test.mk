@@ -1,6 +1,7 @@
 TESTS += test-gmx-mixed test-gmx-flex80 test-gmx-cmrange test-gdm-bank
+TESTS += test-gdm-reset test-gdm-bank-ais
 
-.PHONY: test-gmx-mixed test-gmx-flex80 test-gmx-cmrange test-gdm-bank
+.PHONY: test-gmx-mixed test-gmx-flex80 test-gmx-cmrange test-gdm-bank test-gdm-reset test-gdm-bank-ais
 test-gmx-mixed:
 	@VSIM_SHARED=gmx scripts/vsim gmx-mixed tb_gmx -f dv/gmx/tb_gmx.f -- +test=mixed
 test-gmx-flex80:
@@ -9,3 +10,7 @@ test-gmx-cmrange:
 	@VSIM_SHARED=gmx scripts/vsim gmx-cmrange tb_gmx -f dv/gmx/tb_gmx.f -- +test=cmrange
 test-gdm-bank:
 	@VSIM_SHARED=gmx scripts/vsim gdm-bank tb_gmx -f dv/gmx/tb_gmx.f -- +test=bank
+test-gdm-reset:
+	@VSIM_SHARED=gmx scripts/vsim gdm-reset tb_gmx -f dv/gmx/tb_gmx.f -- +test=gdm_reset
+test-gdm-bank-ais:
+	@VSIM_SHARED=gmx scripts/vsim gdm-bank-ais tb_gmx -f dv/gmx/tb_gmx.f -- +test=bank_ais
