@@ -1,4 +1,3 @@
-# Planted faults of dv/mutants.tsv: kills by simulation and equivalence proofs
 MUTANT_PROOFS := $(sort $(basename $(notdir $(wildcard dv/mutants/M*.eqy))))
 MUTANT_EQUIV_DIR := build/mutants/equiv
 
