@@ -1,12 +1,10 @@
 [gold]
 read_slang --top am_ohm rtl/common/am_pkg.sv rtl/ohm/am_ohm_strip.sv rtl/ohm/am_ohm_tti.sv rtl/ohm/am_ohm_level.sv rtl/ohm/am_ohm.sv
-blackbox am_ohm_tti am_ohm_level
 prep -top am_ohm
 flatten
 
 [gate]
 read_slang --top am_ohm rtl/common/am_pkg.sv build/mutants/equiv/M02/am_ohm_strip.sv rtl/ohm/am_ohm_tti.sv rtl/ohm/am_ohm_level.sv rtl/ohm/am_ohm.sv
-blackbox am_ohm_tti am_ohm_level
 prep -top am_ohm
 flatten
 
