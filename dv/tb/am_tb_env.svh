@@ -54,6 +54,10 @@ class am_tb_env;
   int unsigned reset_accept_errors;
   int unsigned reset_cycles;
   int unsigned fill_max[2][CONTEXTS];
+  bit fill_watch[CONTEXTS];  // fill may only move by its own traffic
+  int unsigned fill_last[2][CONTEXTS];
+  int unsigned fill_step_max[2][CONTEXTS];
+  int unsigned fill_step_limit;
 
   function new(virtual am_line_if line0, virtual am_line_if line1, virtual am_axis_if ing,
                virtual am_axis_if egr, virtual am_axil_if axil_vif, virtual am_ctl_if ctl);
@@ -81,7 +85,13 @@ class am_tb_env;
       active[c] = 0;
       fill_max[0][c] = 0;
       fill_max[1][c] = 0;
+      fill_watch[c] = 0;
+      fill_last[0][c] = 0;
+      fill_last[1][c] = 0;
+      fill_step_max[0][c] = 0;
+      fill_step_max[1][c] = 0;
     end
+    fill_step_limit = 0;
     cycle_count = 0;
     watchdog_cycles = 2_000_000;
     egress_words = 0;
@@ -106,12 +116,14 @@ class am_tb_env;
     end
   endfunction
 
-  function am_tb_client add_client(int unsigned ctx, am_odu_kind_e kind, real ppm);
+  // A nominal Cm of 0 takes the kind's own
+  function am_tb_client add_client(int unsigned ctx, am_odu_kind_e kind, real ppm,
+                                   bit [31:0] nominal = 0);
     am_tb_lo_stream stream;
     real rate;
     stream = new(ctx);
-    rate = am_tb_line_code::cm_nominal(kind) / 65536.0 * LINE_RATE / (MF_FRAMES * OTU_BEATS) *
-        (1.0 + ppm * 1.0e-6);
+    if (nominal == 0) nominal = am_tb_line_code::cm_nominal(kind);
+    rate = nominal / 65536.0 * LINE_RATE / (MF_FRAMES * OTU_BEATS) * (1.0 + ppm * 1.0e-6);
     clients[ctx] = new(stream, rate);
     active[ctx] = 1;
     ingress.add(clients[ctx]);
@@ -193,8 +205,39 @@ class am_tb_env;
                            ctl_vif.egr_fill[c]
                            ));
         end
+        if (fill_watch[c]) watch_fill(c);
       end
     end
+  endfunction
+
+  // A flush or recenter shows as a step larger than the context's own
+  // writes and reads can make in one cycle
+  function void watch_fill(int c);
+    int unsigned now  [2];
+    int unsigned step;
+    now[0] = ctl_vif.ing_fill[c];
+    now[1] = ctl_vif.egr_fill[c];
+    for (int b = 0; b < 2; b++) begin
+      step = (now[b] > fill_last[b][c]) ? now[b] - fill_last[b][c] : fill_last[b][c] - now[b];
+      fill_last[b][c] = now[b];
+      if (step > fill_step_max[b][c]) fill_step_max[b][c] = step;
+      if (fill_step_limit != 0 && step > fill_step_limit) begin
+        scoreboard.fill_errors++;
+        scoreboard.error($sformatf(
+                         "%s fill of ctx %0d stepped by %0d to %0d",
+                         (b == 0) ? "ingress" : "egress",
+                         c,
+                         step,
+                         now[b]
+                         ));
+      end
+    end
+  endfunction
+
+  function void watch_fill_start(int c);
+    fill_last[0][c] = ctl_vif.ing_fill[c];
+    fill_last[1][c] = ctl_vif.egr_fill[c];
+    fill_watch[c]   = 1;
   endfunction
 
   // REGISTER ACCESS

@@ -331,6 +331,11 @@ class am_tb_line_monitor;
 
     // GMP DEMAP
     if (!aligned_both_ends) mf_started = 0;
+    if (!mf_started || !bank_valid) begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (tables.direct(0, c) || tables.direct(1, c)) scoreboard.blind_multiframe(port, c);
+      end
+    end
     if (mf_started && bank_valid) begin
       for (int w = 0; w < PAYLOAD_WORDS; w++) begin
         am_slot_entry_t entry;
@@ -338,7 +343,11 @@ class am_tb_line_monitor;
         entry = tables.slot[bank][(PAYLOAD_WORDS*mf_index+w)%SLOTS];
         if (!entry.valid) continue;
         c = int'(entry.ctx);
-        if (!tables.direct(bank, c) || !cm_force_valid[c]) continue;
+        if (!tables.direct(bank, c)) continue;
+        if (!cm_force_valid[c]) begin
+          scoreboard.blind_multiframe(port, c);
+          continue;
+        end
         position[c]++;
         if ((longint'(position[c]) * cm_force[c]) % tables.positions(bank, c) < cm_force[c]) begin
           data_count[c]++;

@@ -20,6 +20,7 @@ class am_tb_scoreboard;
   longint unsigned lost_words[SINKS][CONTEXTS];
   longint unsigned cm_sum[PORTS][CONTEXTS];
   longint unsigned cm_data[PORTS][CONTEXTS];
+  int unsigned cm_count[PORTS][CONTEXTS];
   int cm_min[PORTS][CONTEXTS];
   int cm_max[PORTS][CONTEXTS];
   longint unsigned skipped_frames[CONTEXTS];
@@ -30,6 +31,20 @@ class am_tb_scoreboard;
   int unsigned data_errors;
   int unsigned order_errors;
   int unsigned fill_errors;
+  int unsigned ctx_errors[CONTEXTS];
+  bit lenient[CONTEXTS];  // forward jumps and frame start flags only counted
+  int unsigned sof_errors[CONTEXTS];
+  int unsigned jumps[CONTEXTS];
+
+  // LO PM BIP-8, recomputed per sink
+  logic [WORD_BITS-1:0] bip_sum[SINKS][CONTEXTS];
+  bit bip_open[SINKS][CONTEXTS];
+  int unsigned bip_next_seq[SINKS][CONTEXTS];
+  bit [7:0] bip_last[SINKS][CONTEXTS];
+  int bip_last_frame[SINKS][CONTEXTS];
+  longint unsigned bip_checks[SINKS];
+  longint unsigned bip_errors[SINKS];
+  int unsigned bip_ctx_errors[CONTEXTS];
 
   function new();
     for (int c = 0; c < CONTEXTS; c++) begin
@@ -37,11 +52,14 @@ class am_tb_scoreboard;
       ais_allowed[c] = 1;
       skipped_frames[c] = 0;
       unaligned_resumes[c] = 0;
+      ctx_errors[c] = 0;
+      bip_ctx_errors[c] = 0;
+      lenient[c] = 0;
+      sof_errors[c] = 0;
+      jumps[c] = 0;
       for (int p = 0; p < PORTS; p++) begin
-        cm_sum[p][c]  = 0;
-        cm_data[p][c] = 0;
-        cm_min[p][c]  = 1 << 30;
-        cm_max[p][c]  = -1;
+        cm_sum[p][c] = 0;
+        cm_clear(p, c);
       end
       for (int s = 0; s < SINKS; s++) begin
         next_seq[s][c] = 0;
@@ -51,7 +69,14 @@ class am_tb_scoreboard;
         words[s][c] = 0;
         ais_words[s][c] = 0;
         lost_words[s][c] = 0;
+        bip_open[s][c] = 0;
+        bip_next_seq[s][c] = 0;
+        bip_last_frame[s][c] = -2;
       end
+    end
+    foreach (bip_checks[s]) begin
+      bip_checks[s] = 0;
+      bip_errors[s] = 0;
     end
     errors = 0;
     data_errors = 0;
@@ -86,6 +111,14 @@ class am_tb_scoreboard;
     for (int c = 0; c < CONTEXTS; c++) if (started[sink][c]) resync[sink][c] = 1;
   endfunction
 
+  // The sink passed over words of the context without knowing where they were,
+  // which matters only once its client has written some
+  function void blind_multiframe(int sink, int unsigned ctx);
+    if (streams[ctx] == null || streams[ctx].next_seq == 0) return;
+    expect_zero[sink][ctx] = 0;
+    if (started[sink][ctx]) resync[sink][ctx] = 1;
+  endfunction
+
   function void resync_context(int sink, int unsigned ctx);
     if (started[sink][ctx]) resync[sink][ctx] = 1;
   endfunction
@@ -111,6 +144,7 @@ class am_tb_scoreboard;
     end
     if (is_ais(data)) begin
       ais_words[sink][ctx]++;
+      bip_open[sink][ctx] = 0;
       if (started[sink][ctx] && !resync[sink][ctx] && !ais_allowed[ctx]) begin
         error($sformatf(
               "%s: ODU-AIS word after data had started (next seq %0d)", where, next_seq[sink][ctx]
@@ -122,12 +156,20 @@ class am_tb_scoreboard;
     seq = id_lane[55:24];
     if (id_lane[63:56] != 8'(8'h80 | ctx)) begin
       data_errors++;
-      error($sformatf("%s: word with identity byte %02h (seq field %0d)", where, id_lane[63:56], seq
+      ctx_errors[ctx]++;
+      error($sformatf(
+            "%s: word with identity byte %02h (seq field %0d, next due %0d): %h",
+            where,
+            id_lane[63:56],
+            seq,
+            next_seq[sink][ctx],
+            data
             ));
       return;
     end
     if (seq >= streams[ctx].next_seq) begin
       data_errors++;
+      ctx_errors[ctx]++;
       error($sformatf(
             "%s: seq %0d was never written (next written %0d)", where, seq, streams[ctx].next_seq));
       return;
@@ -137,26 +179,32 @@ class am_tb_scoreboard;
         skipped_frames[ctx] += seq / ODU_WORDS;
       end else if (expect_zero[sink][ctx] && seq != 0) begin
         order_errors++;
+        ctx_errors[ctx]++;
         lost_words[sink][ctx] += seq;
         error($sformatf("%s: first word is seq %0d, words 0 to %0d lost", where, seq, seq - 1));
       end
       started[sink][ctx] = 1;
-    end else if (resync[sink][ctx] && seq != next_seq[sink][ctx]) begin
+    end else if ((resync[sink][ctx] || lenient[ctx]) && seq != next_seq[sink][ctx]) begin
+      jumps[ctx]++;
       if (sink == EGRESS && seq % ODU_WORDS != 0) unaligned_resumes[ctx]++;
       if (seq < next_seq[sink][ctx]) begin
         order_errors++;
+        ctx_errors[ctx]++;
         error($sformatf(
               "%s: seq %0d repeated after resync (next %0d)", where, seq, next_seq[sink][ctx]));
       end
       resync[sink][ctx] = 0;
     end else if (seq != next_seq[sink][ctx]) begin
       order_errors++;
+      ctx_errors[ctx]++;
       if (seq > next_seq[sink][ctx]) lost_words[sink][ctx] += seq - next_seq[sink][ctx];
       error($sformatf("%s: seq %0d where %0d was due", where, seq, next_seq[sink][ctx]));
     end
+    bip_word(sink, ctx, seq, data);
     expected = streams[ctx].word(seq);
     if (data !== expected) begin
       data_errors++;
+      ctx_errors[ctx]++;
       error($sformatf(
             "%s seq %0d (word %0d of its frame): data %h, expected %h",
             where,
@@ -167,16 +215,72 @@ class am_tb_scoreboard;
             ));
     end
     if (sof_known && sof != ((seq % ODU_WORDS) == 0)) begin
+      sof_errors[ctx]++;
+    end
+    if (sof_known && sof != ((seq % ODU_WORDS) == 0) && !lenient[ctx]) begin
       error($sformatf("%s seq %0d: frame start flag %0b", where, seq, sof));
     end
     next_seq[sink][ctx] = seq + 1;
     words[sink][ctx]++;
   endfunction
 
+  // The PM BIP-8 of frame N is rebuilt from the words seen, and compared with
+  // the byte carried in frame N+1. A frame counts only when all its words
+  // arrived in order.
+  function void bip_word(int sink, int unsigned ctx, int unsigned seq, logic [WORD_BITS-1:0] data);
+    int unsigned w;
+    int frame;
+    bit [7:0] carried;
+    w = seq % ODU_WORDS;
+    frame = int'(seq / ODU_WORDS);
+    if (w == 0) begin
+      bip_open[sink][ctx] = 1;
+      bip_sum[sink][ctx]  = '0;
+    end else if (seq != bip_next_seq[sink][ctx]) begin
+      bip_open[sink][ctx] = 0;
+    end
+    bip_next_seq[sink][ctx] = seq + 1;
+    if (w == ODU_ROW_WORD[2]) begin
+      carried = data[WORD_BITS-1-LANE_BITS*int'(ROW_LANE[2])-:8];
+      if (bip_last_frame[sink][ctx] == frame - 1) begin
+        bip_checks[sink]++;
+        if (carried != bip_last[sink][ctx]) begin
+          bip_errors[sink]++;
+          bip_ctx_errors[ctx]++;
+          error($sformatf(
+                "%s ctx %0d frame %0d: PM BIP-8 %02h carried, %02h recomputed",
+                sink_name(
+                    sink
+                ),
+                ctx,
+                frame,
+                carried,
+                bip_last[sink][ctx]
+                ));
+        end
+      end
+    end
+    if (bip_open[sink][ctx]) bip_sum[sink][ctx] ^= streams[ctx].bip_part(data, w);
+    if (w == ODU_WORDS - 1 && bip_open[sink][ctx]) begin
+      bip_last[sink][ctx] = am_tb_line_code::fold_bip(bip_sum[sink][ctx]);
+      bip_last_frame[sink][ctx] = frame;
+      bip_open[sink][ctx] = 0;
+    end
+  endfunction
+
+  function void cm_clear(int port, int unsigned ctx);
+    cm_sum[port][ctx]   = 0;
+    cm_data[port][ctx]  = 0;
+    cm_count[port][ctx] = 0;
+    cm_min[port][ctx]   = 1 << 30;
+    cm_max[port][ctx]   = -1;
+  endfunction
+
   // Cm in force for one multiframe and the data positions it gave
   function void cm_event(int port, int unsigned ctx, int cm, int data_positions);
     cm_sum[port][ctx] += cm;
     cm_data[port][ctx] += data_positions;
+    cm_count[port][ctx]++;
     if (cm < cm_min[port][ctx]) cm_min[port][ctx] = cm;
     if (cm > cm_max[port][ctx]) cm_max[port][ctx] = cm;
     if (data_positions != cm) begin

@@ -14,6 +14,18 @@ package am_top_tests;
     int port;
     am_tb_client client;
     longint unsigned running_since;
+    bit [31:0] nominal;  // UQ16.16, 0 for the kind's own
+
+    function int lowest_slot();
+      int lowest;
+      lowest = SLOTS;
+      foreach (slots[k]) if (slots[k] < lowest) lowest = slots[k];
+      return lowest;
+    endfunction
+
+    function bit [31:0] cm_nominal();
+      return (nominal != 0) ? nominal : am_tb_line_code::cm_nominal(kind);
+    endfunction
   endclass
 
   // COMMON STEPS
@@ -77,7 +89,7 @@ package am_top_tests;
     // A LO ODU0 frame spans about 84 ODU4 frames and LO frame lock needs two,
     // so a context is only expected to be clear 200 frames after it started
     // and after its port came back.
-    function bit settled(am_top_context entry);
+    virtual function bit settled(am_top_context entry);
       longint unsigned since;
       since = entry.running_since;
       if (clean_since[entry.port] > since) since = clean_since[entry.port];
@@ -110,7 +122,7 @@ package am_top_tests;
         am_top_context entry;
         bit [31:0] nominal;
         entry   = plan[i];
-        nominal = am_tb_line_code::cm_nominal(entry.kind);
+        nominal = entry.cm_nominal();
         env.tables.add_direct(target, entry.ctx, entry.kind, entry.slots, nominal);
         foreach (entry.slots[k]) begin
           env.reg_write(REG_SLOT_BASE + 16'(4 * entry.slots[k]), 32'h80 | entry.ctx);
@@ -251,6 +263,47 @@ package am_top_tests;
       foreach (plan[i]) env.scoreboard.ais_allowed[plan[i].ctx] = allowed;
     endtask
 
+    // Words of one context on its line and on egress against what it wrote
+    function void balance(am_top_context entry);
+      am_tb_scoreboard sb;
+      int unsigned c;
+      int unsigned line_next;
+      int unsigned egress_next;
+      int unsigned written;
+      int unsigned reserve;
+      sb = env.scoreboard;
+      c = entry.ctx;
+      reserve = 20 * entry.slots.size() + 64;
+      line_next = sb.next_seq[entry.port][c];
+      egress_next = sb.next_seq[am_tb_scoreboard::EGRESS][c];
+      written = entry.client.stream.next_seq;
+      for (int p = 0; p < PORTS; p++) begin
+        if (sb.words[p][c] == 0) sb.error($sformatf("line %0d carried no word of ctx %0d", p, c));
+        $display("RESULT ctx%0d_line%0d_words %0d cm_min %0d cm_max %0d", c, p, sb.words[p][c],
+                 sb.cm_min[p][c], sb.cm_max[p][c]);
+      end
+      $display("RESULT ctx%0d_written %0d egress_words %0d egress_ais_words %0d", c, written,
+               sb.words[am_tb_scoreboard::EGRESS][c], sb.ais_words[am_tb_scoreboard::EGRESS][c]);
+      $display("RESULT ctx%0d_egress_frames_skipped_at_start %0d unaligned_resumes %0d", c,
+               sb.skipped_frames[c], sb.unaligned_resumes[c]);
+      $display("RESULT ctx%0d_line_ahead_of_egress %0d written_ahead_of_line %0d", c,
+               int'(line_next) - int'(egress_next), int'(written) - int'(line_next));
+      if (sb.words[am_tb_scoreboard::EGRESS][c] == 0) begin
+        sb.error($sformatf("no egress word of ctx %0d", c));
+      end else if (egress_next > line_next || line_next - egress_next > reserve + 16) begin
+        sb.error($sformatf("ctx %0d: line at seq %0d, egress at seq %0d", c, line_next, egress_next
+                 ));
+      end
+      if (written < line_next || written - line_next > reserve + 8) begin
+        sb.error($sformatf("ctx %0d: written up to seq %0d, line at seq %0d", c, written, line_next
+                 ));
+      end
+      if (env.ctl_vif.probe_valid) begin
+        $display("RESULT ctx%0d_fill_max ingress %0d egress %0d", c, env.fill_max[0][c],
+                 env.fill_max[1][c]);
+      end
+    endfunction
+
     task finish();
       am_tb_scoreboard sb;
       sb = env.scoreboard;
@@ -270,41 +323,7 @@ package am_top_tests;
       end
 
       // STREAM BALANCE PER CONTEXT
-      foreach (plan[i]) begin
-        int unsigned c;
-        int unsigned line_next;
-        int unsigned egress_next;
-        int unsigned written;
-        c = plan[i].ctx;
-        line_next = sb.next_seq[plan[i].port][c];
-        egress_next = sb.next_seq[am_tb_scoreboard::EGRESS][c];
-        written = plan[i].client.stream.next_seq;
-        for (int p = 0; p < PORTS; p++) begin
-          if (sb.words[p][c] == 0) sb.error($sformatf("line %0d carried no word of ctx %0d", p, c));
-          $display("RESULT ctx%0d_line%0d_words %0d cm_min %0d cm_max %0d", c, p, sb.words[p][c],
-                   sb.cm_min[p][c], sb.cm_max[p][c]);
-        end
-        $display("RESULT ctx%0d_written %0d egress_words %0d egress_ais_words %0d", c, written,
-                 sb.words[am_tb_scoreboard::EGRESS][c], sb.ais_words[am_tb_scoreboard::EGRESS][c]);
-        $display("RESULT ctx%0d_egress_frames_skipped_at_start %0d unaligned_resumes %0d", c,
-                 sb.skipped_frames[c], sb.unaligned_resumes[c]);
-        $display("RESULT ctx%0d_line_ahead_of_egress %0d written_ahead_of_line %0d", c,
-                 int'(line_next) - int'(egress_next), int'(written) - int'(line_next));
-        if (sb.words[am_tb_scoreboard::EGRESS][c] == 0) begin
-          sb.error($sformatf("no egress word of ctx %0d", c));
-        end else if (egress_next > line_next || line_next - egress_next > 20 + 64 + 16) begin
-          sb.error($sformatf(
-                   "ctx %0d: line at seq %0d, egress at seq %0d", c, line_next, egress_next));
-        end
-        if (written < line_next || written - line_next > 20 + 64 + 8) begin
-          sb.error($sformatf(
-                   "ctx %0d: written up to seq %0d, line at seq %0d", c, written, line_next));
-        end
-        if (env.ctl_vif.probe_valid) begin
-          $display("RESULT ctx%0d_fill_max ingress %0d egress %0d", c, env.fill_max[0][c],
-                   env.fill_max[1][c]);
-        end
-      end
+      foreach (plan[i]) balance(plan[i]);
       foreach (lock_cycles[i]) $display("RESULT port_lock_cycles_%0d %0d", i, lock_cycles[i]);
       $display("RESULT reset_accept_errors %0d", env.reset_accept_errors);
       if (env.reset_accept_errors != 0) sb.error("a port was active during reset");
@@ -528,11 +547,576 @@ package am_top_tests;
     endtask
   endclass
 
+  // MIXED TRIBUTARIES UNDER RECONFIGURATION AND FAILURE
+  // A core set of contexts is never touched. The others are failed, removed
+  // and re-slotted, and new ones are added, one table switch per round.
+  class am_top_isolation_test extends am_top_test;
+    localparam int unsigned SETTLE_FRAMES = 200;
+    localparam int unsigned ROUND_FRAMES = 300;
+    localparam int unsigned COUNTERS = 4;
+    localparam int unsigned FILL_STEP_LIMIT = 4;
+    localparam int unsigned RESYNC_FRAMES = 800;
+    int unsigned run_frames;
+    longint unsigned traffic_start;
+    longint unsigned frames_at_start;
+    am_top_context churn[$];
+    am_top_context retired[$];
+    am_top_context to_start[$];
+    am_top_context failed;
+    int to_free[$];
+    bit untouched[CONTEXTS];
+    bit [31:0] counter_base[CONTEXTS][COUNTERS];
+    longint unsigned ais_base;
+    int unsigned adds;
+    int unsigned removes;
+    int unsigned reslots;
+    int unsigned failures;
+    int unsigned restores;
+    int unsigned switches;
+    int unsigned ais_missing;
+    longint unsigned resync_until[CONTEXTS];
+
+    function new(am_tb_env env, int unsigned run_frames);
+      super.new(env);
+      this.run_frames = run_frames;
+      failed = null;
+      foreach (untouched[c]) untouched[c] = 0;
+      foreach (resync_until[c]) resync_until[c] = 0;
+      adds = 0;
+      removes = 0;
+      reslots = 0;
+      failures = 0;
+      restores = 0;
+      switches = 0;
+      ais_missing = 0;
+    endfunction
+
+    task rearm_forever();
+      forever begin
+        env.wait_frames(1);
+        for (int c = 0; c < CONTEXTS; c++) begin
+          env.scoreboard.lenient[c] = resync_until[c] >= env.cycle_count;
+        end
+      end
+    endtask
+
+    // Touched contexts can stay out of LO frame for about seven of their own
+    // frames, so only untouched ones are held to CTX_SF
+    virtual function bit settled(am_top_context entry);
+      return untouched[entry.ctx] && super.settled(entry);
+    endfunction
+
+    function int unsigned free_slots();
+      int unsigned count;
+      count = 0;
+      foreach (used_slot[s]) if (!used_slot[s]) count++;
+      return count;
+    endfunction
+
+    function int unsigned slots_in_use();
+      int unsigned count;
+      count = 0;
+      foreach (plan[i]) count += plan[i].slots.size();
+      return count;
+    endfunction
+
+    function void take_slots(int unsigned count, ref int slots[$]);
+      int s;
+      slots.delete();
+      repeat (count) begin
+        do s = $urandom_range(SLOTS - 1); while (used_slot[s]);
+        used_slot[s] = 1;
+        slots.push_back(s);
+      end
+    endfunction
+
+    function int unsigned frames_run();
+      return int'((env.cycle_count - traffic_start) * LINE_RATE / OTU_BEATS);
+    endfunction
+
+    // Context on random free slots at a random offset, not yet running
+    function am_top_context add_context(am_odu_kind_e kind, int unsigned slot_count,
+                                        bit [31:0] nominal);
+      am_top_context entry;
+      real ppm;
+      int c;
+      entry = new();
+      do c = $urandom_range(CONTEXTS - 1); while (used_ctx[c]);
+      used_ctx[c] = 1;
+      entry.ctx = c;
+      entry.kind = kind;
+      entry.nominal = nominal;
+      take_slots(slot_count, entry.slots);
+      entry.port = $urandom_range(PORTS - 1);
+      ppm = real'($urandom_range(200)) - 100.0;
+      entry.client = env.add_client(c, kind, ppm, entry.cm_nominal());
+      plan.push_back(entry);
+      $display("RESULT ctx %0d kind %s slots %0d first %0d port %0d ppm %0.0f", c, kind.name(),
+               slot_count, entry.lowest_slot(), entry.port, ppm);
+      return entry;
+    endfunction
+
+    // A touched context may jump forward more than once, because the ingress
+    // flush and the egress recenter reach egress at different times, and its
+    // egress frame start flag waits for LO frame delineation to recover. Both
+    // are counted for it instead of failing, and words must still never repeat.
+    function void touch(am_top_context entry);
+      untouched[entry.ctx] = 0;
+      entry.running_since = env.cycle_count;
+      resync_until[entry.ctx] = env.cycle_count + longint'(RESYNC_FRAMES * OTU_BEATS / LINE_RATE);
+      env.fill_watch[entry.ctx] = 0;
+      env.scoreboard.ais_allowed[entry.ctx] = 1;
+      for (int s = 0; s < am_tb_scoreboard::SINKS; s++) begin
+        env.scoreboard.resync_context(s, entry.ctx);
+      end
+    endfunction
+
+    // Only the differences from the bank as last written, so that entries
+    // that do not change are never rewritten
+    task write_plan(bit target);
+      am_slot_entry_t slot_want[SLOTS];
+      am_ctx_cfg_t ctx_want[CONTEXTS];
+      bit [15:0] base;
+      foreach (slot_want[s]) slot_want[s] = '0;
+      foreach (ctx_want[c]) ctx_want[c] = '0;
+      foreach (plan[i]) begin
+        ctx_want[plan[i].ctx].enable = 1'b1;
+        ctx_want[plan[i].ctx].kind = plan[i].kind;
+        ctx_want[plan[i].ctx].slot_count = SLOT_W'(plan[i].slots.size());
+        ctx_want[plan[i].ctx].first_slot = SLOT_W'(plan[i].lowest_slot());
+        ctx_want[plan[i].ctx].cm_nominal = plan[i].cm_nominal();
+        for (int k = 0; k < plan[i].slots.size(); k++) begin
+          slot_want[plan[i].slots[k]].valid = 1'b1;
+          slot_want[plan[i].slots[k]].ctx   = CTX_W'(plan[i].ctx);
+        end
+      end
+      env.reg_write(REG_TABLE_CTRL, 32'(target) << 4);
+      for (int s = 0; s < SLOTS; s++) begin
+        if (slot_want[s] == env.tables.slot[target][s]) continue;
+        env.tables.slot[target][s] = slot_want[s];
+        env.reg_write(REG_SLOT_BASE + 16'(4 * s), 32'(slot_want[s]));
+      end
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (ctx_want[c] == env.tables.contexts[target][c]) continue;
+        env.tables.contexts[target][c] = ctx_want[c];
+        base = REG_CONTEXT_BASE + 16'(16 * c);
+        env.reg_write(base + 16'h4, 32'd0);
+        env.reg_write(base + 16'h8, ctx_want[c].cm_nominal);
+        env.reg_write(base, env.tables.cfg0_word(target, c));
+      end
+    endtask
+
+    task change_tables();
+      write_plan(!bank);
+      select_ports();
+      switch_to(!bank);
+      for (int p = 0; p < PORTS; p++) wait_port_bank(p);
+      write_plan(!bank);
+      switches++;
+      foreach (to_free[i]) used_slot[to_free[i]] = 0;
+      to_free.delete();
+      foreach (to_start[i]) begin
+        start(to_start[i]);
+        resync_until[to_start[i].ctx] = env.cycle_count +
+            longint'(RESYNC_FRAMES * OTU_BEATS / LINE_RATE);
+      end
+      to_start.delete();
+    endtask
+
+    task read_context_counters(int c, output bit [31:0] value[COUNTERS]);
+      for (int k = 0; k < COUNTERS; k++) begin
+        env.reg_read(REG_CTX_COUNTER_LIVE + 16'(16 * c + 4 * k), value[k]);
+      end
+    endtask
+
+    // EVENTS
+    function am_top_context pick_churn(int unsigned max_slots, am_top_context avoid);
+      am_top_context choice[$];
+      foreach (churn[i]) begin
+        if (churn[i] != avoid && churn[i].client.running && churn[i].slots.size() <= max_slots)
+        begin
+          choice.push_back(churn[i]);
+        end
+      end
+      if (choice.size() == 0) return null;
+      return choice[$urandom_range(choice.size()-1)];
+    endfunction
+
+    function void drop_from(ref am_top_context list[$], am_top_context entry);
+      foreach (list[i]) begin
+        if (list[i] == entry) begin
+          list.delete(i);
+          return;
+        end
+      end
+    endfunction
+
+    task fail_one();
+      am_top_context entry;
+      entry = pick_churn(SLOTS, null);
+      if (entry == null) return;
+      touch(entry);
+      entry.client.running = 0;
+      failed = entry;
+      ais_base = env.scoreboard.ais_words[am_tb_scoreboard::EGRESS][entry.ctx];
+      failures++;
+      note($sformatf("ctx %0d (%s) client stops", entry.ctx, entry.kind.name()));
+    endtask
+
+    task restore_one();
+      longint unsigned ais;
+      if (failed == null) return;
+      ais = env.scoreboard.ais_words[am_tb_scoreboard::EGRESS][failed.ctx] - ais_base;
+      $display("RESULT failed_ctx%0d_egress_ais_words %0d", failed.ctx, ais);
+      if (ais == 0) begin
+        ais_missing++;
+        env.scoreboard.error($sformatf(
+                             "ctx %0d: no ODU-AIS on egress after its client stopped", failed.ctx));
+      end
+      touch(failed);
+      failed.client.running = 1;
+      restores++;
+      note($sformatf("ctx %0d client resumes", failed.ctx));
+      failed = null;
+    endtask
+
+    function void remove_one(am_top_context avoid);
+      am_top_context entry;
+      entry = pick_churn(SLOTS, avoid);
+      if (entry == null) return;
+      touch(entry);
+      entry.client.running = 0;
+      drop_from(plan, entry);
+      drop_from(churn, entry);
+      retired.push_back(entry);
+      foreach (entry.slots[k]) to_free.push_back(entry.slots[k]);
+      removes++;
+      note($sformatf("ctx %0d (%s) removed", entry.ctx, entry.kind.name()));
+    endfunction
+
+    function am_top_context reslot_one();
+      am_top_context entry;
+      entry = pick_churn(free_slots(), null);
+      if (entry == null) return null;
+      touch(entry);
+      foreach (entry.slots[k]) to_free.push_back(entry.slots[k]);
+      take_slots(entry.slots.size(), entry.slots);
+      reslots++;
+      note($sformatf(
+           "ctx %0d (%s) re-slotted to first slot %0d",
+           entry.ctx,
+           entry.kind.name(),
+           entry.lowest_slot()
+           ));
+      return entry;
+    endfunction
+
+    function void add_one();
+      am_top_context entry;
+      int unsigned room;
+      int pick;
+      room = free_slots();
+      if (room == 0) return;
+      pick = $urandom_range(3);
+      if (pick == 3 && room >= 8) entry = add_context(ODU2, 8, 0);
+      else if (pick == 2 && room >= 3) entry = add_context(ODUFLEX, 3, flex_nominal(3));
+      else if (pick == 1 && room >= 2) entry = add_context(ODU1, 2, 0);
+      else entry = add_context(ODU0, 1, 0);
+      untouched[entry.ctx] = 0;
+      churn.push_back(entry);
+      to_start.push_back(entry);
+      adds++;
+      note($sformatf("ctx %0d (%s) added", entry.ctx, entry.kind.name()));
+    endfunction
+
+    // An ODUflex of n slots at 95% of their capacity
+    static function bit [31:0] flex_nominal(int unsigned slot_count);
+      return 32'(longint'(real'(PAYLOAD_WORDS * slot_count) * 0.95 * 65536.0));
+    endfunction
+
+    // CHECKS
+    task check_untouched();
+      bit [31:0] value[COUNTERS];
+      int unsigned counted;
+      int unsigned byte_errors;
+      int unsigned bip_errors;
+      int unsigned counter_events;
+      int unsigned sof_errors;
+      int unsigned step_max[2];
+      am_tb_scoreboard sb;
+      sb = env.scoreboard;
+      counted = 0;
+      byte_errors = 0;
+      bip_errors = 0;
+      counter_events = 0;
+      sof_errors = 0;
+      step_max[0] = 0;
+      step_max[1] = 0;
+      foreach (plan[i]) begin
+        int c;
+        c = plan[i].ctx;
+        if (!untouched[c]) continue;
+        counted++;
+        byte_errors += sb.ctx_errors[c];
+        bip_errors += sb.bip_ctx_errors[c];
+        sof_errors += sb.sof_errors[c];
+        for (int b = 0; b < 2; b++) begin
+          if (env.fill_step_max[b][c] > step_max[b]) step_max[b] = env.fill_step_max[b][c];
+        end
+        read_context_counters(c, value);
+        for (int k = 0; k < COUNTERS; k++) begin
+          if (value[k] != counter_base[c][k]) begin
+            counter_events++;
+            sb.error($sformatf(
+                     "untouched ctx %0d: counter %0d moved from %0d to %0d",
+                     c,
+                     k,
+                     counter_base[c][k],
+                     value[k]
+                     ));
+          end
+        end
+        if (sb.words[am_tb_scoreboard::EGRESS][c] < 2 * ODU_WORDS) begin
+          sb.error(
+              $sformatf(
+              "untouched ctx %0d: only %0d egress words", c, sb.words[am_tb_scoreboard::EGRESS][c]
+              ));
+        end
+      end
+      $display("RESULT untouched_tributaries %0d", counted);
+      $display("RESULT untouched_byte_errors %0d", byte_errors);
+      $display("RESULT untouched_bip_errors %0d", bip_errors);
+      $display("RESULT untouched_frame_start_flag_errors_at_start %0d", sof_errors);
+      $display("RESULT untouched_counter_events %0d", counter_events);
+      $display("RESULT untouched_fill_step_max ingress %0d egress %0d", step_max[0], step_max[1]);
+    endtask
+
+    task report_figures();
+      am_tb_scoreboard sb;
+      int unsigned byte_errors;
+      int unsigned bip_errors;
+      int unsigned sof_errors;
+      int unsigned jumps;
+      sb = env.scoreboard;
+      byte_errors = 0;
+      bip_errors = 0;
+      sof_errors = 0;
+      jumps = 0;
+      foreach (sb.ctx_errors[c]) begin
+        if (untouched[c]) continue;
+        byte_errors += sb.ctx_errors[c];
+        bip_errors += sb.bip_ctx_errors[c];
+        sof_errors += sb.sof_errors[c];
+        jumps += sb.jumps[c];
+      end
+      $display("RESULT isolation_frames %0d", frames_run());
+      $display("RESULT line0_frames_in_run %0d", env.monitor[0].frames - frames_at_start);
+      $display("RESULT tributaries_at_end %0d slots %0d", plan.size(), slots_in_use());
+      $display("RESULT tributaries_removed %0d", retired.size());
+      $display("RESULT touched_byte_errors %0d", byte_errors);
+      $display("RESULT touched_frame_start_flag_errors %0d forward_jumps %0d", sof_errors, jumps);
+      $display("RESULT touched_bip_errors %0d", bip_errors);
+      for (int s = 0; s < am_tb_scoreboard::SINKS; s++) begin
+        $display("RESULT %s_bip_checks %0d errors %0d", sb.sink_name(s), sb.bip_checks[s],
+                 sb.bip_errors[s]);
+      end
+      $display("RESULT events adds %0d removes %0d reslots %0d failures %0d restores %0d", adds,
+               removes, reslots, failures, restores);
+      $display("RESULT table_switches %0d", switches);
+      $display("RESULT failures_without_egress_ais %0d", ais_missing);
+      if (env.scoreboard.bip_checks[am_tb_scoreboard::EGRESS] == 0) begin
+        env.scoreboard.error("no egress PM BIP-8 was checked");
+      end
+    endtask
+
+    task run();
+      am_top_context entry;
+      bit [31:0] control;
+      env.watchdog_cycles = longint'((run_frames + 600) * OTU_BEATS / LINE_RATE);
+
+      // The full payload load is about 0.85 words a cycle, so the sink stalls
+      // less than in the other tests to keep up with it
+      env.sink.stall_percent = 3;
+      env.sink.burst_percent_x10 = 0;
+
+      // INITIAL MIX
+      env.wait_cycles(3);
+      env.reset_dut(20, REG_ID, ID_VALUE);
+      void'(add_context(ODU3, 31, 0));
+      void'(add_context(ODU2E, 8, 0));
+      void'(add_context(ODU1, 2, 0));
+      repeat (14) void'(add_context(ODU0, 1, 0));
+      foreach (plan[i]) untouched[plan[i].ctx] = 1;
+      churn.push_back(add_context(ODU2, 8, 0));
+      churn.push_back(add_context(ODU1, 2, 0));
+      churn.push_back(add_context(ODUFLEX, 3, flex_nominal(3)));
+      repeat (8) churn.push_back(add_context(ODU0, 1, 0));
+      $display("RESULT tributaries_at_start %0d slots %0d", plan.size(), slots_in_use());
+      if (slots_in_use() > SLOTS) abort($sformatf("%0d slots planned", slots_in_use()));
+
+      // BRING-UP
+      configure_lines();
+      env.reg_read(REG_TABLE_CTRL, control);
+      bank = control[8];
+      write_plan(!bank);
+      switch_to(!bank);
+      select_ports();
+      for (int p = 0; p < PORTS; p++) wait_port_bank(p);
+      write_plan(!bank);
+      for (int p = 0; p < PORTS; p++) env.starve_check[p] = 1;
+      traffic_start   = env.cycle_count;
+      frames_at_start = env.monitor[0].frames;
+      foreach (plan[i]) begin
+        resync_until[plan[i].ctx] = env.cycle_count + longint'(SETTLE_FRAMES * OTU_BEATS / LINE_RATE);
+      end
+      fork
+        rearm_forever();
+      join_none
+      foreach (plan[i]) start(plan[i]);
+
+      // SETTLE
+      env.wait_frames(SETTLE_FRAMES);
+      foreach (plan[i]) begin
+        if (!untouched[plan[i].ctx]) continue;
+        env.scoreboard.ais_allowed[plan[i].ctx] = 0;
+        env.watch_fill_start(plan[i].ctx);
+        read_context_counters(plan[i].ctx, counter_base[plan[i].ctx]);
+      end
+      env.fill_step_limit = FILL_STEP_LIMIT;
+
+      // ROUNDS
+      while (frames_run() + ROUND_FRAMES + 100 < run_frames) begin
+        longint unsigned round_start;
+        am_top_context   reslotted;
+        round_start = env.cycle_count;
+        note($sformatf("round %0d at frame %0d", switches + 1, frames_run()));
+        restore_one();
+        fail_one();
+        reslotted = reslot_one();
+        add_one();
+        remove_one(reslotted);
+        change_tables();
+        while (env.cycle_count - round_start < longint'(ROUND_FRAMES * OTU_BEATS / LINE_RATE)) begin
+          env.wait_frames(1);
+        end
+      end
+      restore_one();
+
+      // LAST STRETCH
+      while (frames_run() < run_frames) env.wait_frames(1);
+      check_defects("end of run");
+      check_untouched();
+      report_figures();
+      finish();
+    endtask
+  endclass
+
+  // CM AT BOTH ENDS OF ITS RANGE
+  // One ODUflex over all 80 slots, first at a low rate, then after a reset
+  // under traffic at the full payload rate, where Cm reaches P.
+  class am_top_cm_range_test extends am_top_test;
+    localparam int unsigned FULL = PAYLOAD_WORDS * SLOTS;
+    int unsigned low_words;
+    int unsigned phase_frames;
+
+    function new(am_tb_env env, int unsigned low_words, int unsigned phase_frames);
+      super.new(env);
+      this.low_words = low_words;
+      this.phase_frames = phase_frames;
+    endfunction
+
+    function am_top_context add_flex(int unsigned words, real ppm);
+      am_top_context entry;
+      int c;
+      entry = new();
+      do c = $urandom_range(CONTEXTS - 1); while (used_ctx[c]);
+      used_ctx[c] = 1;
+      entry.ctx = c;
+      entry.kind = ODUFLEX;
+      entry.nominal = 32'(words) << 16;
+      for (int s = 0; s < SLOTS; s++) entry.slots.push_back(s);
+      entry.port   = $urandom_range(PORTS - 1);
+      entry.client = env.add_client(c, ODUFLEX, ppm, entry.nominal);
+      plan.push_back(entry);
+      $display("RESULT ctx %0d oduflex slots 80 nominal_cm %0d port %0d ppm %0.1f", c, words,
+               entry.port, ppm);
+      return entry;
+    endfunction
+
+    // Cm over the steady part of a phase, on both lines
+    task measure(string name, am_top_context entry, int unsigned lowest, int unsigned highest);
+      am_tb_scoreboard sb;
+      sb = env.scoreboard;
+      for (int p = 0; p < PORTS; p++) begin
+        sb.cm_clear(p, entry.ctx);
+      end
+      env.wait_frames(phase_frames);
+      for (int p = 0; p < PORTS; p++) begin
+        int unsigned count;
+        count = sb.cm_count[p][entry.ctx];
+        $display(
+            "RESULT %s_line%0d multiframes %0d cm_min %0d cm_max %0d cm_sum %0d data_words %0d",
+            name, p, count, sb.cm_min[p][entry.ctx], sb.cm_max[p][entry.ctx],
+            sb.cm_sum[p][entry.ctx], sb.cm_data[p][entry.ctx]);
+        if (count == 0) sb.error($sformatf("%s: no multiframe seen on line %0d", name, p));
+        else if (sb.cm_min[p][entry.ctx] < int'(lowest) || sb.cm_max[p][entry.ctx] > int'(highest))
+          sb.error($sformatf("%s: line %0d Cm outside %0d to %0d", name, p, lowest, highest));
+      end
+    endtask
+
+    task run();
+      am_top_context low;
+      am_top_context high;
+      env.watchdog_cycles = longint'((3 * phase_frames + 1200) * OTU_BEATS / LINE_RATE);
+      env.sink.stall_percent = 3;
+      env.sink.burst_percent_x10 = 0;
+
+      // LOW END
+      env.wait_cycles(3);
+      env.reset_dut(20, REG_ID, ID_VALUE);
+      low = add_flex(low_words, 50.0);
+      bring_up();
+      start(low);
+      env.wait_frames(300);
+      set_ais_allowed(0);
+      measure("low", low, 0, 2 * low_words);
+      check_defects("low end");
+      balance(low);
+
+      // RESET UNDER TRAFFIC, THEN THE TOP END
+      // The client runs 3 ppm below the full payload rate, so the fill loop
+      // holds Cm at P with a rare P-1.
+      set_ais_allowed(1);
+      note("reset under traffic");
+      env.reset_dut(40, REG_VERSION, VERSION_VALUE);
+      low.client.running = 0;
+      plan.delete();
+      foreach (used_slot[s]) used_slot[s] = 0;
+      high = add_flex(FULL, -3.0);
+      bring_up();
+      start(high);
+      env.wait_frames(150);
+      set_ais_allowed(0);
+      measure("high", high, FULL - 16, FULL);
+      for (int p = 0; p < PORTS; p++) begin
+        if (env.scoreboard.cm_max[p][high.ctx] != int'(FULL)) begin
+          env.scoreboard.error($sformatf("line %0d: Cm never reached %0d", p, FULL));
+        end
+      end
+      check_defects("high end");
+      finish();
+    endtask
+  endclass
+
   task automatic run(am_tb_env env);
     string name;
     int port;
     am_top_odu0_test odu0;
     am_top_failure_test failure;
+    am_top_isolation_test isolation;
+    am_top_cm_range_test cm_range;
+    int unsigned frames;
+    int unsigned low_words;
     if (!$value$plusargs("TEST=%s", name)) name = "odu0";
     if (!$value$plusargs("PORT=%d", port)) port = 0;
     case (name)
@@ -548,6 +1132,17 @@ package am_top_tests;
       "failures": begin
         failure = new(env);
         failure.run();
+      end
+      "isolation": begin
+        if (!$value$plusargs("FRAMES=%d", frames)) frames = 2000;
+        isolation = new(env, frames);
+        isolation.run();
+      end
+      "cm_range": begin
+        if (!$value$plusargs("FRAMES=%d", frames)) frames = 240;
+        if (!$value$plusargs("CM_LOW=%d", low_words)) low_words = 954;
+        cm_range = new(env, low_words, frames);
+        cm_range.run();
       end
       default: $fatal(1, "unknown test %s", name);
     endcase

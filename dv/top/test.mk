@@ -7,6 +7,7 @@ TOP_RTL := -f rtl/am_top.f $(wildcard rtl/sim/*.sv) +define+AM_TB_TBUF_PROBE
 TOP_BENCH := $(TOP_RTL) $(TOP_TB) dv/top/am_top_tests.sv dv/tb/tb_top.sv
 
 TESTS += test-top-tb-selftest test-top-odu0-p0 test-top-odu0-p1 test-top-tx-stall test-top-failures
+TESTS += test-top-isolation test-top-cm-range
 
 test-top-tb-selftest:
 	@mkdir -p build/sim/top-tb-selftest
@@ -25,4 +26,11 @@ test-top-tx-stall:
 test-top-failures:
 	@VSIM_SHARED=top SEED=11 scripts/vsim top-failures tb_top $(TOP_BENCH) -- +TEST=failures
 
+test-top-isolation:
+	@VSIM_SHARED=top SEED=17 scripts/vsim top-isolation tb_top $(TOP_BENCH) -- +TEST=isolation +FRAMES=2000
+
+test-top-cm-range:
+	@VSIM_SHARED=top SEED=19 scripts/vsim top-cm-range tb_top $(TOP_BENCH) -- +TEST=cm_range +FRAMES=240
+
 .PHONY: test-top-tb-selftest test-top-odu0-p0 test-top-odu0-p1 test-top-tx-stall test-top-failures
+.PHONY: test-top-isolation test-top-cm-range
