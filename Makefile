@@ -17,6 +17,9 @@ include $(sort $(wildcard dv/*/test.mk))
 # Proofs (make formal) and the same properties as SVA in simulation
 include dv/formal/formal.mk
 
+# Mutants (deliberate test bugs on copies of the tree) and their equivalence proofs
+include dv/mutants/mutants.mk
+
 # Synthesis and timing on ASAP7: syn-<unit> for each rtl/am_<unit>.f, synth for the whole block
 include syn/syn.mk
 

@@ -1,11 +1,17 @@
 MUTANT_PROOFS := $(sort $(basename $(notdir $(wildcard dv/mutants/M*.eqy))))
 MUTANT_EQUIV_DIR := build/mutants/equiv
 
-.PHONY: mutants mutants-equiv $(addprefix mutants-equiv-,$(MUTANT_PROOFS))
+# Every row whose test column names a make target; each runs on its own copy of the tree
+MUTANT_ROWS := $(shell awk -F'\t' '$$8 ~ /^test-/ {print $$1}' dv/mutants.tsv)
+MUTANT_TARGETS := $(addprefix mutant-,$(MUTANT_ROWS))
 
-# Every row whose test column names a make target
+.PHONY: mutants mutants-equiv $(MUTANT_TARGETS) $(addprefix mutants-equiv-,$(MUTANT_PROOFS))
+
 mutants:
-	@scripts/mutant_run $$(awk -F'\t' '$$8 ~ /^test-/ {print $$1}' dv/mutants.tsv)
+	@JOBS=2 PARALLEL=$$(( $$(nproc) > 3 ? $$(nproc) / 2 : 1 )) scripts/run_tests $(MUTANT_TARGETS)
+
+$(MUTANT_TARGETS): mutant-%:
+	@scripts/mutant_run $*
 
 mutants-equiv: $(addprefix mutants-equiv-,$(MUTANT_PROOFS))
 
