@@ -35,6 +35,7 @@ class am_tb_scoreboard;
   bit lenient[CONTEXTS];  // forward jumps and frame start flags only counted
   int unsigned sof_errors[CONTEXTS];
   int unsigned jumps[CONTEXTS];
+  bit after_foreign[SINKS][CONTEXTS];  // name the next good word
 
   // LO PM BIP-8, recomputed per sink
   logic [WORD_BITS-1:0] bip_sum[SINKS][CONTEXTS];
@@ -70,6 +71,7 @@ class am_tb_scoreboard;
         ais_words[s][c] = 0;
         lost_words[s][c] = 0;
         bip_open[s][c] = 0;
+        after_foreign[s][c] = 0;
         bip_next_seq[s][c] = 0;
         bip_last_frame[s][c] = -2;
       end
@@ -165,6 +167,7 @@ class am_tb_scoreboard;
             next_seq[sink][ctx],
             data
             ));
+      after_foreign[sink][ctx] = 1;
       return;
     end
     if (seq >= streams[ctx].next_seq) begin
@@ -199,6 +202,10 @@ class am_tb_scoreboard;
       ctx_errors[ctx]++;
       if (seq > next_seq[sink][ctx]) lost_words[sink][ctx] += seq - next_seq[sink][ctx];
       error($sformatf("%s: seq %0d where %0d was due", where, seq, next_seq[sink][ctx]));
+    end
+    if (after_foreign[sink][ctx]) begin
+      $display("NOTE %0t: %s: next good word is seq %0d", $time, where, seq);
+      after_foreign[sink][ctx] = 0;
     end
     bip_word(sink, ctx, seq, data);
     expected = streams[ctx].word(seq);
