@@ -33,6 +33,7 @@ module am_gdm_dec
     logic cand;
     logic locked;
     logic [2:0] miss;
+    logic ais;  // every word of the frame so far is ODU-AIS
   } lo_state_t;
 
   // STAGE 1 SLOT LOOKUP
@@ -192,6 +193,8 @@ module am_gdm_dec
   logic wrap;
   logic data_word;
   logic fas;
+  logic ais_start;
+  logic ais_word;
   logic sof;
 
   assign d3_write = d3_valid_q && d3_is_ctx_q;
@@ -199,6 +202,8 @@ module am_gdm_dec
   assign acc_new = wrap ? (d3_acc_q - d3_gap_q) : (d3_acc_q + d3_cm_q);
   assign data_word = d3_is_ctx_q && wrap;
   assign fas = (d3_data_q[WORD_BITS-1-:FAS_BITS] == FAS_PATTERN);
+  assign ais_start = (d3_data_q[WORD_BITS-LANE_BITS-1:0] == '1);
+  assign ais_word = (d3_data_q == '1);
 
   // LO frame: 2 hits to lock, 5 misses to lose
   // A FAS seen while hunting marks a frame start too, so the first frame after lock-up
@@ -208,11 +213,13 @@ module am_gdm_dec
     sof = 1'b0;
     if (data_word) begin
       lo_new.pos = (d3_lo_q.pos == LAST_WORD) ? '0 : d3_lo_q.pos + 1'b1;
+      lo_new.ais = (d3_lo_q.pos != '0) && d3_lo_q.ais && ais_word;
       if (d3_lo_q.locked) begin
         if (d3_lo_q.pos == '0) begin
           if (fas) begin
             sof = 1'b1;
             lo_new.miss = '0;
+            lo_new.ais = ais_start;
           end else if (d3_lo_q.miss == MISS_LIMIT - 1'b1) begin
             lo_new.locked = 1'b0;
             lo_new.cand   = 1'b0;
@@ -220,12 +227,22 @@ module am_gdm_dec
           end else begin
             lo_new.miss = d3_lo_q.miss + 1'b1;
           end
+
+          // The mapper ends ODU-AIS at the first frame start it reads, which cuts the AIS
+          // frame short. A FAS inside a frame that has been all AIS so far restarts the frame
+          // there, so the first data frame keeps its start flag.
+        end else if (fas && d3_lo_q.ais) begin
+          sof = 1'b1;
+          lo_new.pos = WORD_W'(1);
+          lo_new.miss = '0;
+          lo_new.ais = ais_start;
         end
       end else if (d3_lo_q.cand && (d3_lo_q.pos == '0)) begin
         if (fas) begin
           sof = 1'b1;
           lo_new.locked = 1'b1;
           lo_new.miss = '0;
+          lo_new.ais = ais_start;
         end else begin
           lo_new.cand = 1'b0;
         end
@@ -233,6 +250,7 @@ module am_gdm_dec
         sof = 1'b1;
         lo_new.cand = 1'b1;
         lo_new.pos = WORD_W'(1);
+        lo_new.ais = ais_start;
       end
     end
   end
