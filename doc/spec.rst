@@ -443,6 +443,10 @@ Mapper and demapper details:
   burst at each multiframe end, at most one per cycle.
 * A recovered port delivers again from a multiframe start, once its bank is
   confirmed and the context has a fresh Cm.
+* While every word of the tracked LO frame has been ODU-AIS since its FAS, a
+  FAS at any other word starts a new frame there at once. The mapper cuts its
+  AIS frame short when it moves to data, and this keeps the start flag on the
+  first data frame.
 
 Egress pacer
 ------------
