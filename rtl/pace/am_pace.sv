@@ -69,6 +69,7 @@ module am_pace
   typedef struct packed {
     logic enable;
     logic [SLOT_W-1:0] slot_count;
+    logic [SLOT_W-1:0] first_slot;  // a re-slot flushes the egress buffer
     logic [CMQ_W-1:0] cm_nominal;
   } pace_cfg_t;
 
@@ -96,6 +97,7 @@ module am_pace
         table_q[csr_tbl_wr.bank][csr_tbl_wr.index] <= '{
             enable: csr_tbl_wr.cfg.enable,
             slot_count: csr_tbl_wr.cfg.slot_count,
+            first_slot: csr_tbl_wr.cfg.first_slot,
             cm_nominal: csr_tbl_wr.cfg.cm_nominal
         };
       end
@@ -110,6 +112,25 @@ module am_pace
       sel_change[c] = sel_q[c] != sel_pace_port[c];
     end
   end
+
+  // Restarted contexts stay in WAIT until the egress buffer flush shows in the fill. The buffer
+  // applies a flip or a port change a few cycles after the pacer sees it, and an earlier start
+  // would read words that the flush then removes.
+  localparam logic [2:0] SETTLE_CYCLES = 3'd6;
+  logic [2:0] settle_q;
+  logic settled;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_q <= '0;
+    end else if ((bank_q != gmx_pace_bank) || (sel_q != sel_pace_port)) begin
+      settle_q <= SETTLE_CYCLES;
+    end else if (settle_q != '0) begin
+      settle_q <= settle_q - 1'b1;
+    end
+  end
+
+  assign settled = (settle_q == '0);
 
   // CM CAPTURE
   logic [TIME_W-1:0] time_q;
@@ -377,7 +398,7 @@ module am_pace
               if (sf_pace_ctx[c] && empty) begin
                 state_q[c] <= CTX_AIS;
                 ais_index_q[c] <= '0;
-              end else if (fill_ready) begin
+              end else if (fill_ready && settled) begin
                 state_q[c] <= CTX_RUN;
               end
             end
