@@ -101,6 +101,7 @@ input and output delays from `syn/constraint.sdc`:
 | am_gdm | 1,102 | 1,102 | 85,921 | 15,447 | 0 |
 | am_tbuf | 706 | 706 | 301,585 | 36,195 | 8 |
 | am_pace | 614 | 614 | 151,217 | 22,355 | 0 |
+| am_csr | 1,183 | 1,183 | 241,750 | 37,923 | 0 |
 
 ## Known issues
 
