@@ -80,7 +80,7 @@ Timing figures come from synthesis and OpenSTA at the slow (WC) corner with a
 | Cm at both ends of its range in a full ODU4 | Cm = P = 19,080 and Cm = 0 carried and demapped, 152,640 words checked per port | `make test-gmx-cmrange` |
 | One ODU0 end to end through each port | bytes in order and unchanged, Cm 454 to 455, 0 BIP-8 or FEC errors on the clean line, 20 injected bit errors corrected | `make test-top-odu0-p0`, `test-top-odu0-p1` |
 | Transmit stall of 100 us on one port | 0 errors on the other line, 0 ingress overflows, one realignment on the stalled line | `make test-top-tx-stall` |
-| Isolation over 2,000 frames with 80 mixed tributaries | 17 untouched contexts in a mix of 28 on 76 slots at up to +-100 ppm: 0 byte errors and 0 BIP-8 errors over 2,001 ODU4 frames, during 5 adds, 5 removes, 5 re-slots and 5 client stops. The mix is not yet 80 tributaries, and the re-slotted context itself received one all-zero word (see known issues). | `make test-top-isolation` |
+| Isolation over 2,000 frames with 80 mixed tributaries | 17 untouched contexts in a mix of 28 on 76 slots at up to +-100 ppm: 0 byte errors and 0 BIP-8 errors over 2,001 ODU4 frames, during 5 adds, 5 removes, 5 re-slots and 5 client stops, and 0 byte errors on the touched contexts too. The mix is not yet 80 tributaries. | `make test-top-isolation` |
 | Protection moves within 3 frames | not measured, am_snc is not built | |
 | Timing at 450 MHz, per unit | every unit synthesized so far has no negative slack (table below) | `make syn-<unit>` |
 | Timing at 450 MHz, whole block | not finished: ABC mapping of the flattened block (about 1.6 million cells) was still running after two hours | `make synth` |
@@ -123,10 +123,9 @@ Features not built:
 
 Failing tests and unmet targets:
 
-- `test-top-isolation`: an ODU0 that is re-slotted by a table switch delivers
-  one all-zero word on egress about 130 us after the switch. The 17 untouched
-  contexts see 0 byte and 0 BIP-8 errors over 2,001 ODU4 frames, but the mix
-  is 28 contexts on 76 slots, not 80 tributaries.
+- The isolation target asks for 80 mixed tributaries. `test-top-isolation`
+  runs 28 contexts on 76 slots (direct GMP tributaries only, since AMP is not
+  built), so the target is met only for that mix.
 - Mutant M26 (`am_tbuf`, one extra pass of a loop over the writers past the end
   of the array) survives. No test sees it and its equivalence proof did not
   finish. M21 and M30 are waived with the reasons given in `dv/mutants.tsv`.
@@ -163,6 +162,21 @@ Weaknesses:
   off by a factor of 8, because both hold the fill at target.
 - `am_lrx`: the first three output beats after reset carry index 0 with every
   alignment flag set.
+- `am_pace` restarts a context when its first slot or slot count changes, but
+  not when a multi-slot context keeps both and changes its other slots. The
+  egress buffer then empties the context and the pacer can read an empty
+  context, which sends an all-zero word. The 6-cycle hold after a bank flip
+  assumes the buffer has finished its table walk by then.
+- Data cut short by a switch to ODU-AIS costs about 5 LO frames of missing
+  frame-start flags before the demapper hunts again.
+- The egress build of `am_tbuf` (two writers, read ready from the bank state)
+  has not been timed. `make syn-tbuf` times the ingress build only, and the
+  read-ready loop from `am_pace` through `am_tbuf` and back has about 850 ps
+  for the buffer's part, which only a whole-block run can confirm.
+- Every timing figure is before placement. `am_pace` and `am_tbuf` have the
+  least margin, about 610 to 710 ps.
+- The counters of `am_csr` are flops (38,000 flops, 242,000 cells), not SRAM
+  banks behind a valid bitmap as planned.
 - The whole block is about 1.6 million cells before placement (sum of the unit
   syntheses), far beyond a single layout run here.
 - `make test` with the mutants takes about 40 minutes in CI, against an aim of
