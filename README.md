@@ -179,8 +179,8 @@ Weaknesses:
   banks behind a valid bitmap as planned.
 - The whole block is about 1.6 million cells before placement (sum of the unit
   syntheses), far beyond a single layout run here.
-- `make test` with the mutants takes about 40 minutes in CI, against an aim of
-  ten.
+- `.ci/run` (lint, test, elab and the mutants) took 27 minutes on an 8-core
+  machine, against an aim of ten.
 
 
 ## Layout
