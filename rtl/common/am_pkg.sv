@@ -336,6 +336,20 @@ package am_pkg;
   } am_pace_evt_t;
   // END am_pace
 
+  // SECTION am_looh
+  // Signal fail of one context on one port, from the receive taps toward the selectors
+  typedef struct packed {
+    logic pm_sf;  // PM AIS, OCI, LCK or TIM declared on a sink PM
+    logic [LEVELS-2:0] tcm_tsf;  // TSF of TCM1 (bit 0) to TCM6 (bit 5), sink levels only
+  } am_looh_sf_t;
+  // END am_looh
+
+  // SECTION am_snc
+  // END am_snc
+
+  // SECTION am_amp
+  // END am_amp
+
   // SECTION am_csr
   localparam int unsigned AXIL_ADDR_W = 16;
   localparam int unsigned AXIL_DATA_W = 32;
