@@ -305,6 +305,20 @@ locator that has 7 roots, and correcting those would damage 7 good bytes. With
 this rule the decoder reproduces a bounded-distance reference decoder on every
 pattern.
 
+After an index jump, rows can end closer together than in steady framing, and
+the decoder keeps each correction with the row it was computed for:
+
+* Only a whole row is decoded, that is a row whose beats all arrived in order
+  from its first beat. Any other row passes unchanged and is not counted.
+* Row ends are counted from reset on the input and again on the delayed beats.
+  Corrections are held in two banks chosen by the parity of that count, and a
+  bank serves its row until the row's last beat has left the delay line, 255
+  beats after the row ended.
+* A whole row that ends fewer than 255 beats after the last decoded row of the
+  same parity passes unchanged, and its 16 codewords count as uncorrectable.
+  This never happens in steady framing, and one index jump costs at most one
+  row.
+
 am_ohm strips the FEC columns and emits 478 ODU4 words per frame. It terminates
 SM and monitors the ODU4 PM and TCM levels. The port declares server failure on
 LOS, LOF, LOM, an ODU4 AIS, OCI or LCK in PM, or TSF of a sink level. While it is

@@ -18,6 +18,7 @@ module am_fecd_chk
     input logic kes_queue_busy,
     input logic kes_load,
     input logic kes_recirculate,
+    input logic kes_apply_refused,
 
     input logic       [CHIEN_ENGINES-1:0] chien_take,
     input logic       [CHIEN_ENGINES-1:0] chien_sweep_valid,
@@ -27,8 +28,8 @@ module am_fecd_chk
     input logic       [CHIEN_ENGINES-1:0] chien_apply_valid,
     input fix_write_t [CHIEN_ENGINES-1:0] chien_apply_write,
 
-    input logic       locate_valid_q,
-    input logic [1:0] locate_parity_q,
+    input logic                      locate_valid_q,
+    input logic [1:0][ROW_TAG_W-1:0] locate_tag_q,
 
     input logic                    delay_access,
     input logic [DELAY_BANK_W-1:0] delay_write_bank,
@@ -122,7 +123,7 @@ module am_fecd_chk
     write_parity = '0;
     for (int unsigned e = 0; e < CHIEN_ENGINES; e++) begin
       if (chien_apply_valid[e]) begin
-        write_parity[chien_apply_write[e].parity] = 1'b1;
+        write_parity[chien_apply_write[e].tag[0]] = 1'b1;
       end
     end
   end
@@ -130,19 +131,19 @@ module am_fecd_chk
   a_fix_before_read :
   assert property (@(posedge clk) disable iff (!rst_n)
     locate_valid_q && quiet_beats >= QUIET_BEATS |->
-      !write_parity[locate_parity_q[0]] && !write_parity[locate_parity_q[1]]);
+      !write_parity[locate_tag_q[0][0]] && !write_parity[locate_tag_q[1][0]]);
 
   // EVENT RANGE
   a_event_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     fecd_csr_evt_valid |-> fecd_csr_evt.bytes <= 6'(WORD_BYTES) &&
-      fecd_csr_evt.uncorrectable <= 5'(CHIEN_ENGINES));
+      fecd_csr_evt.uncorrectable <= 5'(CHIEN_ENGINES + FEC_CODEWORDS));
 
-  // SOLVER LATENCY AND DROPPED ROWS
+  // SOLVER LATENCY AND REFUSED ROWS
   // Latency counts cycles from the row hand-off to the last correction write of that row.
   int unsigned job_age;
   int unsigned max_fix_latency;
-  int unsigned dropped_rows;
+  int unsigned refused_rows;
   logic job_open;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -150,12 +151,12 @@ module am_fecd_chk
       job_age <= 0;
       job_open <= 1'b0;
       max_fix_latency <= 0;
-      dropped_rows <= 0;
+      refused_rows <= 0;
     end else begin
-      if (syn_kes_valid && kes_queue_busy) begin
-        dropped_rows <= dropped_rows + 1;
+      if (kes_apply_refused) begin
+        refused_rows <= refused_rows + 1;
       end
-      if (syn_kes_valid && !kes_queue_busy) begin
+      if (syn_kes_valid && !syn_kes_skip && !kes_apply_refused) begin
         job_age  <= 1;
         job_open <= 1'b1;
       end else if (job_open) begin

@@ -52,6 +52,7 @@ module am_fecd_tb;
       .kes_queue_busy(u_kes.kes_queue_busy),
       .kes_load(u_kes.load),
       .kes_recirculate(u_kes.recirculate),
+      .kes_apply_refused(kes_apply_refused),
       .chien_take({
         g_chien[3].u_chien.take,
         g_chien[2].u_chien.take,
@@ -85,7 +86,7 @@ module am_fecd_tb;
       .chien_apply_valid(chien_apply_valid),
       .chien_apply_write(chien_apply_write),
       .locate_valid_q(u_apply.locate_valid_q),
-      .locate_parity_q(u_apply.locate_parity_q),
+      .locate_tag_q(u_apply.locate_tag_q),
       .delay_access(in_valid_q),
       .delay_write_bank(u_delay.write_ptr_q[1:0]),
       .delay_read_bank(u_delay.read_ptr[1:0])
@@ -166,8 +167,7 @@ module am_fecd_tb;
     int unsigned frame;
     int unsigned row;
     bit clean;
-    bit after_reset;
-    longint start_seq;
+    bit decoded;
     logic [FEC_CODEWORDS-1:0] mismatch;
   endclass
 
@@ -183,7 +183,6 @@ module am_fecd_tb;
     frame_store store;
     sent_beat sent[$];
     longint in_seq;
-    longint last_jump_seq;
     bit have_prev;
     int unsigned prev_beat;
     row_instance current;
@@ -207,9 +206,14 @@ module am_fecd_tb;
     int unsigned generator_checked;
     longint halves_decoded;
     longint halves_passed;
-    longint halves_skipped;
     longint byte_errors;
     longint rows_ended;
+    longint rows_refused;
+
+    // Row ends counted since reset, and the end beat of the last decoded row of each parity
+    longint row_ends;
+    longint decoded_end_seq[2];
+    bit decoded_any[2];
     int unsigned errors;
 
     function new(frame_store store);
@@ -224,8 +228,9 @@ module am_fecd_tb;
     function void restart();
       sent.delete();
       in_seq = 0;
-      last_jump_seq = 0;
       have_prev = 0;
+      row_ends = 0;
+      decoded_any = '{0, 0};
       current = null;
       exp_uncorrectable = 0;
       exp_bytes = 0;
@@ -242,7 +247,6 @@ module am_fecd_tb;
       sent_beat item;
       bit jump;
       jump = !have_prev || beat != (prev_beat + 1) % OTU_BEATS;
-      if (jump) last_jump_seq = in_seq;
       item = new;
       item.frame = frame;
       item.beat = beat;
@@ -259,22 +263,39 @@ module am_fecd_tb;
           current.frame = frame;
           current.row = row;
           current.clean = position == 0;
-          current.after_reset = in_seq == 0;
-          current.start_seq = in_seq;
+          current.decoded = 0;
           current.mismatch = '0;
         end
         item.half_row[h] = current;
-        if (position == RS_N - 1 && current.clean) begin
-          rows_ended++;
-          for (int unsigned k = 0; k < FEC_CODEWORDS; k++) begin
-            if (store.status(frame, row, k) == STATUS_UNCORRECTABLE) exp_uncorrectable++;
-          end
+        if (position == RS_N - 1) begin
+          row_end(current, frame, row);
         end
       end
       sent.push_back(item);
       in_seq++;
       prev_beat = beat;
       have_prev = 1;
+    endfunction
+
+    // A whole row is decoded unless the last decoded row of the same parity ended fewer than
+    // 255 beats before it. A refused row counts all its codewords as uncorrectable.
+    function void row_end(row_instance inst, int unsigned frame, int unsigned row);
+      int unsigned parity;
+      parity = row_ends % 2;
+      row_ends++;
+      if (!inst.clean) return;
+      if (decoded_any[parity] && in_seq - decoded_end_seq[parity] < DELAY) begin
+        rows_refused++;
+        exp_uncorrectable += FEC_CODEWORDS;
+        return;
+      end
+      inst.decoded = 1;
+      decoded_any[parity] = 1;
+      decoded_end_seq[parity] = in_seq;
+      rows_ended++;
+      for (int unsigned k = 0; k < FEC_CODEWORDS; k++) begin
+        if (store.status(frame, row, k) == STATUS_UNCORRECTABLE) exp_uncorrectable++;
+      end
     endfunction
 
     // Output beat of the decoder
@@ -301,16 +322,10 @@ module am_fecd_tb;
       for (int unsigned h = 0; h < 2; h++) begin
         row_instance inst;
         bit decoded;
-        bit passed;
         int unsigned position;
         inst = item.half_row[h];
         position = ((WORD_BYTES * item.beat + HALF_BYTES * h) % ROW_BYTES) / FEC_CODEWORDS;
-        decoded = inst.clean && last_jump_seq <= inst.start_seq;
-        passed = !inst.clean && inst.after_reset && last_jump_seq == 0;
-        if (!decoded && !passed) begin
-          halves_skipped++;
-          continue;
-        end
+        decoded = inst.decoded;
         if (decoded) halves_decoded++;
         else halves_passed++;
         for (int unsigned k = 0; k < FEC_CODEWORDS; k++) begin
@@ -490,7 +505,6 @@ module am_fecd_tb;
     int unsigned half;
     longint decoded_before;
     longint passed_before;
-    longint skipped_before;
     half = correct_frames / 2;
 
     quiet_reset(1'b0);
@@ -522,7 +536,6 @@ module am_fecd_tb;
     // Index jumps into split beats, row ends and mid-row
     decoded_before = board.halves_decoded;
     passed_before  = board.halves_passed;
-    skipped_before = board.halves_skipped;
     quiet_reset(1'b0);
     drive.jump_to(1, 0);
     send(400, 10);
@@ -537,10 +550,25 @@ module am_fecd_tb;
     drive.jump_to(correct_frames + 3, 509);
     send(OTU_BEATS * 3, 10);
     idle(DRAIN_CYCLES);
-    $display("RESULT realignment halves decoded %0d, passed unchanged %0d, not checked %0d",
-             board.halves_decoded - decoded_before, board.halves_passed - passed_before,
-             board.halves_skipped - skipped_before);
-    $display("RESULT realignment rows dropped by the busy solver: %0d", u_dut.u_chk.dropped_rows);
+    board.compare_counts("realignment");
+
+    // A partial row that ends while the solver works on the row before it, and a whole row of
+    // the same parity that ends while that row is still leaving the delay line
+    quiet_reset(1'b0);
+    drive.jump_to(6, 0);
+    send(255, 0);
+    drive.jump_to(correct_frames + 4, 480);
+    send(30, 0);
+    drive.jump_to(7, 0);
+    send(255, 0);
+    drive.jump_to(8, 382);
+    send(OTU_BEATS, 0);
+    idle(DRAIN_CYCLES);
+    board.compare_counts("rows ending close together");
+    $display("RESULT realignment halves decoded %0d, passed unchanged %0d",
+             board.halves_decoded - decoded_before, board.halves_passed - passed_before);
+    $display("RESULT whole rows refused after a jump: %0d, by the decoder: %0d", board.rows_refused,
+             u_dut.u_chk.refused_rows);
   endtask
 
   task automatic run_soak();

@@ -51,14 +51,17 @@ module am_fecd
   // KEY EQUATION
   logic kes_chien_valid;
   kes_result_t kes_chien_result;
+  logic kes_apply_refused;
 
   am_fecd_kes u_kes (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .syn_kes_valid   (syn_kes_valid),
-      .syn_kes_job     (syn_kes_job),
-      .kes_chien_valid (kes_chien_valid),
-      .kes_chien_result(kes_chien_result)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .in_kes_valid     (in_valid_q),
+      .syn_kes_valid    (syn_kes_valid),
+      .syn_kes_job      (syn_kes_job),
+      .kes_chien_valid  (kes_chien_valid),
+      .kes_chien_result (kes_chien_result),
+      .kes_apply_refused(kes_apply_refused)
   );
 
   // CHIEN AND FORNEY
@@ -103,6 +106,7 @@ module am_fecd
       .chien_apply_valid          (chien_apply_valid),
       .chien_apply_write          (chien_apply_write),
       .chien_apply_uncorrectable_q(chien_apply_uncorrectable_q),
+      .kes_apply_refused          (kes_apply_refused),
       .fecd_ohm_valid             (fecd_ohm_valid),
       .fecd_ohm_beat              (fecd_ohm_beat),
       .fecd_csr_evt_valid         (fecd_csr_evt_valid),

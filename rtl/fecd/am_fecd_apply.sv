@@ -14,6 +14,7 @@ module am_fecd_apply
     input logic       [CHIEN_ENGINES-1:0] chien_apply_valid,
     input fix_write_t [CHIEN_ENGINES-1:0] chien_apply_write,
     input logic       [CHIEN_ENGINES-1:0] chien_apply_uncorrectable_q,
+    input logic                           kes_apply_refused,
 
     output logic         fecd_ohm_valid,
     output am_beat_t     fecd_ohm_beat,
@@ -31,7 +32,7 @@ module am_fecd_apply
   typedef logic [FEC_CODEWORDS-1:0][FIX_ENTRIES-1:0][SYMBOL_W-1:0] row_fix_t;
   typedef logic [WORD_BYTES-1:0][BIT_COUNT_W-1:0] byte_counts_t;
 
-  // Row number of each half of a beat; odd rows begin in the second half of beats 127 and 382
+  // Row in the frame of each half of a beat; odd rows begin in the second half of beats 127 and 382
   function automatic logic [1:0] half_row(input logic [BEAT_W-1:0] index, input logic half);
     if (half == 1'b0) begin
       if (index <= SPLIT_BEAT_A) return 2'd0;
@@ -68,17 +69,20 @@ module am_fecd_apply
   endfunction
 
   // CORRECTION BUFFER
-  // One bank per row parity; codeword k is written only by engine k mod 4.
-  row_fix_t [HALVES-1:0] fix_position_q;
-  row_fix_t [HALVES-1:0] fix_value_q;
+  // One bank per row tag parity; codeword k is written only by engine k mod 4.
+  row_fix_t [FIX_BANKS-1:0] fix_position_q;
+  row_fix_t [FIX_BANKS-1:0] fix_value_q;
+  logic [FIX_BANKS-1:0][ROW_TAG_W-1:0] fix_tag_q;
+  logic [FIX_BANKS-1:0] fix_live_q;
+  logic [FIX_BANKS-1:0] bank_write;
 
   always_ff @(posedge clk) begin
     for (int unsigned k = 0; k < FEC_CODEWORDS; k++) begin
       fix_write_t write;
       write = chien_apply_write[k%CHIEN_ENGINES];
       if (chien_apply_valid[k%CHIEN_ENGINES] && write.codeword == CODEWORD_W'(k)) begin
-        fix_position_q[write.parity][k][write.entry] <= write.position;
-        fix_value_q[write.parity][k][write.entry] <= write.value;
+        fix_position_q[write.tag[0]][k][write.entry] <= write.position;
+        fix_value_q[write.tag[0]][k][write.entry] <= write.value;
       end
     end
   end
@@ -86,8 +90,12 @@ module am_fecd_apply
   // ROW POSITION OF EACH HALF
   logic locate_valid_q;
   am_beat_t locate_beat_q;
-  logic [HALVES-1:0] locate_parity_q;
   logic [HALVES-1:0][POSITION_W-1:0] locate_position_q;
+  logic [HALVES-1:0][ROW_TAG_W-1:0] locate_tag_q;
+  logic locate_row_end_q;
+  logic [ROW_TAG_W-1:0] out_tag_q;
+  logic out_row_end;
+  logic out_split;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -97,15 +105,63 @@ module am_fecd_apply
     end
   end
 
+  // Row ends are counted on the delayed beats exactly as the syndrome stage counted them.
+  assign out_split = delay_apply_beat_q.index == SPLIT_BEAT_A ||
+      delay_apply_beat_q.index == SPLIT_BEAT_B;
+  assign out_row_end = out_split || delay_apply_beat_q.index == FULL_END_BEAT_A ||
+      delay_apply_beat_q.index == FULL_END_BEAT_B;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_tag_q <= '0;
+    end else if (delay_apply_valid_q && out_row_end) begin
+      out_tag_q <= out_tag_q + 1'b1;
+    end
+  end
+
   // Codeword position is 2*index + half - 255*row, taken modulo 256.
   always_ff @(posedge clk) begin
     if (delay_apply_valid_q) begin
       locate_beat_q <= delay_apply_beat_q;
+      locate_row_end_q <= out_row_end;
+      locate_tag_q[0] <= out_tag_q;
+      locate_tag_q[1] <= out_tag_q + ROW_TAG_W'(out_split);
       for (int unsigned h = 0; h < HALVES; h++) begin
         logic [1:0] row;
         row = half_row(delay_apply_beat_q.index, h[0]);
-        locate_parity_q[h] <= row[0];
         locate_position_q[h] <= {delay_apply_beat_q.index[POSITION_W-2:0], h[0]} + POSITION_W'(row);
+      end
+    end
+  end
+
+  // BANK OWNER
+  // A bank belongs to the row of its latest write and stops serving once that row's last half
+  // has been looked up, so a row that was never decoded finds no corrections.
+  always_comb begin
+    bank_write = '0;
+    for (int unsigned e = 0; e < CHIEN_ENGINES; e++) begin
+      if (chien_apply_valid[e]) begin
+        bank_write[chien_apply_write[e].tag[0]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fix_live_q <= '0;
+      fix_tag_q  <= '0;
+    end else begin
+      for (int unsigned e = 0; e < CHIEN_ENGINES; e++) begin
+        if (chien_apply_valid[e]) begin
+          fix_tag_q[chien_apply_write[e].tag[0]] <= chien_apply_write[e].tag;
+        end
+      end
+      for (int unsigned b = 0; b < FIX_BANKS; b++) begin
+        if (bank_write[b]) begin
+          fix_live_q[b] <= 1'b1;
+        end else if (locate_valid_q && locate_row_end_q && fix_tag_q[b] == locate_tag_q[0]) begin
+          fix_live_q[b] <= 1'b0;
+        end
       end
     end
   end
@@ -120,13 +176,17 @@ module am_fecd_apply
     for (int unsigned h = 0; h < HALVES; h++) begin
       row_fix_t positions;
       row_fix_t values;
-      positions = fix_position_q[locate_parity_q[h]];
-      values = fix_value_q[locate_parity_q[h]];
+      logic bank;
+      logic owned;
+      bank = locate_tag_q[h][0];
+      owned = fix_live_q[bank] && fix_tag_q[bank] == locate_tag_q[h];
+      positions = fix_position_q[bank];
+      values = fix_value_q[bank];
       for (int unsigned k = 0; k < FEC_CODEWORDS; k++) begin
         gf_t error;
         error = '0;
         for (int unsigned e = 0; e < FIX_ENTRIES; e++) begin
-          error |= {SYMBOL_W{positions[k][e] == locate_position_q[h]}} & values[k][e];
+          error |= {SYMBOL_W{owned && positions[k][e] == locate_position_q[h]}} & values[k][e];
         end
         mask_error_d[WORD_BYTES-1-(HALF_BYTES*h+k)] = error;
       end
@@ -207,7 +267,7 @@ module am_fecd_apply
   logic [GROUPS-1:0][GROUP_BYTES_W-1:0] group_bytes_q;
   logic [GROUPS-1:0][GROUP_BITS_W-1:0] group_ones_q;
   logic [GROUPS-1:0][GROUP_BITS_W-1:0] group_zeros_q;
-  logic [2:0] group_uncorrectable_q;
+  logic [4:0] group_uncorrectable_q;
   logic [GROUPS-1:0][GROUP_BYTES_W-1:0] group_bytes_d;
   logic [GROUPS-1:0][GROUP_BITS_W-1:0] group_ones_d;
   logic [GROUPS-1:0][GROUP_BITS_W-1:0] group_zeros_d;
@@ -234,10 +294,11 @@ module am_fecd_apply
       group_bytes_q <= group_bytes_d;
       group_ones_q <= group_ones_d;
       group_zeros_q <= group_zeros_d;
-      // A failed codeword counts when it is decided, before its bytes leave.
-      group_uncorrectable_q <= (3'(chien_apply_uncorrectable_q[0]) +
-          3'(chien_apply_uncorrectable_q[1])) + (3'(chien_apply_uncorrectable_q[2]) +
-          3'(chien_apply_uncorrectable_q[3]));
+      // A failed codeword counts when it is decided, before its bytes leave, and a refused row
+      // counts all of its codewords at its end.
+      group_uncorrectable_q <= (5'(chien_apply_uncorrectable_q[0]) +
+          5'(chien_apply_uncorrectable_q[1])) + (5'(chien_apply_uncorrectable_q[2]) +
+          5'(chien_apply_uncorrectable_q[3])) + (kes_apply_refused ? 5'(FEC_CODEWORDS) : '0);
     end
   end
 
@@ -250,7 +311,7 @@ module am_fecd_apply
         ($bits(evt_d.ones)'(group_ones_q[2]) + $bits(evt_d.ones)'(group_ones_q[3]));
     evt_d.zeros = ($bits(evt_d.zeros)'(group_zeros_q[0]) + $bits(evt_d.zeros)'(group_zeros_q[1])) +
         ($bits(evt_d.zeros)'(group_zeros_q[2]) + $bits(evt_d.zeros)'(group_zeros_q[3]));
-    evt_d.uncorrectable = $bits(evt_d.uncorrectable)'(group_uncorrectable_q);
+    evt_d.uncorrectable = group_uncorrectable_q;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -17,8 +17,7 @@ module am_fecd_chien
 );
 
   typedef struct packed {
-    logic skip;
-    logic parity;
+    logic [ROW_TAG_W-1:0] tag;
     logic [CODEWORD_W-1:0] codeword;
     logic [LENGTH_W-1:0] length;
     logic [LENGTH_W-1:0] degree;
@@ -144,8 +143,7 @@ module am_fecd_chien
         evaluator_q[i] <= gf_scale(kes_chien_result.evaluator[i], EVALUATOR_LOAD[i]);
       end
       sweep_meta_q <= '{
-          skip: kes_chien_result.skip,
-          parity: kes_chien_result.parity,
+          tag: kes_chien_result.tag,
           codeword: kes_chien_result.codeword,
           length: kes_chien_result.length,
           degree: degree
@@ -319,7 +317,7 @@ module am_fecd_chien
   // longer register that happens to split.
   logic correctable;
 
-  assign correctable = !prefix_meta_q.skip && prefix_meta_q.length <= LENGTH_W'(RS_T) &&
+  assign correctable = prefix_meta_q.length <= LENGTH_W'(RS_T) &&
       prefix_meta_q.length == prefix_meta_q.degree &&
       prefix_meta_q.length == root_count_d;
 
@@ -328,7 +326,7 @@ module am_fecd_chien
   logic [ENTRY_W-1:0] forney_index_q;
   root_list_t forney_entries_q;
   logic forney_correct_q;
-  logic forney_parity_q;
+  logic [ROW_TAG_W-1:0] forney_tag_q;
   logic [CODEWORD_W-1:0] forney_codeword_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -337,7 +335,7 @@ module am_fecd_chien
       forney_index_q <= '0;
       chien_apply_uncorrectable_q <= 1'b0;
     end else begin
-      chien_apply_uncorrectable_q <= list_done && !prefix_meta_q.skip && !correctable;
+      chien_apply_uncorrectable_q <= list_done && !correctable;
       if (list_done) begin
         forney_active_q <= 1'b1;
         forney_index_q  <= '0;
@@ -352,7 +350,7 @@ module am_fecd_chien
     if (list_done) begin
       forney_entries_q  <= entries_d;
       forney_correct_q  <= correctable;
-      forney_parity_q   <= prefix_meta_q.parity;
+      forney_tag_q      <= prefix_meta_q.tag;
       forney_codeword_q <= prefix_meta_q.codeword;
     end else if (forney_active_q) begin
       forney_entries_q <= root_list_t'({root_entry_t'(0), forney_entries_q[FIX_ENTRIES-1:1]});
@@ -387,7 +385,7 @@ module am_fecd_chien
   // CORRECTION WRITE
   assign chien_apply_valid = inverse_valid_q;
   assign chien_apply_write = '{
-          parity: forney_parity_q,
+          tag: forney_tag_q,
           codeword: forney_codeword_q,
           entry: inverse_entry_q,
           position: inverse_position_q,

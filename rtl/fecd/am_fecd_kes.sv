@@ -6,21 +6,25 @@ module am_fecd_kes
     input logic clk,
     input logic rst_n,
 
+    input logic     in_kes_valid,
     input logic     syn_kes_valid,
     input row_job_t syn_kes_job,
 
     output logic        kes_chien_valid,
-    output kes_result_t kes_chien_result
+    output kes_result_t kes_chien_result,
+    output logic        kes_apply_refused  // a whole row left uncorrected
 );
 
   row_syndromes_t queue_q;
   logic [QUEUE_W-1:0] queue_count_q;
-  logic queue_skip_q;
-  logic queue_parity_q;
+  logic [ROW_TAG_W-1:0] queue_tag_q;
   logic [CODEWORD_W-1:0] head_codeword;
   logic job_accept;
   logic kes_queue_busy;
   logic [STAGE_W-1:0] phase_q;
+  logic [FIX_BANKS-1:0][HOLD_W-1:0] bank_hold_q;
+  logic bank_free;
+  logic job_bank;
 
   logic [RIBM_STAGES-1:0] ring_valid_q;
   ribm_state_t [RIBM_STAGES-1:0] ring_state_q;
@@ -30,10 +34,32 @@ module am_fecd_kes
   ribm_state_t entry_state;
   ribm_state_t fresh_state;
 
+  // CORRECTION BANK HOLD
+  // A bank serves one decoded row until that row's last beat has left the delay line, which is
+  // DELAY_BEATS beats after the row ended. A count of 1 means this beat reads it out.
+  assign job_bank  = syn_kes_job.tag[0];
+  assign bank_free = bank_hold_q[job_bank] <= HOLD_W'(1'b1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_hold_q <= '0;
+    end else begin
+      for (int unsigned b = 0; b < FIX_BANKS; b++) begin
+        if (job_accept && job_bank == b[0]) begin
+          bank_hold_q[b] <= HOLD_W'(DELAY_BEATS);
+        end else if (in_kes_valid && bank_hold_q[b] != '0) begin
+          bank_hold_q[b] <= bank_hold_q[b] - 1'b1;
+        end
+      end
+    end
+  end
+
   // ROW QUEUE
-  // A row that ends while the queue is busy follows an index jump and is dropped.
+  // Only whole rows are decoded. A whole row that finds the solver busy or its bank held, which
+  // only an index jump can cause, passes unchanged and counts as uncorrectable.
   assign kes_queue_busy = queue_count_q != '0;
-  assign job_accept = syn_kes_valid && !kes_queue_busy;
+  assign job_accept = syn_kes_valid && !syn_kes_job.skip && !kes_queue_busy && bank_free;
+  assign kes_apply_refused = syn_kes_valid && !syn_kes_job.skip && !job_accept;
   assign head_codeword = CODEWORD_W'(FEC_CODEWORDS - queue_count_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -49,8 +75,7 @@ module am_fecd_kes
   always_ff @(posedge clk) begin
     if (job_accept) begin
       queue_q <= syn_kes_job.syndromes;
-      queue_skip_q <= syn_kes_job.skip;
-      queue_parity_q <= syn_kes_job.parity;
+      queue_tag_q <= syn_kes_job.tag;
     end else if (load) begin
       queue_q <= row_syndromes_t'({syndromes_t'(0), queue_q[FEC_CODEWORDS-1:1]});
     end
@@ -73,8 +98,7 @@ module am_fecd_kes
   // RING ENTRY
   always_comb begin
     fresh_state = '0;
-    fresh_state.skip = queue_skip_q;
-    fresh_state.parity = queue_parity_q;
+    fresh_state.tag = queue_tag_q;
     fresh_state.codeword = head_codeword;
     fresh_state.gamma = 8'h01;
     for (int unsigned i = 0; i < RS_PARITY; i++) begin
@@ -124,8 +148,7 @@ module am_fecd_kes
   assign kes_chien_valid = ring_valid_q[RIBM_STAGES-1] && !recirculate;
 
   always_comb begin
-    kes_chien_result.skip = ring_state_q[RIBM_STAGES-1].skip;
-    kes_chien_result.parity = ring_state_q[RIBM_STAGES-1].parity;
+    kes_chien_result.tag = ring_state_q[RIBM_STAGES-1].tag;
     kes_chien_result.codeword = ring_state_q[RIBM_STAGES-1].codeword;
     kes_chien_result.length = ring_state_q[RIBM_STAGES-1].length;
     for (int unsigned j = 0; j < LOCATOR_TERMS; j++) begin

@@ -19,6 +19,12 @@ package am_fecd_pkg;
   localparam int unsigned LAST_PASS = RS_PARITY / RIBM_STAGES - 1;
   localparam int unsigned QUEUE_W = 5;
 
+  // ROW TAGS
+  // Fewer than 512 rows can end between a beat entering the delay line and its correction.
+  localparam int unsigned ROW_TAG_W = 9;
+  localparam int unsigned FIX_BANKS = 2;
+  localparam int unsigned HOLD_W = 8;
+
   // CHIEN SEARCH AND FORNEY
   localparam int unsigned CHIEN_ENGINES = 4;
   localparam int unsigned CHIEN_LANES = 16;
@@ -53,13 +59,12 @@ package am_fecd_pkg;
   // Syndromes of one row, handed to the solver at the row's last beat
   typedef struct packed {
     logic skip;  // row start not seen or index jumped
-    logic parity;  // row number bit 0
+    logic [ROW_TAG_W-1:0] tag;  // row ends counted since reset
     row_syndromes_t syndromes;
   } row_job_t;
 
   typedef struct packed {
-    logic skip;
-    logic parity;
+    logic [ROW_TAG_W-1:0] tag;
     logic [CODEWORD_W-1:0] codeword;
     logic [PASS_W-1:0] pass;
     logic [LENGTH_W-1:0] length;
@@ -69,8 +74,7 @@ package am_fecd_pkg;
   } ribm_state_t;
 
   typedef struct packed {
-    logic skip;
-    logic parity;
+    logic [ROW_TAG_W-1:0] tag;
     logic [CODEWORD_W-1:0] codeword;
     logic [LENGTH_W-1:0] length;
     logic [LOCATOR_TERMS-1:0][SYMBOL_W-1:0] locator;
@@ -79,7 +83,7 @@ package am_fecd_pkg;
 
   // One correction entry written into the row buffer
   typedef struct packed {
-    logic parity;
+    logic [ROW_TAG_W-1:0] tag;
     logic [CODEWORD_W-1:0] codeword;
     logic [ENTRY_W-1:0] entry;
     logic [POSITION_W-1:0] position;

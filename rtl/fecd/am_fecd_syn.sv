@@ -41,6 +41,7 @@ module am_fecd_syn
   logic ending_ok;
   logic row_ok_d;
   logic [BEAT_W-1:0] expected_index;
+  logic [ROW_TAG_W-1:0] row_tag_q;
 
   // BEAT POSITION IN THE ROW
   assign full_start = in_syn_index == FULL_START_BEAT_A || in_syn_index == FULL_START_BEAT_B;
@@ -117,6 +118,15 @@ module am_fecd_syn
 
   // ROW HAND-OFF
   assign syn_kes_valid = in_syn_valid && (split_beat || full_end);
-  assign syn_kes_job   = '{skip: !ending_ok, parity: full_end, syndromes: final_syndromes};
+  assign syn_kes_job   = '{skip: !ending_ok, tag: row_tag_q, syndromes: final_syndromes};
+
+  // The correction stage counts row ends on the delayed beats the same way.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_tag_q <= '0;
+    end else if (syn_kes_valid) begin
+      row_tag_q <= row_tag_q + 1'b1;
+    end
+  end
 
 endmodule
