@@ -288,8 +288,9 @@ Alignment details that the testbench relies on:
   of frame too, and FAS errors only while in frame.
 * The descrambler keystream is 16 ones followed by
   k(n) = k(n-1) ^ k(n-3) ^ k(n-12) ^ k(n-16), starting at the MFAS byte.
-* The first three output beats after reset carry index 0 with every alignment
-  flag set and meaningless data.
+* The alignment pipeline is three beats deep and advances on received beats.
+  Nothing leaves while it fills after reset, so every output beat carries a
+  received beat and the first one has index 0.
 
 The decoder advances on valid beats. Its data path is a fixed delay of at least
 two rows, built from one-port RAM banks. One key-equation solver serves the 16

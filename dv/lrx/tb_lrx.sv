@@ -205,6 +205,10 @@ module tb_lrx;
   bit last_valid = 0;
   bit last_rst_n = 0;
 
+  // No realignment can happen within a frame of reset, so the first output beats count up.
+  int unsigned beats_since_reset = 0;
+  logic [BEAT_W-1:0] last_index = '0;
+
   function automatic int unsigned resolve_frame(input logic [7:0] mfas);
     int unsigned frame = gen_frame;
     while (frame[7:0] != mfas) begin
@@ -364,6 +368,13 @@ module tb_lrx;
       fail($sformatf("los %b, model %b", lrx_csr_status.los, m_los));
     end
     if (lrx_fecd_valid) begin
+      if (beats_since_reset != 0 && beats_since_reset < OTU_BEATS / 2 &&
+          lrx_fecd_beat.index != ((last_index == BEAT_W'(OTU_BEATS - 1)) ? '0 : last_index + 1'b1)) begin
+        fail($sformatf("beat %0d after reset has index %0d after %0d", beats_since_reset,
+                       lrx_fecd_beat.index, last_index));
+      end
+      beats_since_reset++;
+      last_index = lrx_fecd_beat.index;
       check_beat(lrx_fecd_beat);
     end
     if (lrx_csr_evt_valid) begin
@@ -413,6 +424,7 @@ module tb_lrx;
     last_rst_n = 1'b0;
     model_reset();
     check_enable = 0;
+    beats_since_reset = 0;
     repeat (4) begin
       step();
       if (lrx_fecd_valid || lrx_csr_evt_valid) begin

@@ -174,7 +174,9 @@ module am_lrx
   logic [BEAT_W-1:0] index_s6_q;
   logic [2:0] oof_pipe_q;  // stages 4 to 6
   logic [2:0] lof_pipe_q;
+  logic [2:0] fill_pipe_q;
   logic [WORD_BITS-1:0] aligned_s6;
+  logic full_s6;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -184,6 +186,7 @@ module am_lrx
       index_s6_q  <= '0;
       oof_pipe_q  <= '1;
       lof_pipe_q  <= '1;
+      fill_pipe_q <= '0;
     end else if (advance) begin
       offset_s4_q <= offset_s3;
       index_s4_q  <= index_s3;
@@ -191,8 +194,13 @@ module am_lrx
       index_s6_q  <= index_s5_q;
       oof_pipe_q  <= {oof_pipe_q[1:0], oof_next};
       lof_pipe_q  <= {lof_pipe_q[1:0], lof_next};
+      fill_pipe_q <= {fill_pipe_q[1:0], 1'b1};
     end
   end
+
+  // Stage 6 holds a received beat only from the fourth beat after reset. Earlier beats carry
+  // the reset values of the pipeline, so they neither leave nor count as frame starts.
+  assign full_s6 = fill_pipe_q[2];
 
   am_lrx_shift u_shift (
       .clk          (clk),
@@ -230,7 +238,7 @@ module am_lrx
   logic lom_next;
   logic [COUNT_W-1:0] lom_count_next;
 
-  assign mf_start = index_s6_q == '0;
+  assign mf_start = full_s6 && index_s6_q == '0;
   assign mfas_received = word_byte(descrambled_s6, MFAS_BYTE);
   assign mfas_expected = mfas_q + 1'b1;
   assign mfas_ok = mfas_received == mfas_expected;
@@ -305,7 +313,7 @@ module am_lrx
       out_index_q <= '0;
       out_align_q <= '1;
     end else begin
-      lrx_fecd_valid <= advance;
+      lrx_fecd_valid <= advance && full_s6;
       if (advance) begin
         out_index_q <= index_s6_q;
         out_align_q <= '{oof: oof_pipe_q[2], lof: lof_pipe_q[2], oom: oom_next, lom: lom_next};
