@@ -458,6 +458,14 @@ Mapper and demapper details:
   burst at each multiframe end, at most one per cycle.
 * A recovered port delivers again from a multiframe start, once its bank is
   confirmed and the context has a fresh Cm.
+* The multiframe byte comes late in its frame (word 358), so the demapper holds
+  the payload in a delay line of 359 words and decodes every frame with its own
+  received index. When the byte cannot be trusted (a failed frame, ODU4 AIS, OCI
+  or LCK, or an index above 79), the index is the previous one plus one.
+* A trusted index that is not the previous one plus one restarts the multiframe
+  count. The GMP positions of the interrupted multiframe are then unknown, so
+  the port delivers no context word from that frame until the next frame with
+  index 0, where its bank flips as usual.
 * While every word of the tracked LO frame has been ODU-AIS since its FAS, a
   FAS at any other word starts a new frame there at once. The mapper cuts its
   AIS frame short when it moves to data, and this keeps the start flag on the
@@ -525,6 +533,7 @@ user               contents                                 macros
 =================  ======================================  =======================
 am_tbuf x2         tributary data                           8 x 256x256 each
 am_fecd x2         row delay line                           banked 64x256
+am_gdm x2          payload delay line                       2 x 256x256 each
 =================  ======================================  =======================
 
 Everything under 4,096 bits is in flops. RAMs are reached only through

@@ -35,6 +35,7 @@ rtl/pace/am_pace.sv
 rtl/gmx/am_gmx_tbl.sv
 rtl/gmx/am_gmx_cm.sv
 rtl/gmx/am_gmx.sv
+rtl/gdm/am_gdm_delay.sv
 rtl/gdm/am_gdm_dec.sv
 rtl/gdm/am_gdm.sv
 rtl/am_top.sv

@@ -5,11 +5,12 @@ module am_gdm_chk
     input logic              clk,
     input logic              rst_n,
     input logic              fail,
-    input logic              hold_q,
     input logic              scan_active_q,
     input logic              in_valid_q,
     input logic [WORD_W-1:0] idx,
-    input logic [  MF_W-1:0] mf_q,
+    input logic              delay_dec_valid_q,
+    input logic              pay_mf_start,
+    input logic              pay_deliver,
     input logic              bank_rx_q,
     input logic              gmx_gdm_bank,
     input logic              gdm_tbuf_valid,
@@ -20,9 +21,9 @@ module am_gdm_chk
   // Cm copy at a multiframe start must not meet the JC scan
   a_scan_done :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_valid_q && (idx == 9'd1) && (mf_q == '0) |-> !scan_active_q);
+      delay_dec_valid_q && pay_mf_start |-> !scan_active_q);
 
-  // A bank flips only at a received multiframe start, or while failed
+  // A bank flips only at the multiframe byte of a frame, or while failed
   a_bank_flip :
   assert property (@(posedge clk) disable iff (!rst_n) (bank_rx_q != $past(
       bank_rx_q
@@ -32,7 +33,7 @@ module am_gdm_chk
       in_valid_q
   ) && ($past(
       idx
-  ) == '0)));
+  ) == ODU_ROW_WORD[3])));
 
   a_follow_when_failed :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
@@ -45,8 +46,8 @@ module am_gdm_chk
   a_no_words_held :
   assert property (@(posedge clk) disable iff (!rst_n) gdm_tbuf_valid |-> !$past(
       fail, 4
-  ) && !$past(
-      hold_q, 4
+  ) && $past(
+      pay_deliver, 4
   ));
 
   a_no_events_failed :

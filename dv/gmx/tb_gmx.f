@@ -1,4 +1,8 @@
 -f rtl/am_gmx.f
+rtl/common/am_ram_sp.sv
+rtl/sim/fakeram7_256x256.sv
+rtl/sim/fakeram7_64x256.sv
+rtl/gdm/am_gdm_delay.sv
 rtl/gdm/am_gdm_dec.sv
 rtl/gdm/am_gdm.sv
 dv/gmx/am_gmx_chk.sv

@@ -286,6 +286,8 @@ module tb_gmx;
   int corrupt_jc3_frame[PORTS];  // multiframe index whose JC3 is inverted once, or -1
   int force_jc_frame[PORTS];  // multiframe index whose JC carries an oversized Cm once, or -1
   bit row4_ais[PORTS];  // ODU4 AIS in the row 4 overhead lane of frames 3 to 79
+  int drop_left[PORTS];  // whole frames still to be removed from the line, from the next frame
+  bit dropping[PORTS];
   logic [PORTS-1:0] line_valid_q[$];
   am_odu_word_t line_word_q[PORTS][$];
 
@@ -301,6 +303,10 @@ module tb_gmx;
       // A valid word sits in the skew line for a fixed number of cycles
       if (gmx_ltx_valid) begin
         w = gmx_ltx_word;
+        if (w.index == 0) begin
+          dropping[p] = drop_left[p] > 0;
+          if (dropping[p]) drop_left[p]--;
+        end
         if (w.index == ODU_ROW_WORD[3] && corrupt_announce[p] > 0) begin
           w.data[71] = !w.data[71];
           corrupt_announce[p]--;
@@ -325,7 +331,7 @@ module tb_gmx;
           w.sf   = 1'b1;
           w.data = ONES;
         end
-        line_word_q[p].push_back(w);
+        if (!dropping[p]) line_word_q[p].push_back(w);
       end
       ohm_gdm_sf[p] <= sf_force[p];
       if (line_word_q[p].size() > line_delay[p]) begin
@@ -612,6 +618,12 @@ module tb_gmx;
       for (int p = 0; p < PORTS; p++) begin
         if (gdm_tbuf_valid[p]) begin
           got_q[p][gdm_tbuf_word[p].ctx].push_back(gdm_tbuf_word[p].data);
+          // Every data word names its own context, so a word of another slot shows at once
+          if (gdm_tbuf_word[p].data != ONES && gdm_tbuf_word[p].data[255:232] != 24'hF6F628
+              && gdm_tbuf_word[p].data[255:248] != 8'(gdm_tbuf_word[p].ctx)) begin
+            fail_check($sformatf("port %0d context %0d: word of context %0d delivered", p,
+                                 gdm_tbuf_word[p].ctx, gdm_tbuf_word[p].data[255:248]));
+          end
           if (gdm_tbuf_word[p].sof && gdm_tbuf_word[p].data[255:232] != 24'hF6F628) begin
             fail_check($sformatf("port %0d context %0d: sof without FAS", p, gdm_tbuf_word[p].ctx));
           end
@@ -975,6 +987,41 @@ module tb_gmx;
     check_running(1);
   endtask
 
+  // Port 1 loses frames 31 to 37 of a multiframe without losing frame alignment, so its next
+  // frame carries index 38 where 31 was due. That frame must be decoded with the slots of index
+  // 38, and no context word may be delivered until the next multiframe start.
+  task automatic run_gdm_realign();
+    int odu2[$];
+    for (int s = 10; s < 18; s++) odu2.push_back(s);
+    map_context(0, 0, '{0}, 454.0);
+    map_context(0, 1, '{5}, 454.0);
+    map_context(0, 2, odu2, 3662.65);
+    map_context(0, 3, '{41}, 454.0);
+    set_rate(0, ppm(454.0, 100.0));
+    set_rate(1, ppm(454.0, -100.0));
+    set_rate(2, 3662.65);
+    set_rate(3, 454.0);
+    wait_multiframes(4);
+    for (int c = 0; c <= 3; c++) check_running(c);
+
+    @(posedge clk iff (gmx_ltx_valid && gmx_ltx_word.index == ODU_ROW_WORD[3]
+        && line_frame_mf == 30));
+    drop_left[1] = 7;
+    port_fail_serial[1] = mf_serial;
+
+    // Port 1 picks up again at the next multiframe start, so its streams resume there
+    do begin
+      @(posedge clk);
+      for (int c = 0; c < CONTEXTS; c++) begin
+        port_resync[1][c] = 1'b1;
+        port_first_serial[1][c] = -1;
+      end
+    end while (!(gmx_ltx_valid && gmx_ltx_word.index == 0 && line_frame_mf == 0));
+    wait_multiframes(4);
+    $display("RESULT port 1 multiframe index %0d after the realignment", gdm_csr_status[1].mf_index);
+    for (int c = 0; c <= 3; c++) check_running(c);
+  endtask
+
   initial begin
     csr_gmx_cfg = '0;
     csr_gmx_cfg.ais_idle_cycles = 16'd2000;
@@ -984,6 +1031,8 @@ module tb_gmx;
       corrupt_jc3_frame[p] = -1;
       force_jc_frame[p] = -1;
       row4_ais[p] = 1'b0;
+      drop_left[p] = 0;
+      dropping[p] = 1'b0;
     end
     for (int c = 0; c < CONTEXTS; c++) begin
       step[c] = 0;
@@ -1013,6 +1062,7 @@ module tb_gmx;
       "bank": run_bank();
       "gdm_reset": run_gdm_reset();
       "bank_ais": run_bank_ais();
+      "gdm_realign": run_gdm_realign();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     for (int p = 0; p < PORTS; p++) begin

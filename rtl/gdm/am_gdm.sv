@@ -134,7 +134,6 @@ module am_gdm
   // MULTIFRAME AND BANK
   logic [MF_W-1:0] mf_q;
   logic [MF_W-1:0] mf_next_q;
-  logic [SLOT_W-1:0] slot_q;
   logic frame_bad_q;
   logic [MF_W-1:0] prev_index_q;
   logic prev_index_ok_q;
@@ -157,6 +156,9 @@ module am_gdm
   logic frame_good;
   logic [1:0] agree_new;
   logic cand_new;
+  logic index_trusted;
+  logic [MF_W-1:0] frame_index;
+  logic realign;
 
   assign at_mf_byte = in_valid_q && (idx == ROW4_WORD);
   assign mf_byte = cur[71:64];
@@ -167,6 +169,14 @@ module am_gdm
   assign frame_bad = frame_bad_q || fail;
   assign index_in_range = (rx_index <= LAST_MF);
   assign frame_good = !frame_bad && !maint && prev_index_ok_q && (rx_index == mf_inc(prev_index_q));
+
+  // A frame is decoded with its own received index whenever its multiframe byte can be trusted,
+  // and with the flywheel value otherwise. An index that does not follow the flywheel leaves the
+  // GMP positions of the interrupted multiframe unknown, so delivery pauses until the next
+  // multiframe start.
+  assign index_trusted = !frame_bad && !maint && index_in_range;
+  assign frame_index = index_trusted ? rx_index : mf_q;
+  assign realign = at_mf_byte && index_trusted && (rx_index != mf_q);
 
   always_comb begin
     if (frame_good && (agree_q != '0) && (mf_byte[7] == cand_q)) begin
@@ -185,7 +195,6 @@ module am_gdm
     if (!rst_n) begin
       mf_q <= '0;
       mf_next_q <= '0;
-      slot_q <= '0;
       frame_bad_q <= 1'b1;
       prev_index_q <= '0;
       prev_index_ok_q <= 1'b0;
@@ -195,11 +204,9 @@ module am_gdm
     end else if (in_valid_q) begin
       if (idx == '0) begin
         mf_q <= mf_next_q;
-        slot_q <= FRAME_SLOT[mf_next_q];
         frame_bad_q <= fail;
         jc1_q <= cur[199:192];
       end else begin
-        slot_q <= (slot_q == LAST_SLOT) ? '0 : slot_q + 1'b1;
         frame_bad_q <= frame_bad;
       end
       if (idx == ROW2_WORD) begin
@@ -209,9 +216,10 @@ module am_gdm
         jc3_q <= cur[199:192];
       end
       if (idx == ROW4_WORD) begin
+        mf_q <= frame_index;
         prev_index_q <= rx_index;
         prev_index_ok_q <= !frame_bad && !maint && index_in_range;
-        mf_next_q <= (!frame_bad && !maint && index_in_range) ? mf_inc(rx_index) : mf_inc(mf_q);
+        mf_next_q <= mf_inc(frame_index);
       end
     end
   end
@@ -231,20 +239,20 @@ module am_gdm
       agree_q <= '0;
       locked_q <= 1'b0;
       hold_q <= 1'b1;
-    end else if (in_valid_q) begin
-      if (idx == '0 && mf_next_q == '0) begin
+    end else if (at_mf_byte) begin
+      if (frame_index == '0) begin
         bank_rx_q <= bank_next_q;
         if (locked_q) begin
           hold_q <= 1'b0;
         end
+      end else if (realign) begin
+        hold_q <= 1'b1;
       end
-      if (idx == ROW4_WORD) begin
-        cand_q  <= cand_new;
-        agree_q <= agree_new;
-        if (agree_new == AGREE_FRAMES) begin
-          bank_next_q <= cand_new;
-          locked_q <= 1'b1;
-        end
+      cand_q  <= cand_new;
+      agree_q <= agree_new;
+      if (agree_new == AGREE_FRAMES) begin
+        bank_next_q <= cand_new;
+        locked_q <= 1'b1;
       end
     end
   end
@@ -262,9 +270,9 @@ module am_gdm
       if (!rst_n) begin
         jc_store_q[f] <= '0;
         jc_store_valid_q[f] <= 1'b0;
-      end else if (at_mf_byte && (mf_q == FRAME)) begin
+      end else if (at_mf_byte && (frame_index == FRAME)) begin
         jc_store_q[f] <= {jc1_q, jc2_q, jc3_q};
-        jc_store_valid_q[f] <= frame_good && (rx_index == mf_q);
+        jc_store_valid_q[f] <= frame_good;
       end else if (scan_active_q && (scan_frame_q == FRAME)) begin
         jc_store_valid_q[f] <= 1'b0;
       end
@@ -278,7 +286,7 @@ module am_gdm
     if (!rst_n) begin
       scan_active_q <= 1'b0;
       scan_frame_q  <= '0;
-    end else if (at_mf_byte && (mf_q == LAST_MF)) begin
+    end else if (at_mf_byte && (frame_index == LAST_MF)) begin
       scan_active_q <= 1'b1;
       scan_frame_q  <= '0;
     end else if (scan_active_q) begin
@@ -407,18 +415,95 @@ module am_gdm
     end
   end
 
+  // FRAME RECORD
+  // Index, bank and delivery of the frame whose multiframe byte was read last. The delayed
+  // payload takes it at its first word, and a frame that finds none is not delivered.
+  logic record_valid_q;
+  logic [MF_W-1:0] record_index_q;
+  logic record_bank_q;
+  logic record_deliver_q;
+  logic record_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_valid_q <= 1'b0;
+      record_index_q <= '0;
+      record_bank_q <= 1'b0;
+      record_deliver_q <= 1'b0;
+    end else if (at_mf_byte) begin
+      record_valid_q <= 1'b1;
+      record_index_q <= frame_index;
+      record_bank_q <= (frame_index == '0) ? bank_next_q : bank_rx_q;
+      record_deliver_q <= !fail && ((frame_index == '0) ? locked_q : !hold_q && !realign);
+    end else if (record_take) begin
+      record_valid_q <= 1'b0;
+    end
+  end
+
+  // PAYLOAD DELAY
+  logic delay_dec_valid_q;
+  logic [WORD_BITS-1:0] delay_dec_data_q;
+  logic delay_dec_first_q;
+
+  am_gdm_delay u_delay (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .pay_delay_valid  (in_valid_q && (idx != '0)),
+      .pay_delay_data   (payload),
+      .pay_delay_first  (idx == 9'd1),
+      .delay_dec_valid_q(delay_dec_valid_q),
+      .delay_dec_data_q (delay_dec_data_q),
+      .delay_dec_first_q(delay_dec_first_q)
+  );
+
+  // DELAYED FRAME POSITION
+  logic [SLOT_W-1:0] pay_slot_q;
+  logic pay_bank_q;
+  logic pay_deliver_q;
+  logic [SLOT_W-1:0] pay_slot;
+  logic pay_bank;
+  logic pay_deliver;
+  logic pay_mf_start;
+
+  assign record_take = delay_dec_valid_q && delay_dec_first_q;
+
+  always_comb begin
+    pay_slot = (pay_slot_q == LAST_SLOT) ? '0 : pay_slot_q + 1'b1;
+    pay_bank = pay_bank_q;
+    pay_deliver = pay_deliver_q;
+    pay_mf_start = 1'b0;
+    if (record_take) begin
+      pay_slot = FRAME_SLOT[record_index_q];
+      pay_bank = record_bank_q;
+      pay_deliver = record_valid_q && record_deliver_q;
+      pay_mf_start = record_valid_q && (record_index_q == '0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pay_slot_q <= '0;
+      pay_bank_q <= 1'b0;
+      pay_deliver_q <= 1'b0;
+    end else if (delay_dec_valid_q) begin
+      pay_slot_q <= pay_slot;
+      pay_bank_q <= pay_bank;
+      pay_deliver_q <= pay_deliver;
+    end
+  end
+
   // PER-CONTEXT DECODE
   logic [CONTEXTS-1:0] lo_locked;
 
   am_gdm_dec u_dec (
       .clk           (clk),
       .rst_n         (rst_n),
-      .pay_valid     (in_valid_q && (idx != '0)),
-      .pay_data      (payload),
-      .pay_slot      (slot_q),
-      .pay_bank      (bank_rx_q),
-      .pay_mf_start  ((idx == 9'd1) && (mf_q == '0)),
-      .pay_deliver   (!hold_q && !fail),
+      .pay_valid     (delay_dec_valid_q),
+      .pay_data      (delay_dec_data_q),
+      .pay_slot      (pay_slot),
+      .pay_bank      (pay_bank),
+      .pay_mf_start  (pay_mf_start),
+      .pay_deliver   (pay_deliver && !fail),
       .port_fail     (fail),
       .tbl_slot      (tbl_slot),
       .tbl_ctx       (tbl_ctx),
