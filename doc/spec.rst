@@ -335,8 +335,16 @@ Monitoring details:
   order. The result then passes through the same persistence as the other
   defects. A persistence setting of 0 acts as 1.
 * PM AIS, OCI or LCK fails the port even when PM is transparent, but it shows in
-  the status only when PM is a sink. TSF is AIS, OCI, LCK or LTC of any sink
-  level.
+  the status only when PM is a sink. TSF is AIS, OCI, LCK, LTC or TIM of any
+  sink level, and SM counts as a sink with TIM as its only TSF cause. TIM is
+  declared only while its detection is enabled (OHM_CFG TIM_ENABLE), so a level
+  with TIM detection disabled never fails the port on a trace mismatch.
+* IAE exists only in the SM byte (bit 2) and in the TCM STAT code 010. In G.709
+  PM STAT 010 is reserved, so PM has no IAE. While IAE is declared on a level,
+  its BIP-8 errors are not counted and its backward BEI is zero. While BIAE is
+  declared, its received BEI is not counted. Both rules take effect in the frame
+  that declares the defect and end with the frame that clears it, which is
+  counted again.
 * SM BDI is sent on LOS, LOF, LOM or SM TIM, and SM BIAE follows the declared
   SM IAE. A sink level's BDI is sent on line failure, on its own AIS, OCI, LCK
   or LTC, or on its TIM.

@@ -223,7 +223,7 @@ package ohm_tb_pkg;
     endfunction
 
     function bit tsf(int m);
-      return is_sink(m) & (maint(m) | declared[m][5]);
+      return is_sink(m) & (maint(m) | declared[m][5] | declared[m][0]);
     endfunction
 
     function bit odu_fail();
@@ -375,8 +375,8 @@ package ohm_tb_pkg;
             end
           end
         end
-        bip_errors[m] = (frame_ok && bip_ok) ? popcount8(bip_rx[m] ^ bip_last) : 0;
-        bei[m] = (frame_ok && bei_field <= 8) ? bei_field : 0;
+        bip_errors[m] = (frame_ok && bip_ok && !declared[m][6]) ? popcount8(bip_rx[m] ^ bip_last) : 0;
+        bei[m] = (frame_ok && bei_field <= 8 && !declared[m][7]) ? bei_field : 0;
       end
       bip_last = bip;
       last_frame_ok = frame_ok;

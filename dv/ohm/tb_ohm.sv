@@ -313,6 +313,28 @@ module tb_ohm #(
     if (ohm_csr_status.sm.tim || ohm_csr_status.level[1].tim) fail("TIM not cleared");
   endtask
 
+  // IAE with BIP-8 errors on SM and TCM1, and BIAE with BEI on SM and TCM4. The last frames
+  // carry plain values while the defects are still declared, and PM keeps counting throughout.
+  task automatic run_iae();
+    for (int f = 0; f < 8; f++) begin
+      gen.status[MON_SM] = (f < 5) ? 8'h04 : 8'h00;
+      gen.status[2] = {5'b0, (f < 5) ? STAT_IAE : STAT_NORMAL};
+      gen.bip_error[MON_SM] = 8'h81;
+      gen.bip_error[MON_PM] = 8'h01;
+      gen.bip_error[2] = 8'h3C;
+      send_frame();
+    end
+    gen.set_normal();
+    send_frames(2);
+    for (int f = 0; f < 8; f++) begin
+      gen.status[MON_SM] = {(f < 5) ? 4'b1011 : 4'd5, 4'h0};
+      gen.status[5] = {(f < 5) ? 4'b1011 : 4'd6, 1'b0, STAT_NORMAL};
+      send_frame();
+    end
+    gen.set_normal();
+    send_frames(4);
+  endtask
+
   task automatic run_los();
     gen.build();
     for (int b = 0; b < 200; b++) send_beat(b);
@@ -415,6 +437,9 @@ module tb_ohm #(
     set_status_frames(MON_PM, {5'b0, STAT_LCK}, 6);
     send_frames(4);
     set_mode(0, MODE_BOTH);
+
+    // IAE and BIAE suppress counting
+    run_iae();
 
     // Trail trace mismatch
     run_tim();

@@ -75,32 +75,48 @@ module am_ohm_level
   // A zero persistence setting acts as one frame.
   logic [DEFECTS-1:0] declared_q;
   logic [DEFECTS-1:0][7:0] persist_count_q;
+  am_defects_t declared_d;
+  logic [DEFECTS-1:0][7:0] persist_count_d;
   logic [7:0] persist_limit;
 
   assign persist_limit = (cfg_persist_frames == '0) ? 8'd1 : cfg_persist_frames;
+
+  always_comb begin
+    declared_d = declared_q;
+    persist_count_d = persist_count_q;
+    for (int unsigned d = 0; d < DEFECTS; d++) begin
+      if (raw[d] == declared_q[d]) begin
+        persist_count_d[d] = '0;
+      end else if (persist_count_q[d] + 8'd1 >= persist_limit) begin
+        declared_d[d] = raw[d];
+        persist_count_d[d] = '0;
+      end else begin
+        persist_count_d[d] = persist_count_q[d] + 8'd1;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       declared_q      <= '0;
       persist_count_q <= '0;
     end else if (frame_valid_f2 && frame_ok_f2) begin
-      for (int unsigned d = 0; d < DEFECTS; d++) begin
-        if (raw[d] == declared_q[d]) begin
-          persist_count_q[d] <= '0;
-        end else if (persist_count_q[d] + 8'd1 >= persist_limit) begin
-          declared_q[d]      <= raw[d];
-          persist_count_q[d] <= '0;
-        end else begin
-          persist_count_q[d] <= persist_count_q[d] + 8'd1;
-        end
-      end
+      declared_q      <= declared_d;
+      persist_count_q <= persist_count_d;
     end
   end
 
   // FRAME COUNTS
+  // A declared IAE stops BIP-8 counting and a declared BIAE stops BEI counting, including the
+  // frame that declares the defect, because the far end's parity is not aligned with ours then.
   logic [3:0] bip_errors_q;
   logic [3:0] bei_q;
   logic [3:0] bip_popcount;
+  logic bip_counted;
+  logic bei_counted;
+
+  assign bip_counted = frame_bip_ok_f2 && !declared_d.iae;
+  assign bei_counted = status_bei <= BEI_MAX && !declared_d.biae;
 
   always_comb begin
     bip_popcount = '0;
@@ -114,8 +130,8 @@ module am_ohm_level
       bip_errors_q <= '0;
       bei_q        <= '0;
     end else if (frame_valid_f2) begin
-      bip_errors_q <= (frame_ok_f2 && frame_bip_ok_f2) ? bip_popcount : '0;
-      bei_q        <= (frame_ok_f2 && status_bei <= BEI_MAX) ? status_bei : '0;
+      bip_errors_q <= (frame_ok_f2 && bip_counted) ? bip_popcount : '0;
+      bei_q        <= (frame_ok_f2 && bei_counted) ? status_bei : '0;
     end
   end
 
@@ -127,7 +143,7 @@ module am_ohm_level
   assign level_bip_errors = cfg_sink ? bip_errors_q : '0;
   assign level_bei        = cfg_sink ? bei_q : '0;
   assign level_maint      = declared.ais | declared.oci | declared.lck;
-  assign level_tsf        = cfg_sink & (level_maint | declared.ltc);
+  assign level_tsf        = cfg_sink & (level_maint | declared.ltc | declared.tim);
   assign level_back_bdi   = cfg_sink & (line_fail | level_maint | declared.ltc | declared.tim);
 
 endmodule
