@@ -491,11 +491,14 @@ cycle stays idle rather than send a word that is not there.
 
 * TREADY low holds the output word. Credits keep growing and the pacer catches
   up afterwards.
-* A context restarts when its table entry changes at a flip (enable, slot
-  count, first slot or nominal Cm) or when its selected port changes, because
-  the egress buffer flushes it then. No context leaves the wait for its target
-  fill in the 6 cycles after a flip or a port change, since the buffer applies
-  the flush a few cycles after the pacer sees it.
+* A context restarts at a flip when its table entry changes (enable, slot
+  count, first slot or nominal Cm) or when the egress buffer reports it as
+  moved, which covers a change of any of its slots. It also restarts when its
+  selected port changes. The egress buffer flushes it in each case.
+* No context leaves the wait for its target fill until the egress buffer
+  reports the bank in force as applied, and not in the 6 cycles after a flip, a
+  port change or that report, because a flush takes that long to reach the
+  fill.
 * A context whose selected copy has failed and that has no buffered word is sent
   as ODU-AIS frames at its last known rate, so that a tributary whose two ports
   are both down still shows AIS downstream. Buffered words end the AIS at once,

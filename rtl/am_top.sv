@@ -160,6 +160,8 @@ module am_top
   logic tbuf_pace_rd_valid;
   am_ctx_word_t tbuf_pace_rd_word;
   logic [CONTEXTS-1:0][FILL_W-1:0] tbuf_pace_fill;
+  logic [CONTEXTS-1:0] tbuf_pace_moved;
+  logic tbuf_pace_bank;
   logic tbuf_egr_csr_evt_valid;
   am_tbuf_evt_t tbuf_egr_csr_evt;
   logic pace_csr_evt_valid;
@@ -462,6 +464,8 @@ module am_top
       .tbuf_dst_rd_valid(tbuf_gmx_rd_valid),
       .tbuf_dst_rd_word(tbuf_gmx_rd_word),
       .tbuf_dst_fill(tbuf_gmx_fill),
+      .tbuf_dst_moved(),
+      .tbuf_dst_bank(),
       .csr_tbl_wr_valid(csr_tbl_wr_valid),
       .csr_tbl_wr(csr_tbl_wr),
       .gmx_tbuf_bank(gmx_tx_bank),
@@ -488,6 +492,8 @@ module am_top
       .tbuf_dst_rd_valid(tbuf_pace_rd_valid),
       .tbuf_dst_rd_word(tbuf_pace_rd_word),
       .tbuf_dst_fill(tbuf_pace_fill),
+      .tbuf_dst_moved(tbuf_pace_moved),
+      .tbuf_dst_bank(tbuf_pace_bank),
       .csr_tbl_wr_valid(csr_tbl_wr_valid),
       .csr_tbl_wr(csr_tbl_wr),
       .gmx_tbuf_bank(gmx_tx_bank),
@@ -511,6 +517,8 @@ module am_top
       .sel_pace_port(csr_sel_port),
       .sf_pace_ctx(sel_ctx_sf),
       .tbuf_pace_fill(tbuf_pace_fill),
+      .tbuf_pace_moved(tbuf_pace_moved),
+      .tbuf_pace_bank(tbuf_pace_bank),
       .pace_tbuf_rd_valid(pace_tbuf_rd_valid),
       .pace_tbuf_rd_ctx(pace_tbuf_rd_ctx),
       .tbuf_pace_rd_ready(tbuf_pace_rd_ready),

@@ -46,7 +46,7 @@ def scenario(name, rng):
     """Contexts, frames, settling frames and disturbances of one test case."""
     ctxs = []
     opts = {"frames": 450, "settle": 200, "refuse": 0.03, "drop": 0.02,
-            "stalls": [], "sf": [], "reset": None, "measure": True}
+            "stalls": [], "sf": [], "reset": None, "reslot": [], "measure": True}
     if name == "ppm":
         ctxs.append(Context(0, "odu0", 0, 1, 454.00, +100, 0))
         ctxs.append(Context(1, "odu0", 40, 1, 454.00, -100, 1))
@@ -69,6 +69,14 @@ def scenario(name, rng):
                           [(150, 40), (210, 120), (260, 300), (330, 64), (420, 200)]]
         opts["sf"] = [(9, 240, 330)]
         opts["reset"] = (int(FRAME_CYCLES * 380), 20)
+    elif name == "reslot":
+        # A 40-slot ODUflex whose other slots move while its first slot and slot count stay,
+        # with the bank flip coming 40 or 2 cycles before the buffer's table walk ends
+        ctxs.append(Context(3, "flex", 10, 40, 18000.0, +30, 0))
+        ctxs.append(Context(0, "odu0", 0, 1, 454.00, -60, 1))
+        opts.update(frames=320, measure=False)
+        opts["reslot"] = [(int(FRAME_CYCLES * f), 3, 40 if i % 2 == 0 else 2)
+                          for i, f in enumerate(range(210, 310, 10))]
     else:
         raise SystemExit("unknown scenario " + name)
     return ctxs, opts
@@ -122,6 +130,8 @@ def write_stimulus(path, ctxs, opts, rng):
             lines.append((t, 3, "D"))
         if rng.random() < opts["refuse"]:
             lines.append((t, 3, "N"))
+    for at, ctx, walk in opts["reslot"]:
+        lines.append((at, 4, "M %d %d" % (ctx, walk)))
     if opts["reset"]:
         lines.append((opts["reset"][0], 4, "Z %d" % opts["reset"][1]))
     lines.sort()

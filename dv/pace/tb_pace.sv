@@ -23,6 +23,8 @@ module tb_pace;
   logic [CONTEXTS-1:0] sel_pace_port;
   logic [CONTEXTS-1:0] sf_pace_ctx;
   logic [CONTEXTS-1:0][FILL_W-1:0] tbuf_pace_fill;
+  logic [CONTEXTS-1:0] tbuf_pace_moved;
+  logic tbuf_pace_bank;
   logic pace_tbuf_rd_valid;
   logic [CTX_W-1:0] pace_tbuf_rd_ctx;
   logic tbuf_pace_rd_ready;
@@ -64,6 +66,10 @@ module tb_pace;
   int due_cycle[$];
   am_ctx_word_t due_word[$];
 
+  // The buffer applies a flip once its table walk is done, flushing the contexts it moved
+  int unsigned walk_left = 2;
+  bit jump_allowed[CONTEXTS];
+
   // EGRESS CHECKING
   int unsigned expect_seq[CONTEXTS];
   logic seq_known[CONTEXTS];
@@ -76,6 +82,7 @@ module tb_pace;
   int unsigned underflows = 0;
   int unsigned errors = 0;
   int unsigned resyncs = 0;
+  int unsigned reslots = 0;
   int unsigned stall_cycles = 0;
   int unsigned cycle = 0;
   logic ready_level = 1'b1;
@@ -160,9 +167,30 @@ module tb_pace;
           void'($sscanf(next_text, "%d %s %d", at, kind, a));
           mid_reset(a);
         end
+        "M": begin
+          void'($sscanf(next_text, "%d %s %d %d", at, kind, a, b));
+          fork
+            reslot(a, b);
+          join_none
+        end
         default: ;
       endcase
       read_next_event();
+    end
+    if (tbuf_pace_bank != gmx_pace_bank) begin
+      if (walk_left == 0) begin
+        tbuf_pace_bank = gmx_pace_bank;
+        for (int c = 0; c < CONTEXTS; c++) begin
+          if (tbuf_pace_moved[c]) begin
+            queue_seq[c].delete();
+            jump_allowed[c] = 1'b1;
+          end
+        end
+        tbuf_pace_moved = '0;
+        walk_left = 2;
+      end else begin
+        walk_left--;
+      end
     end
     egr_tready = ready_level && !drop_now;
     tbuf_pace_rd_ready = !refuse_now;
@@ -176,6 +204,30 @@ module tb_pace;
     end
   endtask
 
+  // New slots for one context with its first slot and slot count kept, so only the buffer sees
+  // the change. The shadow bank gets a copy of the bank in force, and the flip comes the given
+  // number of cycles before the buffer's table walk ends.
+  task automatic reslot(int ctx, int walk);
+    for (int i = 0; i < ctx_count; i++) begin
+      @(negedge clk);
+      csr_tbl_wr_valid = 1'b1;
+      csr_tbl_wr = '0;
+      csr_tbl_wr.bank = !gmx_pace_bank;
+      csr_tbl_wr.is_ctx = 1'b1;
+      csr_tbl_wr.index = 7'(ctx_id[i]);
+      csr_tbl_wr.cfg.enable = 1'b1;
+      csr_tbl_wr.cfg.kind = ctx_slots[i] == 1 ? ODU0 : ODUFLEX;
+      csr_tbl_wr.cfg.slot_count = 7'(ctx_slots[i]);
+      csr_tbl_wr.cfg.cm_nominal = 32'(ctx_cm[i]);
+    end
+    @(negedge clk);
+    csr_tbl_wr_valid = 1'b0;
+    tbuf_pace_moved[ctx] = 1'b1;
+    walk_left = walk;
+    gmx_pace_bank = !gmx_pace_bank;
+    reslots++;
+  endtask
+
   // Reset of the whole egress side in mid-traffic: the buffer empties with it
   task automatic mid_reset(int unsigned cycles);
     #200 rst_n = 1'b0;
@@ -187,6 +239,8 @@ module tb_pace;
     due_cycle.delete();
     due_word.delete();
     gmx_pace_bank = 1'b0;
+    tbuf_pace_bank = 1'b0;
+    tbuf_pace_moved = '0;
     repeat (cycles) @(negedge clk);
     #200 rst_n = 1'b1;
     resyncs++;
@@ -253,7 +307,8 @@ module tb_pace;
       int unsigned seq;
       seq = egr_tdata[WORD_BITS-9-:32];
       if (seq_known[c] && seq != expect_seq[c]) begin
-        fail($sformatf("context %0d word %0d, expected %0d", c, seq, expect_seq[c]));
+        if (jump_allowed[c]) jump_allowed[c] = 1'b0;
+        else fail($sformatf("context %0d word %0d, expected %0d", c, seq, expect_seq[c]));
       end
       if (egr_tuser != (seq % ODU_WORDS == 0)) fail($sformatf("frame start of %0d", c));
       expect_seq[c] = seq + 1;
@@ -316,6 +371,8 @@ module tb_pace;
     sel_pace_port = '0;
     sf_pace_ctx = '0;
     tbuf_pace_fill = '0;
+    tbuf_pace_moved = '0;
+    tbuf_pace_bank = 1'b0;
     tbuf_pace_rd_ready = 1'b1;
     tbuf_pace_rd_valid = 1'b0;
     tbuf_pace_rd_word = '0;
@@ -323,6 +380,7 @@ module tb_pace;
     for (int c = 0; c < CONTEXTS; c++) begin
       push_seq[c] = 0;
       seq_known[c] = 1'b0;
+      jump_allowed[c] = 1'b0;
       ais_active[c] = 1'b0;
       ais_index[c] = 0;
       ais_mfas[c] = '0;
@@ -370,6 +428,7 @@ module tb_pace;
     $display("RESULT ais_frames_cut_by_data %0d", ais_cut_frames);
     $display("RESULT stall_cycles %0d", stall_cycles);
     $display("RESULT underflow_events %0d", underflows);
+    $display("RESULT reslots_with_a_late_walk %0d", reslots);
     if (underflows != 0) fail("underflow events");
     for (int i = 0; i < ctx_count; i++) begin
       if (egress_count[ctx_id[i]] == 0) fail($sformatf("context %0d sent nothing", ctx_id[i]));

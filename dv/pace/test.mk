@@ -1,4 +1,4 @@
-PACE_CASES := ppm flex odu3 stress
+PACE_CASES := ppm flex odu3 stress reslot
 TESTS += $(addprefix test-pace-,$(PACE_CASES))
 
 .PHONY: $(addprefix test-pace-,$(PACE_CASES))

@@ -21,6 +21,8 @@ module am_pace
     input logic       [CONTEXTS-1:0]             sel_pace_port,
     input logic       [CONTEXTS-1:0]             sf_pace_ctx,
     input logic       [CONTEXTS-1:0][FILL_W-1:0] tbuf_pace_fill,
+    input logic       [CONTEXTS-1:0]             tbuf_pace_moved,
+    input logic                                  tbuf_pace_bank,
 
     // EGRESS BUFFER
     output logic                     pace_tbuf_rd_valid,
@@ -104,33 +106,46 @@ module am_pace
     end
   end
 
-  // A context restarts at a bank flip only when its own entry changed
+  // A context restarts at a bank flip when its own entry changed or when the egress buffer will
+  // flush it, which covers a change of any of its slots.
   always_comb begin
     for (int unsigned c = 0; c < CONTEXTS; c++) begin
       cfg[c] = table_q[bank_q][c];
-      reconfig[c] = bank_q != gmx_pace_bank && table_q[gmx_pace_bank][c] != table_q[bank_q][c];
+      reconfig[c] = bank_q != gmx_pace_bank &&
+          (table_q[gmx_pace_bank][c] != table_q[bank_q][c] || tbuf_pace_moved[c]);
       sel_change[c] = sel_q[c] != sel_pace_port[c];
     end
   end
 
   // Restarted contexts stay in WAIT until the egress buffer flush shows in the fill. The buffer
-  // applies a flip or a port change a few cycles after the pacer sees it, and an earlier start
-  // would read words that the flush then removes.
+  // applies a flip only once its table walk is done, and a port change a cycle after the pacer
+  // sees it, so no context leaves WAIT before the buffer reports the bank in force as applied
+  // and the flush has had time to reach the fill.
   localparam logic [2:0] SETTLE_CYCLES = 3'd6;
   logic [2:0] settle_q;
+  logic buffer_bank_q;
   logic settled;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      buffer_bank_q <= 1'b0;
+    end else begin
+      buffer_bank_q <= tbuf_pace_bank;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       settle_q <= '0;
-    end else if ((bank_q != gmx_pace_bank) || (sel_q != sel_pace_port)) begin
+    end else if ((bank_q != gmx_pace_bank) || (sel_q != sel_pace_port) ||
+                 (buffer_bank_q != tbuf_pace_bank)) begin
       settle_q <= SETTLE_CYCLES;
     end else if (settle_q != '0) begin
       settle_q <= settle_q - 1'b1;
     end
   end
 
-  assign settled = (settle_q == '0);
+  assign settled = (settle_q == '0) && (tbuf_pace_bank == bank_q);
 
   // CM CAPTURE
   logic [TIME_W-1:0] time_q;

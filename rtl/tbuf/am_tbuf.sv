@@ -24,6 +24,8 @@ module am_tbuf
     output logic                                     tbuf_dst_rd_valid,
     output am_ctx_word_t                             tbuf_dst_rd_word,
     output logic         [CTX_COUNT-1:0][FILL_W-1:0] tbuf_dst_fill,
+    output logic         [CTX_COUNT-1:0]             tbuf_dst_moved,
+    output logic                                     tbuf_dst_bank,
 
     input logic                       csr_tbl_wr_valid,
     input am_tbl_wr_t                 csr_tbl_wr,
@@ -98,7 +100,9 @@ module am_tbuf
       .slot_link       (slot_link),
       .ctx_ring        (ctx_ring),
       .ctx_ready       (ctx_ready),
-      .ctx_flush       (table_flush)
+      .ctx_flush       (table_flush),
+      .ctx_moved       (tbuf_dst_moved),
+      .applied_bank    (tbuf_dst_bank)
   );
 
   // CONTEXT STATE

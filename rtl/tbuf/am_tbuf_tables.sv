@@ -15,7 +15,9 @@ module am_tbuf_tables
     output logic          [SLOT_COUNT-1:0][SLOT_W-1:0] slot_link,
     output am_tbuf_ring_t [ CTX_COUNT-1:0]             ctx_ring,
     output logic          [ CTX_COUNT-1:0]             ctx_ready,
-    output logic          [ CTX_COUNT-1:0]             ctx_flush
+    output logic          [ CTX_COUNT-1:0]             ctx_flush,
+    output logic          [ CTX_COUNT-1:0]             ctx_moved,     // flushed at the next flip
+    output logic                                       applied_bank   // walked and in force
 );
 
   localparam int unsigned CARRIER_W = $clog2(CARRIER_SLOTS_MAX);
@@ -371,6 +373,8 @@ module am_tbuf_tables
     ctx_ring  = ring_q;
     ctx_ready = ready_q;
     ctx_flush = flush_q;
+    ctx_moved = changed_q;
+    applied_bank = applied_q;
   end
 
 endmodule
