@@ -434,6 +434,44 @@ Buffer details:
 * One overflow event is raised per overflow, for the first word dropped after a
   flush or recenter. Ingress words whose TDEST is 80 or more are dropped.
 
+Table walk and flip:
+
+* After every write to its shadow bank the buffer walks that bank: the slots
+  twice (links, then ring wrap-around), then the contexts, carriers and
+  sub-tributaries, 80 entries each. The walk therefore ends about 400 cycles
+  after the last table write, and a new write restarts it.
+* The walk marks a context as moved when its entry, its carrier role or any of
+  its slots differs from the bank in force. At the flip, moved contexts are
+  flushed and take their new rings. The buffer reports the moved contexts and
+  the bank it has applied, and the pacer uses both.
+* A flip that arrives before the walk ends is applied when the walk ends, and
+  until then every context keeps its old ring. In the block this cannot happen:
+  the register block refuses table writes while a switch is pending, and the
+  transmitter announces a switch for a whole multiframe (about 42,000 cycles)
+  before it flips.
+
+Staging queue bounds:
+
+* An accepted ingress write reaches its bank queue two cycles later.
+  ``ing_tready`` is low while any queue holds 3 or more entries, so at most two
+  writes in flight can land above that threshold, and a depth of 4 never
+  overflows.
+* A queue with an entry retires one in every cycle in which the mapper does not
+  read its bank. The next word of a context lies in the next bank except across
+  a page boundary, so one context gives at most two consecutive reads of one
+  bank, and with 80 contexts the mapper reads one bank for at most 160
+  consecutive cycles.
+* ``ing_tready`` is therefore low for at most 2 x 80 + 4 = 164 consecutive
+  cycles: 160 cycles of reads of the blocked bank, two for the writes in flight
+  and two retirements. The buffer checker asserts the depth and this stall limit
+  (2 per context plus 4) in every test.
+* Egress writers are never held off. A pacer read is refused while the head bank
+  of its context has a staged write, so a non-empty egress queue retires one
+  entry every cycle and grows only in a cycle where both ports write the same
+  bank. We have not derived a bound for every tail arrangement, because two
+  ports can meet on one bank for several cycles when the tails of many contexts
+  line up. The checker asserts the depth of 4 in every egress test.
+
 Mapper and demapper
 -------------------
 

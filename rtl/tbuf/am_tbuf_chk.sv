@@ -8,7 +8,7 @@ module am_tbuf_chk
     parameter int unsigned QUEUE_DEPTH = 4,
     parameter int unsigned CAP_PAGES   = TBUF_CAP_PAGES,
     parameter int unsigned BANK_DEPTH  = 256,
-    parameter int unsigned STALL_LIMIT = 200
+    parameter int unsigned STALL_LIMIT = 2 * CTX_COUNT + 4
 ) (
     input logic clk,
     input logic rst_n,
