@@ -452,10 +452,11 @@ Table walk and flip:
 
 Staging queue bounds:
 
-* An accepted ingress write reaches its bank queue two cycles later.
-  ``ing_tready`` is low while any queue holds 3 or more entries, so at most two
-  writes in flight can land above that threshold, and a depth of 4 never
-  overflows.
+* An accepted ingress write is staged in the next cycle and shows in its bank
+  queue's count one cycle later. ``ing_tready`` is low while any queue holds 3
+  or more entries, so at most two writes can land above that threshold, and a
+  depth of 4 never overflows. The formal job ``tbuf_queue`` proves this without
+  a depth limit for one queue behind that check, with mapper reads free.
 * A queue with an entry retires one in every cycle in which the mapper does not
   read its bank. The next word of a context lies in the next bank except across
   a page boundary, so one context gives at most two consecutive reads of one

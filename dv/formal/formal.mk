@@ -1,6 +1,6 @@
 # Proofs run from dv/formal and keep their work in build/formal/<job>. A job passes only when sby
 # reports PASS, so an error, a time-out or an undecided proof fails the target.
-FORMAL_JOBS := tbuf_isolation_core tbuf_isolation tbuf_order gmx_switch
+FORMAL_JOBS := tbuf_isolation_core tbuf_isolation tbuf_order tbuf_queue gmx_switch
 FORMAL_TIMEOUT ?= 600
 
 TESTS += test-formal-sva
