@@ -17,10 +17,10 @@ module am_fecd_chien
 );
 
   typedef struct packed {
-    logic [ROW_TAG_W-1:0] tag;
+    logic [ROW_TAG_W-1:0]  tag;
     logic [CODEWORD_W-1:0] codeword;
-    logic [LENGTH_W-1:0] length;
-    logic [LENGTH_W-1:0] degree;
+    logic [LENGTH_W-1:0]   length;
+    logic [LENGTH_W-1:0]   degree;
   } meta_t;
 
   typedef struct packed {

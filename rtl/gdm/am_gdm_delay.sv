@@ -61,8 +61,8 @@ module am_gdm_delay
     logic [BANK_ADDR_W-1:0] bank_addr;
 
     assign bank_write = pay_delay_valid && write_ptr_q[0] == BANK;
-    assign bank_read = pay_delay_valid && primed && read_ptr[0] == BANK;
-    assign bank_addr = bank_write ? write_ptr_q[PTR_W-1:1] : read_ptr[PTR_W-1:1];
+    assign bank_read  = pay_delay_valid && primed && read_ptr[0] == BANK;
+    assign bank_addr  = bank_write ? write_ptr_q[PTR_W-1:1] : read_ptr[PTR_W-1:1];
 
     am_ram_sp #(
         .DEPTH(BANK_DEPTH),

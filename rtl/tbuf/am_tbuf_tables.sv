@@ -16,8 +16,8 @@ module am_tbuf_tables
     output am_tbuf_ring_t [ CTX_COUNT-1:0]             ctx_ring,
     output logic          [ CTX_COUNT-1:0]             ctx_ready,
     output logic          [ CTX_COUNT-1:0]             ctx_flush,
-    output logic          [ CTX_COUNT-1:0]             ctx_moved,     // flushed at the next flip
-    output logic                                       applied_bank   // walked and in force
+    output logic          [ CTX_COUNT-1:0]             ctx_moved,    // flushed at the next flip
+    output logic                                       applied_bank  // walked and in force
 );
 
   localparam int unsigned CARRIER_W = $clog2(CARRIER_SLOTS_MAX);
@@ -370,7 +370,7 @@ module am_tbuf_tables
 
   always_comb begin
     slot_link = link_q[applied_q];
-    ctx_ring  = ring_q;
+    ctx_ring = ring_q;
     ctx_ready = ready_q;
     ctx_flush = flush_q;
     ctx_moved = changed_q;
