@@ -502,6 +502,77 @@ live counter in the same cycle. An event in that cycle counts in the new
 interval. The interrupt is the OR of the masked sticky event bits. The register
 map is in the interface document.
 
+Counter banks
+~~~~~~~~~~~~~
+
+Counter arrays over 4,096 bits are held in ``am_cnt_sram``, a pair of counter
+banks in one-port RAM. One bank counts the current interval (the live bank) and
+the other holds the interval before (the snapshot). On ``flip`` the two swap, so
+the copy of the old design becomes a change of roles and no counter is moved.
+The bank that becomes live is cleared without a sweep. A valid bitmap in flops
+holds one bit per row and bank. Reset clears every bit, and ``flip`` clears the
+bits of the bank that becomes live. A row whose bit is clear reads as zero, and
+its first increment writes the increment itself. Nothing therefore depends on
+the RAM contents after reset, and a count never returns two intervals later.
+
+=================  ============================================================
+parameter          meaning
+=================  ============================================================
+``ROWS``           rows per bank
+``COUNTERS``       counters per row, ``COUNTERS`` x ``WIDTH`` at most 256
+``WIDTH``          bits per counter (counters wrap)
+``INC_W``          bits of each increment
+``QUEUE_DEPTH``    entries of the increment queue, at least 2 (default 4)
+=================  ============================================================
+
+===================================  ====  =====================================================
+port                                 dir   meaning
+===================================  ====  =====================================================
+``clk``, ``rst_n``                   in    clock and asynchronous reset
+``flip``                             in    PM-interval strobe, one cycle
+``live_bank``                        out   bank that counts the current interval
+``inc_valid``                        in    increment request, no ready
+``inc_snapshot``                     in    0 adds to the live bank, 1 to the snapshot
+``inc_row[ROW_W-1:0]``               in    row of the request
+``inc_amount[COUNTERS][INC_W]``      in    amount added to each counter of the row
+``inc_space``                        out   the queue holds at most ``QUEUE_DEPTH`` - 2 entries
+``rd_valid``                         in    read request, held until ``rd_ready``
+``rd_ready``                         out   the read is served in this cycle
+``rd_snapshot``                      in    0 reads the live bank, 1 the snapshot
+``rd_row[ROW_W-1:0]``                in    row of the read
+``rd_data_valid``                    out   read data, two cycles after ``rd_ready``
+``rd_data[COUNTERS][WIDTH]``         out   the whole row
+===================================  ====  =====================================================
+
+``ROW_W`` is ``$clog2(ROWS)``. Row r of bank b is RAM word 2r+b. The RAM is one
+64 x 256 macro when 2 x ``ROWS`` is at most 64, and otherwise as many 256 x 256
+macros as the rows need.
+
+An increment is a read-modify-write. Its row is read in one cycle and written
+back two cycles later, and the cycle between can read the row of the next
+request, so the RAM retires one request every two cycles (0.5 requests per
+cycle). A request that finds its row still in flight takes the new value by
+forwarding, so back-to-back requests to one row both count. Requests wait in
+order in a queue of ``QUEUE_DEPTH`` entries. Each cycle the RAM serves a
+write-back first, then a read that is allowed to go, then the head of the
+queue.
+
+The queue takes one request per cycle and never drops one, so the requesters
+must keep within its rate. Over any n cycles in which r reads are served, at
+most ``QUEUE_DEPTH`` - 2 + (n - r) / 2 requests may arrive. A requester that can
+wait issues at most one request a cycle and only while ``inc_space`` is high,
+which keeps within that bound whatever the reads do. A bound checker asserts
+that no request meets a full queue.
+
+A read is served only in a cycle with no write-back, an empty queue and no
+increment request. It therefore returns the row with every increment requested
+before that cycle, and none after it. A requester that keeps the queue busy
+must pause while a read waits. ``inc_snapshot`` and ``rd_snapshot`` name the
+bank after any ``flip`` of the same cycle, so a request or read in the flip
+cycle already belongs to the new interval. ``flip`` drops the requests still
+queued for the bank that becomes live, because that interval is no longer
+visible anywhere.
+
 Memories
 --------
 
