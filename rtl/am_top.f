@@ -1,6 +1,7 @@
 rtl/common/am_pkg.sv
 rtl/common/am_rst_sync.sv
 rtl/common/am_ram_sp.sv
+rtl/common/am_cnt_sram.sv
 rtl/fecd/am_fecd_pkg.sv
 rtl/fecd/am_fecd_syn.sv
 rtl/fecd/am_fecd_ribm_stage.sv

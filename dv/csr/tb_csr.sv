@@ -129,6 +129,15 @@ module tb_csr;
   );
 
   bind am_csr am_csr_chk u_chk (.*);
+  bind am_cnt_sram am_cnt_sram_chk #(
+      .QUEUE_DEPTH(QUEUE_DEPTH),
+      .COUNT_W    (COUNT_W)
+  ) u_chk (.*);
+  bind am_csr_counters am_csr_counters_chk #(
+      .CTX_COUNTERS(CTX_COUNTERS),
+      .PENDING_W   (PENDING_W),
+      .ROW_W       (ROW_W)
+  ) u_chk (.*);
 
   axil_driver drv;
   csr_model model;

@@ -2,5 +2,7 @@ TESTS += test-csr
 
 .PHONY: test-csr
 test-csr:
-	@scripts/vsim csr tb_csr -f rtl/am_csr.f dv/csr/am_csr_chk.sv dv/csr/axil_if.sv \
-	  dv/csr/axil_driver.sv dv/csr/csr_model.sv dv/csr/tb_csr.sv
+	@scripts/vsim csr tb_csr -f rtl/am_csr.f rtl/sim/fakeram7_256x256.sv dv/csr/am_csr_chk.sv \
+	  dv/csr/am_cnt_sram_chk.sv dv/csr/am_csr_counters_chk.sv \
+	  dv/csr/axil_if.sv dv/csr/axil_driver.sv dv/csr/csr_model.sv \
+	  dv/csr/tb_csr.sv

@@ -635,8 +635,12 @@ module am_csr
   logic [CTX_COUNTERS-1:0][CTX_W-1:0] ctx_evt_b_ctx;
   logic [PORTS-1:0][PORT_COUNTERS-1:0][AXIL_DATA_W-1:0] port_live;
   logic [PORTS-1:0][PORT_COUNTERS-1:0][AXIL_DATA_W-1:0] port_snap;
-  logic [CONTEXTS-1:0][CTX_COUNTERS-1:0][AXIL_DATA_W-1:0] ctx_live;
-  logic [CONTEXTS-1:0][CTX_COUNTERS-1:0][AXIL_DATA_W-1:0] ctx_snap;
+  logic count_start;
+  logic [CTX_W-1:0] count_ctx;
+  logic [1:0] count_counter;
+  logic count_snapshot;
+  logic count_done;
+  logic [AXIL_DATA_W-1:0] count_data;
 
   always_comb begin
     port_inc = '0;
@@ -703,8 +707,12 @@ module am_csr
       .ctx_evt_b_ctx_q  (ctx_evt_b_ctx),
       .port_live        (port_live),
       .port_snap        (port_snap),
-      .ctx_live         (ctx_live),
-      .ctx_snap         (ctx_snap)
+      .ctx_rd_start     (count_start),
+      .ctx_rd_ctx       (count_ctx),
+      .ctx_rd_counter   (count_counter),
+      .ctx_rd_snapshot  (count_snapshot),
+      .ctx_rd_done      (count_done),
+      .ctx_rd_data      (count_data)
   );
 
   // READ PIPELINE
@@ -725,6 +733,12 @@ module am_csr
   assign s_axil_rvalid  = rvalid_q;
   assign s_axil_rdata   = rdata_q;
   assign s_axil_rresp   = RESP_OKAY;
+
+  // Context counters are held in RAM, so their reads wait in stage 2 until the data returns.
+  assign count_start    = read_s2_q && read_decode_q.region == REGION_COUNT;
+  assign count_ctx      = read_decode_q.index;
+  assign count_counter  = read_decode_q.word[1:0];
+  assign count_snapshot = !read_decode_q.word[2];
 
   // Region muxes
   logic [AXIL_DATA_W-1:0] global_word;
@@ -842,11 +856,6 @@ module am_csr
       2'd1: region_data[REGION_CTX] = {16'd0, read_ctx_entry.carrier_slots};
       default: region_data[REGION_CTX] = read_ctx_entry.cm_nominal;
     endcase
-    if (read_decode_q.word[2]) begin
-      region_data[REGION_COUNT] = ctx_live[read_decode_q.index][read_decode_q.word[1:0]];
-    end else begin
-      region_data[REGION_COUNT] = ctx_snap[read_decode_q.index][read_decode_q.word[1:0]];
-    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -864,7 +873,7 @@ module am_csr
     end else begin
       read_s1_q <= s_axil_arvalid && s_axil_arready;
       read_s2_q <= read_s1_q;
-      read_s3_q <= read_s2_q;
+      read_s3_q <= (read_s2_q && !count_start) || count_done;
 
       if (s_axil_arvalid && s_axil_arready) begin
         ar_busy_q <= 1'b1;
@@ -880,6 +889,9 @@ module am_csr
       if (read_s2_q) begin
         region_data_q <= region_data;
         read_region_s3_q <= read_decode_q.region;
+      end
+      if (count_done) begin
+        region_data_q[REGION_COUNT] <= count_data;
       end
 
       if (read_s3_q) begin
