@@ -4,7 +4,7 @@
 module tb_csr;
   import am_pkg::*;
 
-  localparam int unsigned WATCHDOG_CYCLES = 400_000;
+  localparam int unsigned WATCHDOG_CYCLES = 1_000_000;
   localparam int unsigned SWITCH_CYCLES = 40;
 
   // CLOCK AND RESET
@@ -200,6 +200,43 @@ module tb_csr;
     if (rst_n && switch_req) switch_count++;
   end
 
+  // READ LATENCY
+  // Rising edges from the address handshake to the first edge with the data valid.
+  int unsigned read_start = 0;
+  logic [15:0] read_addr = '0;
+  logic read_open = 1'b0;
+  int unsigned latency_register_max = 0;
+  int unsigned latency_counter_max = 0;
+  int unsigned latency_counter_min = 1000;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      read_open <= 1'b0;
+    end else begin
+      if (read_open && bus.rvalid) begin
+        int unsigned edges;
+        edges = int'(cycle) - read_start - 1;
+        read_open <= 1'b0;
+        if (read_addr[15:13] == 3'b010 && read_addr[11] == 1'b0 && read_addr[10:4] < 7'd80) begin
+          if (edges > latency_counter_max) latency_counter_max = edges;
+          if (edges < latency_counter_min) latency_counter_min = edges;
+        end else if (edges > latency_register_max) begin
+          latency_register_max = edges;
+        end
+      end
+      if (bus.arvalid && bus.arready) begin
+        read_start <= int'(cycle);
+        read_addr  <= bus.araddr;
+        read_open  <= 1'b1;
+      end
+    end
+  end
+
+  // VALUES OF A WATCHED COUNTER WHILE IT IS READ
+  logic watching = 1'b0;
+  logic [15:0] watch_addr;
+  logic [31:0] watch_values[$];
+
   task automatic check_broadcasts();
     repeat (3) @(negedge clk);
     checks++;
@@ -314,7 +351,12 @@ module tb_csr;
       end
     end
     // Force both ports onto one context now and then
+    // Port 1's own event is replaced, so its count is taken back first.
     if (gdm_evt_valid[0] && $urandom_range(0, 3) == 0) begin
+      if (gdm_evt_valid[1] && gdm_evt[1].jc_error) begin
+        e.port_inc[1][23] = 9'd0;
+        if (gdm_evt[1].ctx < 80) e.ctx_hits[gdm_evt[1].ctx][2]--;
+      end
       gdm_evt[1] = gdm_evt[0];
       gdm_evt_valid[1] = 1'b1;
       if (gdm_evt[1].jc_error) begin
@@ -342,6 +384,63 @@ module tb_csr;
     if (pace_evt_valid && pace_evt.underflow && pace_evt.ctx < 80) e.ctx_hits[pace_evt.ctx][3]++;
     if (pm) model.irq_status[16] = 1'b1;
     model.count(e.pm, e.port_inc, e.ctx_hits);
+    if (watching) watch_values.push_back(model.read(watch_addr));
+  endtask
+
+  // Events of chosen counters on one context, from one or both sources of each counter
+  task automatic ctx_events(int c, logic [3:0] counters, logic both, logic pm);
+    logic [8:0] port_inc[2][24];
+    int ctx_hits[80][4];
+    port_inc = '{default: '0};
+    ctx_hits = '{default: 0};
+    clear_events();
+    pm_tick = pm;
+    if (counters[0]) begin
+      tbuf_ing_evt_valid = 1'b1;
+      tbuf_ing_evt = '{overflow: 1'b1, underflow: 1'b0, ctx: 7'(c)};
+      ctx_hits[c][0]++;
+      model.irq_status[8] = 1'b1;
+    end
+    if (counters[1] || (counters[3] && both)) begin
+      tbuf_egr_evt_valid = 1'b1;
+      tbuf_egr_evt = '{overflow: counters[1], underflow: counters[3] && both, ctx: 7'(c)};
+      if (counters[1]) begin
+        ctx_hits[c][1]++;
+        model.irq_status[9] = 1'b1;
+      end
+      if (counters[3] && both) ctx_hits[c][3]++;
+    end
+    if (counters[2]) begin
+      for (int p = 0; p < (both ? 2 : 1); p++) begin
+        gdm_evt_valid[p] = 1'b1;
+        gdm_evt[p] = '{jc_error: 1'b1, ctx: 7'(c)};
+        port_inc[p][23] = 9'd1;
+        ctx_hits[c][2]++;
+      end
+      model.irq_status[10] = 1'b1;
+    end
+    if (counters[3]) begin
+      pace_evt_valid = 1'b1;
+      pace_evt = '{underflow: 1'b1, ctx: 7'(c)};
+      ctx_hits[c][3]++;
+    end
+    if (pm) model.irq_status[16] = 1'b1;
+    model.count(pm, port_inc, ctx_hits);
+    if (watching) watch_values.push_back(model.read(watch_addr));
+  endtask
+
+  task automatic clear_events();
+    pm_tick = 1'b0;
+    tbuf_ing_evt_valid = 1'b0;
+    tbuf_egr_evt_valid = 1'b0;
+    pace_evt_valid = 1'b0;
+    for (int p = 0; p < 2; p++) begin
+      lrx_evt_valid[p]  = 1'b0;
+      fecd_evt_valid[p] = 1'b0;
+      ohm_evt_valid[p]  = 1'b0;
+      ltx_evt_valid[p]  = 1'b0;
+      gdm_evt_valid[p]  = 1'b0;
+    end
   endtask
 
   task automatic quiet_events();
@@ -615,6 +714,172 @@ module tb_csr;
     read_check(16'h0010);
   endtask
 
+  // COUNTER BANKS
+  // A read in traffic passes when it returns a value that the model held between four cycles
+  // before the read and its data.
+  task automatic read_window(logic [15:0] addr);
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    logic        found;
+    watch_addr = addr;
+    watch_values.delete();
+    watch_values.push_back(model.read(addr));
+    watching = 1'b1;
+    repeat (4) @(negedge clk);
+    drv.read(addr, data, resp, 0, $urandom_range(0, 2));
+    watching = 1'b0;
+    found = 1'b0;
+    foreach (watch_values[i]) if (watch_values[i] == data) found = 1'b1;
+    checks++;
+    if (!found) begin
+      errors++;
+      $display("%%Error read %04x in traffic: got %08x, model held %p", addr, data, watch_values);
+    end
+  endtask
+
+  function automatic logic [15:0] counter_address(int c, int k, logic live);
+    return (live ? 16'h5000 : 16'h4000) + 16'(16 * c + 4 * k);
+  endfunction
+
+  task automatic read_all_ctx();
+    for (int c = 0; c < 80; c++) begin
+      for (int k = 0; k < 4; k++) begin
+        read_check(counter_address(c, k, 1'b0));
+        read_check(counter_address(c, k, 1'b1));
+      end
+    end
+  endtask
+
+  function automatic int unsigned ram_nonzero_words();
+    int unsigned n = 0;
+    for (int i = 0; i < 256; i++) begin
+      if (u_dut.u_counters.u_banks.g_macro[0].u_ram.g_fakeram_256x256.u_macro.mem_q[i] != '0) n++;
+    end
+    return n;
+  endfunction
+
+  // After reset every counter reads zero, whatever the RAM holds
+  task automatic test_ram_reset();
+    int unsigned nonzero;
+    nonzero = ram_nonzero_words();
+    $display("RESULT counter_ram_nonzero_words_after_power_up %0d", nonzero);
+    check("counter RAM starts random", 32'(nonzero > 128), 1);
+    read_all_ctx();
+
+    // The first event of a row writes only its own count, and an old bank reads zero after a flip
+    for (int interval = 0; interval < 3; interval++) begin
+      @(negedge clk);
+      ctx_events(6 + interval, 4'b0001 << interval, 1'b1, 1'b0);
+      @(negedge clk);
+      ctx_events(40 + interval, 4'b1111, 1'b0, 1'b0);
+      @(negedge clk);
+      quiet_events();
+      repeat (3) @(negedge clk);
+      read_all_ctx();
+      @(negedge clk);
+      random_events(0, 1'b1);
+      @(negedge clk);
+      quiet_events();
+    end
+    repeat (3) @(negedge clk);
+    read_all_ctx();
+  endtask
+
+  // Events just before, in and just after the tick cycle
+  task automatic test_tick_cycle_event();
+    @(negedge clk);
+    ctx_events(9, 4'b1111, 1'b1, 1'b0);
+    @(negedge clk);
+    ctx_events(9, 4'b1111, 1'b1, 1'b1);
+    @(negedge clk);
+    ctx_events(9, 4'b0101, 1'b0, 1'b0);
+    @(negedge clk);
+    ctx_events(8, 4'b1010, 1'b1, 1'b1);
+    @(negedge clk);
+    quiet_events();
+    repeat (3) @(negedge clk);
+    for (int c = 8; c < 10; c++) begin
+      for (int k = 0; k < 4; k++) begin
+        read_check(counter_address(c, k, 1'b0));
+        read_check(counter_address(c, k, 1'b1));
+      end
+    end
+  endtask
+
+  // Both contexts of one RAM row every cycle, so requests of that row follow each other
+  int unsigned forwarded = 0;
+  always @(negedge clk) begin
+    if (rst_n && u_dut.u_counters.u_banks.forward && u_dut.u_counters.u_banks.s1_valid_q) begin
+      forwarded++;
+    end
+  end
+
+  task automatic test_same_row();
+    logic done;
+    int unsigned forwarded_before;
+    forwarded_before = forwarded;
+    done = 1'b0;
+    fork
+      begin
+        for (int n = 0; n < 800; n++) begin
+          @(negedge clk);
+          ctx_events(20 + n % 2, 4'($urandom), $urandom_range(0, 3) == 0, n == 400);
+        end
+        @(negedge clk);
+        quiet_events();
+        done = 1'b1;
+      end
+      while (!done)
+      read_window(counter_address($urandom_range(20, 21), $urandom_range(0, 3), 1'($urandom)));
+    join
+    repeat (3) @(negedge clk);
+    for (int c = 19; c < 23; c++) begin
+      for (int k = 0; k < 4; k++) begin
+        read_check(counter_address(c, k, 1'b0));
+        read_check(counter_address(c, k, 1'b1));
+      end
+    end
+    $display("RESULT counter_forwarded_requests %0d", forwarded - forwarded_before);
+    check("forwarding exercised", 32'(forwarded > forwarded_before), 1);
+  endtask
+
+  // Several intervals of intermittent events, with reads in the traffic
+  task automatic test_intervals();
+    int unsigned ticks[7] = '{600, 1300, 1302, 2100, 2101, 2900, 3600};
+    logic done;
+    done = 1'b0;
+    fork
+      begin
+        for (int n = 0; n < 4200; n++) begin
+          logic pm;
+          pm = 1'b0;
+          foreach (ticks[i]) if (ticks[i] == n) pm = 1'b1;
+          @(negedge clk);
+          random_events((n / 150) % 2 == 0 ? 0 : 6, pm);
+        end
+        @(negedge clk);
+        quiet_events();
+        done = 1'b1;
+      end
+      while (!done)
+      read_window(counter_address($urandom_range(0, 79), $urandom_range(0, 3), 1'($urandom)));
+    join
+    repeat (3) @(negedge clk);
+    read_all_ctx();
+  endtask
+
+  // Reset while events run, with counts in both banks
+  task automatic test_reset_in_traffic();
+    for (int n = 0; n < 400; n++) begin
+      @(negedge clk);
+      random_events(20, n == 200);
+    end
+    do_reset(2);
+    check("counter RAM holds old counts", 32'(ram_nonzero_words() > 0), 1);
+    test_first_cycle();
+    read_all_ctx();
+  endtask
+
   // Reads and writes issued back to back on both channels at once
   task automatic test_back_to_back();
     logic [31:0] data;
@@ -705,6 +970,8 @@ module tb_csr;
     clear_inputs();
     do_reset(5);
     test_first_cycle();
+    $display("cycle %0d counters from random RAM", cycle);
+    test_ram_reset();
     $display("cycle %0d reset values", cycle);
     test_reset_values();
     $display("cycle %0d access types", cycle);
@@ -718,12 +985,22 @@ module tb_csr;
     test_tti();
     $display("cycle %0d counters", cycle);
     test_counters(600);
+    $display("cycle %0d counter banks", cycle);
+    test_tick_cycle_event();
+    test_same_row();
+    test_intervals();
+    test_reset_in_traffic();
     $display("cycle %0d back to back", cycle);
     test_back_to_back();
     test_same_cycle();
     $display("cycle %0d reset in mid-access", cycle);
     test_reset_mid_access();
     test_counters(200);
+    $display("RESULT register_read_edges_max %0d", latency_register_max);
+    $display("RESULT counter_read_edges_min %0d max %0d", latency_counter_min, latency_counter_max);
+    check("register read latency", latency_register_max, 3);
+    check("counter read latency within 6 to 16 edges",
+          32'(latency_counter_min >= 6 && latency_counter_max <= 16), 1);
     $display("RESULT register_checks %0d", checks);
     $display("RESULT mismatches %0d", errors);
     if (errors == 0) $display("TEST PASSED");
