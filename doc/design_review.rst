@@ -93,7 +93,7 @@ First review
      - major
      - A valid bitmap per bank in flops, cleared at the flip and at reset.
        State rows initialised on context enable.
-     - Not written: the counters are in flops for now, and am_looh, whose state is in SRAM, is not built.
+     - test-csr for the counter banks (counters read zero from random RAM after power-up and after a reset in traffic, intermittent events over several intervals with close ticks, an event in the tick cycle). Not written for engine state rows, because am_looh is not built.
    * - R11
      - Picking the largest lag of 80 contexts and feeding back the decrement
        takes about 7 ns. A naive pipeline underflows or caps a context below an

@@ -119,7 +119,9 @@ Management
 The management port is AXI4-Lite with a 16-bit byte address and 32-bit data.
 The write and read channels are independent and each holds one transaction at
 a time. The address and data of a write may arrive in either order. A read
-returns its data on the third rising edge after its address handshake.
+returns its data on the third rising edge after its address handshake, except
+a read of a per-context counter (0x4000 to 0x5FFF), which waits for a RAM and
+returns its data between the 6th and the 16th rising edge.
 
 * A register is written only when all four ``wstrb`` bits are set. Otherwise
   the write is ignored with an OKAY response.
@@ -316,6 +318,10 @@ Requests that meet
 * SWITCH written while SWITCH_PENDING is set is ignored with OKAY.
 * A counter event in the cycle of ``pm_tick`` counts in the new interval. The
   JC error events of both ports for one context in one cycle both count.
+* A read of a per-context counter returns the counter as it stood in one cycle
+  between its address handshake and its data. Which cycle is not fixed, so a
+  read that meets an event or ``pm_tick`` may return the value before or after
+  it.
 * A table write and a switch request cannot meet, because one write is handled
   at a time. A table write in the cycle where the transmit bank flips is
   checked against the bank in force before the flip.

@@ -558,11 +558,12 @@ write-back first, then a read that is allowed to go, then the head of the
 queue.
 
 The queue takes one request per cycle and never drops one, so the requesters
-must keep within its rate. Over any n cycles in which r reads are served, at
-most ``QUEUE_DEPTH`` - 2 + (n - r) / 2 requests may arrive. A requester that can
-wait issues at most one request a cycle and only while ``inc_space`` is high,
-which keeps within that bound whatever the reads do. A bound checker asserts
-that no request meets a full queue.
+must keep within its rate. No request meets a full queue as long as every
+window of n consecutive cycles brings at most n / 2 + ``QUEUE_DEPTH`` - 3
+requests. Reads do not count against this, because a read is served only when
+the queue is empty. A requester that can wait issues at most one request a
+cycle and only while ``inc_space`` is high, which keeps within the bound. A
+bound checker asserts that no request meets a full queue.
 
 A read is served only in a cycle with no write-back, an empty queue and no
 increment request. It therefore returns the row with every increment requested
@@ -573,6 +574,41 @@ cycle already belongs to the new interval. ``flip`` drops the requests still
 queued for the bank that becomes live, because that interval is no longer
 visible anywhere.
 
+Counters of am_csr
+~~~~~~~~~~~~~~~~~~
+
+The 48 port counters (3,072 bits with their snapshots) stay in flops. The four
+counters of each of the 80 contexts (20,480 bits with their snapshots) are held
+in one ``am_cnt_sram`` with 40 rows of eight 32-bit counters, two contexts to a
+row, in one 256 x 256 macro.
+
+Context events arrive faster than the RAM can take them. The five sources
+(ingress buffer, egress buffer, pacer and the JC errors of both ports) can each
+name a different context in one cycle, and the RAM retires one row every two
+cycles. Events are therefore first added to pending counts in flops, 4 bits
+per counter, in two sets named by bank. An event adds to the set of the live
+bank, or in a tick cycle to the set of the bank that becomes live.
+
+* A drain picks, round robin, a row with a non-zero pending count, takes the
+  counts of both its contexts, clears them and sends them as one increment.
+  Rows of the snapshot set go before rows of the live set. The drain issues
+  only while ``inc_space`` is high, so the queue never overflows.
+* At ``pm_tick`` the set of the bank that becomes live is cleared, together with
+  any of its requests still in flight, because the interval it belongs to is
+  replaced by the new snapshot.
+* A register read waits for the RAM and returns the RAM counter plus the
+  pending count of the same bank, both taken in the cycle in which the RAM
+  serves the read. The drain stops while a read waits, so the queue empties and
+  the read is served within a few cycles.
+
+The drain visits every row within about 160 cycles. A pending count holds up
+to 15 events, far more than one counter of one context sees in that time. A
+buffer overflow or a pacer underflow is followed by a recenter and a refill
+before the next one, and a JC error comes at most once per multiframe and
+port. Only reads of an empty egress buffer could come faster, if the pacer read
+an empty context on most cycles. A bound checker asserts that no pending count
+wraps.
+
 Memories
 --------
 
@@ -581,6 +617,7 @@ user               contents                                 macros
 =================  ======================================  =======================
 am_tbuf x2         tributary data                           8 x 256x256 each
 am_fecd x2         row delay line                           banked 64x256
+am_csr             per-context counters, both banks         1 x 256x256 (80 words)
 =================  ======================================  =======================
 
 Everything under 4,096 bits is in flops. RAMs are reached only through

@@ -814,6 +814,19 @@ module tb_csr;
     end
   end
 
+  // Late events of an interval that a second tick has made invisible
+  int unsigned pending_dropped = 0;
+  int unsigned requests_dropped = 0;
+  always @(negedge clk) begin
+    if (rst_n && u_dut.u_counters.pm_tick_q) begin
+      if (u_dut.u_counters.pending_q[u_dut.u_counters.cleared_set] != '0) pending_dropped++;
+      if (u_dut.u_counters.u_banks.count_q != 0 || u_dut.u_counters.u_banks.s1_valid_q ||
+          (u_dut.u_counters.inc_valid_q && !u_dut.u_counters.ram_inc_valid)) begin
+        requests_dropped++;
+      end
+    end
+  end
+
   task automatic test_same_row();
     logic done;
     int unsigned forwarded_before;
@@ -845,7 +858,7 @@ module tb_csr;
 
   // Several intervals of intermittent events, with reads in the traffic
   task automatic test_intervals();
-    int unsigned ticks[7] = '{600, 1300, 1302, 2100, 2101, 2900, 3600};
+    int unsigned ticks[7] = '{520, 1100, 1102, 1700, 1701, 2300, 3500};
     logic done;
     done = 1'b0;
     fork
@@ -866,6 +879,9 @@ module tb_csr;
     join
     repeat (3) @(negedge clk);
     read_all_ctx();
+    $display("RESULT ticks_with_pending_dropped %0d, with requests in flight %0d", pending_dropped,
+             requests_dropped);
+    check("dropping exercised", 32'(pending_dropped > 0 && requests_dropped > 0), 1);
   endtask
 
   // Reset while events run, with counts in both banks
