@@ -508,7 +508,8 @@ Counter banks
 Counter arrays over 4,096 bits are held in ``am_cnt_sram``, a pair of counter
 banks in one-port RAM. One bank counts the current interval (the live bank) and
 the other holds the interval before (the snapshot). On ``flip`` the two swap, so
-the copy of the old design becomes a change of roles and no counter is moved.
+the copy that the register map describes is a change of roles and no counter
+is moved.
 The bank that becomes live is cleared without a sweep. A valid bitmap in flops
 holds one bit per row and bank. Reset clears every bit, and ``flip`` clears the
 bits of the bank that becomes live. A row whose bit is clear reads as zero, and
@@ -561,9 +562,10 @@ The queue takes one request per cycle and never drops one, so the requesters
 must keep within its rate. No request meets a full queue as long as every
 window of n consecutive cycles brings at most n / 2 + ``QUEUE_DEPTH`` - 3
 requests. Reads do not count against this, because a read is served only when
-the queue is empty. A requester that can wait issues at most one request a
-cycle and only while ``inc_space`` is high, which keeps within the bound. A
-bound checker asserts that no request meets a full queue.
+the queue is empty. A requester that can wait may instead issue at most one request a
+cycle and only while ``inc_space`` is high, and then never meets a full queue
+whatever its rate. A bound checker asserts that no request meets a full
+queue.
 
 A read is served only in a cycle with no write-back, an empty queue and no
 increment request. It therefore returns the row with every increment requested
