@@ -575,6 +575,115 @@ live counter in the same cycle. An event in that cycle counts in the new
 interval. The interrupt is the OR of the masked sticky event bits. The register
 map is in the interface document.
 
+Counter banks
+~~~~~~~~~~~~~
+
+Counter arrays over 4,096 bits are held in ``am_cnt_sram``, a pair of counter
+banks in one-port RAM. One bank counts the current interval (the live bank) and
+the other holds the interval before (the snapshot). On ``flip`` the two swap, so
+the copy that the register map describes is a change of roles and no counter
+is moved.
+The bank that becomes live is cleared without a sweep. A valid bitmap in flops
+holds one bit per row and bank. Reset clears every bit, and ``flip`` clears the
+bits of the bank that becomes live. A row whose bit is clear reads as zero, and
+its first increment writes the increment itself. Nothing therefore depends on
+the RAM contents after reset, and a count never returns two intervals later.
+
+=================  ============================================================
+parameter          meaning
+=================  ============================================================
+``ROWS``           rows per bank
+``COUNTERS``       counters per row, ``COUNTERS`` x ``WIDTH`` at most 256
+``WIDTH``          bits per counter (counters wrap)
+``INC_W``          bits of each increment
+``QUEUE_DEPTH``    entries of the increment queue, at least 2 (default 4)
+=================  ============================================================
+
+===================================  ====  =====================================================
+port                                 dir   meaning
+===================================  ====  =====================================================
+``clk``, ``rst_n``                   in    clock and asynchronous reset
+``flip``                             in    PM-interval strobe, one cycle
+``live_bank``                        out   bank that counts the current interval
+``inc_valid``                        in    increment request, no ready
+``inc_snapshot``                     in    0 adds to the live bank, 1 to the snapshot
+``inc_row[ROW_W-1:0]``               in    row of the request
+``inc_amount[COUNTERS][INC_W]``      in    amount added to each counter of the row
+``inc_space``                        out   the queue holds at most ``QUEUE_DEPTH`` - 2 entries
+``rd_valid``                         in    read request, held until ``rd_ready``
+``rd_ready``                         out   the read is served in this cycle
+``rd_snapshot``                      in    0 reads the live bank, 1 the snapshot
+``rd_row[ROW_W-1:0]``                in    row of the read
+``rd_data_valid``                    out   read data, two cycles after ``rd_ready``
+``rd_data[COUNTERS][WIDTH]``         out   the whole row
+===================================  ====  =====================================================
+
+``ROW_W`` is ``$clog2(ROWS)``. Row r of bank b is RAM word 2r+b. The RAM is one
+64 x 256 macro when 2 x ``ROWS`` is at most 64, and otherwise as many 256 x 256
+macros as the rows need.
+
+An increment is a read-modify-write. Its row is read in one cycle and written
+back two cycles later, and the cycle between can read the row of the next
+request, so the RAM retires one request every two cycles (0.5 requests per
+cycle). A request that finds its row still in flight takes the new value by
+forwarding, so back-to-back requests to one row both count. Requests wait in
+order in a queue of ``QUEUE_DEPTH`` entries. Each cycle the RAM serves a
+write-back first, then a read that is allowed to go, then the head of the
+queue.
+
+The queue takes one request per cycle and never drops one, so the requesters
+must keep within its rate. No request meets a full queue as long as every
+window of n consecutive cycles brings at most n / 2 + ``QUEUE_DEPTH`` - 3
+requests. Reads do not count against this, because a read is served only when
+the queue is empty. A requester that can wait may instead issue at most one request a
+cycle and only while ``inc_space`` is high, and then never meets a full queue
+whatever its rate. A bound checker asserts that no request meets a full
+queue.
+
+A read is served only in a cycle with no write-back, an empty queue and no
+increment request. It therefore returns the row with every increment requested
+before that cycle, and none after it. A requester that keeps the queue busy
+must pause while a read waits. ``inc_snapshot`` and ``rd_snapshot`` name the
+bank after any ``flip`` of the same cycle, so a request or read in the flip
+cycle already belongs to the new interval. ``flip`` drops the requests still
+queued for the bank that becomes live, because that interval is no longer
+visible anywhere.
+
+Counters of am_csr
+~~~~~~~~~~~~~~~~~~
+
+The 48 port counters (3,072 bits with their snapshots) stay in flops. The four
+counters of each of the 80 contexts (20,480 bits with their snapshots) are held
+in one ``am_cnt_sram`` with 40 rows of eight 32-bit counters, two contexts to a
+row, in one 256 x 256 macro.
+
+Context events arrive faster than the RAM can take them. The five sources
+(ingress buffer, egress buffer, pacer and the JC errors of both ports) can each
+name a different context in one cycle, and the RAM retires one row every two
+cycles. Events are therefore first added to pending counts in flops, 4 bits
+per counter, in two sets named by bank. An event adds to the set of the live
+bank, or in a tick cycle to the set of the bank that becomes live.
+
+* A drain picks, round robin, a row with a non-zero pending count, takes the
+  counts of both its contexts, clears them and sends them as one increment.
+  Rows of the snapshot set go before rows of the live set. The drain issues
+  only while ``inc_space`` is high, so the queue never overflows.
+* At ``pm_tick`` the set of the bank that becomes live is cleared, together with
+  any of its requests still in flight, because the interval it belongs to is
+  replaced by the new snapshot.
+* A register read waits for the RAM and returns the RAM counter plus the
+  pending count of the same bank, both taken in the cycle in which the RAM
+  serves the read. The drain stops while a read waits, so the queue empties and
+  the read is served within a few cycles.
+
+The drain visits every row within about 160 cycles. A pending count holds up
+to 15 events, far more than one counter of one context sees in that time. A
+buffer overflow or a pacer underflow is followed by a recenter and a refill
+before the next one, and a JC error comes at most once per multiframe and
+port. Only reads of an empty egress buffer could come faster, if the pacer read
+an empty context on most cycles. A bound checker asserts that no pending count
+wraps.
+
 Memories
 --------
 
@@ -584,6 +693,7 @@ user               contents                                 macros
 am_tbuf x2         tributary data                           8 x 256x256 each
 am_fecd x2         row delay line                           banked 64x256
 am_gdm x2          payload delay line                       2 x 256x256 each
+am_csr             per-context counters, both banks         1 x 256x256 (80 words)
 =================  ======================================  =======================
 
 Everything under 4,096 bits is in flops. RAMs are reached only through
