@@ -109,8 +109,8 @@ These rules give the following behaviour at the egress port:
   to data as soon as the buffer holds its target fill, whether or not the copy
   is still marked failed. The AIS frame in progress is then cut short, because
   the egress buffer holds far less than one LO ODU frame.
-* A change of EGR_SEL for a context, or a change of its context entry at a
-  bank switch, recenters that context only.
+* A change of the selected port of a context, or a change of its context
+  entry at a bank switch, recenters that context only.
 * The Cm of the copy that is not selected is ignored.
 
 Management
@@ -146,20 +146,18 @@ Address       Name              Access  Fields
 0x0004        VERSION           RO      0x00010000
 0x0008        CTRL              RW      bit 0 TX0_EN, bit 1 TX1_EN (reset 1, 1)
 0x0010        IRQ_STATUS        W1C     sticky event bits, see below (reset 0)
-0x0014        IRQ_MASK          RW      bits 16:0, 1 enables the bit into ``irq`` (reset 0)
+0x0014        IRQ_MASK          RW      bits 17:0, 1 enables the bit into ``irq`` (reset 0)
 0x0020        TABLE_CTRL        mixed   see below
 0x0030        GMX_CFG           RW      bits 15:0 AIS_IDLE_CYCLES (reset 4096)
-0x0040        EGR_SEL0          RW      bit c selects port 1 for context c, c = 0..31 (reset 0)
-0x0044        EGR_SEL1          RW      contexts 32..63 (reset 0)
-0x0048        EGR_SEL2          RW      bits 15:0, contexts 64..79 (reset 0)
 0x0050        CTX_SF0           RO      bit c, the selected copy of context c is failed, c = 0..31
 0x0054        CTX_SF1           RO      contexts 32..63
 0x0058        CTX_SF2           RO      bits 15:0, contexts 64..79
 ============  ================  ======  ============================================
 
 AIS_IDLE_CYCLES is the ingress silence after which a context is sent as
-ODU-AIS. EGR_SELn with a bit at 0 takes the egress copy of that context from
-port 0.
+ODU-AIS. The egress copy of each context is chosen by its protection selector
+(see below), and CTX_SFn shows the raw defect of the port that is selected.
+Addresses 0x0040 to 0x0048 are not mapped.
 
 IRQ_STATUS bits are set by the event and stay set until software writes 1 to
 them. A level condition (LOF, LOM, LOS) sets its bit when it is declared, and
@@ -179,6 +177,7 @@ Bit     Event
 13, 14  Line transmit underrun or overrun, port 0, port 1
 15      Transmit table switch done
 16      PM tick
+17      Protection switch (the selected port of any context changed)
 ======  ==================================================
 
 TABLE_CTRL controls the double-buffered slot and context tables.
@@ -295,6 +294,178 @@ Address              Counter of context c
 Egress underflows count both pacer recenters and reads of an empty egress
 buffer.
 
+Protection selectors
+~~~~~~~~~~~~~~~~~~~~
+
+Every context has a selector that takes its egress copy from port 0 (working)
+or from port 1 (protection). The transmitter sends every context on both ports,
+selection is unidirectional and no APS bytes are sent or read. The registers
+of context c sit at 0x6000 + 16c and 0x6800 + 16c. Addresses of contexts 80 to
+127 in this window read as 0 and ignore writes.
+
+==================  ==============  ======  =====================================================
+Address             Name            Access  Fields
+==================  ==============  ======  =====================================================
+0x6000 + 16c        SNC_CFG         RW      bit 0 SNCP, bits 3:1 TCM, bit 4 REVERTIVE (reset 0)
+0x6004 + 16c        SNC_HOLDOFF     RW      bits 23:0 hold-off in frames (reset 0)
+0x6008 + 16c        SNC_WTR         RW      bits 29:0 wait-to-restore in frames (reset 256,916,400)
+0x600C + 16c        SNC_COMMAND     RW      bits 2:0 command held (reset 0), see below
+0x6800 + 16c        SNC_STATUS      RO      see below
+0x6804 + 16c        SNC_WTR_LEFT    RO      bits 29:0 frames left of a running WTR, else 0
+0x6808 + 16c        SNC_SWITCHES    RO      switches of the selector, snapshot
+0x680C + 16c        SNC_SWITCHES    RO      switches of the selector, live
+==================  ==============  ======  =====================================================
+
+The reset value of SNC_WTR is 5 minutes. A timer counts frame ticks. There is
+one tick per ODU4 frame of the transmit timebase (the mapper's word with index
+0), nominally 856,388 a second or one every 525.5 cycles. The ticks stop while
+neither line transmitter pulls from the mapper.
+
+=====  ==============  ==========================================================
+Bit    SNC_STATUS      Meaning
+=====  ==============  ==========================================================
+3:0    REQUEST         active request, code from the table below
+4      SELECTED        port in use, 0 working, 1 protection
+5      WTR             wait-to-restore running
+6      SF_W            signal fail declared on working (after hold-off)
+7      SF_P            signal fail declared on protection (after hold-off)
+8      DEFECT_W        raw defect on working, as sampled at the last visit
+9      DEFECT_P        raw defect on protection, as sampled at the last visit
+10     HOLDOFF_W       hold-off running on working
+11     HOLDOFF_P       hold-off running on protection
+=====  ==============  ==========================================================
+
+Defects
+^^^^^^^
+
+The raw defect of context c on port p is set when any of the following holds:
+
+* server failure of port p (LOS, LOF, LOM, ODU4 AIS, OCI or LCK, or TSF of an
+  ODU4 sink level), which reaches every context in the same cycle;
+* loss of the context's LO frame in the demapper of port p;
+* with SNCP clear (1+1), PM AIS, OCI, LCK or TIM declared on the context's sink
+  PM on port p;
+* with SNCP set (SNC/P), TSF of the context's TCM level given by TCM (1 to 6)
+  on port p. The TCM values 0 and 7 add no term.
+
+The PM and TCM terms come from the LO overhead engine. It is not built yet, so
+these two terms are always clear for now, and only server failure and LO frame
+loss move a selector. A change of SNC_CFG changes the raw defect in the next
+cycle.
+
+Visits and hold-off
+^^^^^^^^^^^^^^^^^^^
+
+The selectors are served by one sweep that visits context 0 to 79 in turn, one
+per cycle, so every context is visited once every 80 cycles. A visit samples
+the raw defects and the command, advances the timers, evaluates the request
+and may move the selector. Each frame tick is counted once by every context,
+at a visit less than 160 cycles after the tick. A defect that lasts less than
+80 cycles can be missed.
+
+Signal fail (SF) is declared per port from the raw defect:
+
+* With SNC_HOLDOFF at 0, SF follows the raw defect at each visit.
+* With SNC_HOLDOFF at H above 0, the visit that first finds the defect starts
+  the hold-off, and the visit that counts the H-th tick after that declares SF
+  if it still finds the defect. A visit that finds the defect clear stops the
+  hold-off, and a new defect starts it again from H.
+* SF clears at the first visit that finds the defect clear. There is no
+  hold-off on clearing.
+
+A defect is therefore declared no earlier than H-1 frames less 80 cycles and
+no later than H frames plus 240 cycles after it appears. A defect that clears
+more than 160 cycles before H-1 frames have passed is never declared. A change
+of SNC_HOLDOFF applies to the next hold-off that starts.
+
+Requests
+^^^^^^^^
+
+Each visit takes the highest request present, as in G.873.1 unidirectional
+switching without APS, and sets the selector from it.
+
+====  =======  ===========================================  ==============
+Code  Request  Present when                                 Port selected
+====  =======  ===========================================  ==============
+8     LO       SNC_COMMAND holds lockout of protection      working
+7     SF-P     SF declared on protection                    working
+6     FS       SNC_COMMAND holds forced switch              protection
+5     SF       SF declared on working                       protection
+4     MS-P     SNC_COMMAND holds manual switch to protect.  protection
+3     MS-W     SNC_COMMAND holds manual switch to working   working
+2     WTR      wait-to-restore is running                   protection
+1     DNR      non-revertive and no other request, on       protection
+               protection
+0     NR       no other request                             working
+====  =======  ===========================================  ==============
+
+In non-revertive mode (REVERTIVE clear) a selector with no request stays where
+it is, which shows as DNR on protection and NR on working. In revertive mode no
+request means working.
+
+Wait-to-restore runs only in revertive mode:
+
+* WTR starts at a visit that finds no request above WTR when the request of
+  the previous visit was SF. The selector stays on protection.
+* The visit that counts the W-th tick after the start (W is SNC_WTR) ends WTR
+  with NR, and the selector returns to working. This comes within the same
+  bounds after SF clears as a declaration after a defect appears. With W at 0
+  the visit that would start WTR gives NR at once.
+* Any higher request cancels WTR. If SF on working comes back during WTR, the
+  selector stays on protection under SF, and WTR starts again with the full W
+  when that SF clears. SF-P, FS, LO and MS cancel it the same way, and their
+  clearing does not start WTR.
+* Clearing REVERTIVE during WTR cancels it, and the selector stays on
+  protection (DNR). Setting REVERTIVE while in DNR gives NR at the next visit,
+  and the selector returns to working without WTR.
+
+Commands
+^^^^^^^^
+
+SNC_COMMAND holds at most one command.
+
+=====  =========================================
+Value  Command
+=====  =========================================
+0      clear
+1      LO, lockout of protection
+2      FS, forced switch to protection
+3      MS-P, manual switch to protection
+4      MS-W, manual switch to working
+=====  =========================================
+
+* A write of 0 always clears the command. A write of 5 to 7 is ignored.
+* A write of a command is accepted only when its rank in the request table is
+  at least the rank of the command held and of REQUEST in SNC_STATUS. MS-P
+  and MS-W count as one rank. A refused write is ignored with an OKAY response
+  and leaves the command held unchanged. So LO refuses FS and MS, FS refuses
+  MS, and SF or SF-P refuses MS.
+* An accepted command replaces the one held. LO written over FS or MS drops
+  that command, and FS written over MS drops the MS. MS-P and MS-W replace
+  each other.
+* FS is kept while SF-P overrides it, and it applies again when SF-P clears.
+* An MS held at a visit that declares SF on either port is dropped, and
+  SNC_COMMAND then reads 0. It does not come back when the SF clears.
+* LO is never dropped by the selector.
+
+Switching
+^^^^^^^^^
+
+When a visit changes the selected port of a context, that context's egress
+buffer is flushed and refilled from the new port's next word, and its pacer
+restarts at its target fill. No other context is touched. The frame-start
+flags on egress follow the frames of the new port. The switch counts one in
+SNC_SWITCHES of the context and sets IRQ_STATUS bit 17.
+
+If the selected copy has failed (the CTX_SF bit is set), egress sends ODU-AIS
+for the context as described under egress pacing. When both copies have
+failed, SF-P selects working and egress carries ODU-AIS at the context's rate.
+
+With SNC_HOLDOFF at 0, the selected port changes within 90 cycles of the
+defect declaration (well inside the 3 ODU4 frames that the specification
+allows), also when a port failure sets the defect of all 80 contexts in one
+cycle.
+
 Counters
 ~~~~~~~~
 
@@ -319,3 +490,12 @@ Requests that meet
 * A table write and a switch request cannot meet, because one write is handled
   at a time. A table write in the cycle where the transmit bank flips is
   checked against the bank in force before the flip.
+* A visit reads the command of its context in its first cycle and writes the
+  result two cycles later. A command write accepted between those cycles is
+  evaluated at the next visit, and an MS dropped by that visit stays dropped
+  only if the command was not changed in between.
+* A command write is checked against SNC_STATUS and SNC_COMMAND as they are in
+  the cycle the write takes effect, so a request that a visit finds in the same
+  cycle is seen only by the next write.
+* The two switch counter sources cannot meet, because one context is visited
+  per cycle.
