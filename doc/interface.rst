@@ -376,7 +376,8 @@ Signal fail (SF) is declared per port from the raw defect:
 A defect is therefore declared no earlier than H-1 frames less 80 cycles and
 no later than H frames plus 240 cycles after it appears. A defect that clears
 more than 160 cycles before H-1 frames have passed is never declared. A change
-of SNC_HOLDOFF applies to the next hold-off that starts.
+of SNC_HOLDOFF applies to the next hold-off that starts, except that a change
+to 0 declares SF at the next visit of a context whose hold-off is running.
 
 Requests
 ^^^^^^^^

@@ -79,7 +79,9 @@ module am_top
   logic csr_gmx_switch_req;
   logic csr_tti_valid;
   am_tti_wr_t csr_tti;
-  logic [CONTEXTS-1:0] csr_sel_port;
+  logic csr_snc_wr_valid;
+  am_snc_wr_t csr_snc_wr;
+  am_snc_addr_t csr_snc_rd_addr;
 
   // LINE RECEIVE
   logic lrx_fecd_valid_0;
@@ -164,10 +166,15 @@ module am_top
   am_tbuf_evt_t tbuf_egr_csr_evt;
   logic pace_csr_evt_valid;
   am_pace_evt_t pace_csr_evt;
-  logic [CONTEXTS-1:0] sel_ctx_sf;
 
-  // SELECTED COPY STATUS
-  assign sel_ctx_sf = (csr_sel_port & gdm_ctx_sf_1) | (~csr_sel_port & gdm_ctx_sf_0);
+  // PROTECTION
+  logic [CONTEXTS-1:0] snc_sel_port;
+  logic [CONTEXTS-1:0] snc_ctx_sf;
+  logic snc_csr_evt_valid;
+  am_snc_evt_t snc_csr_evt;
+  am_snc_data_t snc_csr_rd_data;
+  am_looh_sf_t [PORTS-1:0][CONTEXTS-1:0] looh_snc_sf;
+  logic gmx_snc_tick;
 
   am_csr u_csr (
       .clk                   (clk),
@@ -205,7 +212,9 @@ module am_top
       .csr_gmx_switch_req    (csr_gmx_switch_req),
       .csr_tti_valid         (csr_tti_valid),
       .csr_tti               (csr_tti),
-      .csr_sel_port          (csr_sel_port),
+      .csr_snc_wr_valid      (csr_snc_wr_valid),
+      .csr_snc_wr            (csr_snc_wr),
+      .csr_snc_rd_addr       (csr_snc_rd_addr),
       .lrx_csr_status_0      (lrx_csr_status_0),
       .lrx_csr_status_1      (lrx_csr_status_1),
       .lrx_csr_evt_valid_0   (lrx_csr_evt_valid_0),
@@ -239,7 +248,10 @@ module am_top
       .tbuf_egr_csr_evt      (tbuf_egr_csr_evt),
       .pace_csr_evt_valid    (pace_csr_evt_valid),
       .pace_csr_evt          (pace_csr_evt),
-      .snc_csr_ctx_sf        (sel_ctx_sf)
+      .snc_csr_ctx_sf        (snc_ctx_sf),
+      .snc_csr_evt_valid     (snc_csr_evt_valid),
+      .snc_csr_evt           (snc_csr_evt),
+      .snc_csr_rd_data       (snc_csr_rd_data)
   );
 
   // PORT 0
@@ -492,11 +504,33 @@ module am_top
       .csr_tbl_wr(csr_tbl_wr),
       .gmx_tbuf_bank(gmx_tx_bank),
       .gmx_tbuf_switch(gmx_tx_switch),
-      .sel_tbuf_port(csr_sel_port),
+      .sel_tbuf_port(snc_sel_port),
       .flush_tbuf_valid(1'b0),
       .flush_tbuf_ctx('0),
       .tbuf_csr_evt_valid(tbuf_egr_csr_evt_valid),
       .tbuf_csr_evt(tbuf_egr_csr_evt)
+  );
+
+  // PROTECTION SELECTORS
+  // The LO overhead engine is not in this build yet, so its PM and TCM fail inputs stay clear.
+  assign looh_snc_sf  = '0;
+  assign gmx_snc_tick = gmx_ltx_valid && gmx_ltx_word.index == '0;
+
+  am_snc u_snc (
+      .clk              (clk),
+      .rst_n            (rst_core_n),
+      .ohm_snc_port_sf  ({ohm_port_sf_1, ohm_port_sf_0}),
+      .gdm_snc_ctx_sf   ({gdm_ctx_sf_1, gdm_ctx_sf_0}),
+      .looh_snc_sf      (looh_snc_sf),
+      .gmx_snc_tick     (gmx_snc_tick),
+      .csr_snc_wr_valid (csr_snc_wr_valid),
+      .csr_snc_wr       (csr_snc_wr),
+      .csr_snc_rd_addr  (csr_snc_rd_addr),
+      .snc_csr_rd_data  (snc_csr_rd_data),
+      .snc_sel_port     (snc_sel_port),
+      .snc_ctx_sf       (snc_ctx_sf),
+      .snc_csr_evt_valid(snc_csr_evt_valid),
+      .snc_csr_evt      (snc_csr_evt)
   );
 
   // EGRESS PACER
@@ -508,8 +542,8 @@ module am_top
       .gmx_pace_bank(gmx_tx_bank),
       .gdm_pace_cm_valid(gdm_pace_cm_valid),
       .gdm_pace_cm(gdm_pace_cm),
-      .sel_pace_port(csr_sel_port),
-      .sf_pace_ctx(sel_ctx_sf),
+      .sel_pace_port(snc_sel_port),
+      .sf_pace_ctx(snc_ctx_sf),
       .tbuf_pace_fill(tbuf_pace_fill),
       .pace_tbuf_rd_valid(pace_tbuf_rd_valid),
       .pace_tbuf_rd_ctx(pace_tbuf_rd_ctx),

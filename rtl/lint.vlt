@@ -37,3 +37,5 @@ lint_off -rule UNUSEDSIGNAL -file "*/pace/am_pace_rate.sv" -match "*period_avera
 lint_off -rule UNUSEDSIGNAL -file "*/pace/am_pace_rate.sv" -match "*div_remainder*"
 // The context of returned read data is checked by the bound checker only.
 lint_off -rule UNUSEDSIGNAL -file "*/pace/am_pace_sched.sv" -match "*tbuf_pace_rd_word*"
+// am_snc_eval: a visit replaces the sampled defects with new ones, so the old samples are not read.
+lint_off -rule UNUSEDSIGNAL -file "*/snc/am_snc_eval.sv" -match "*state*"

@@ -53,7 +53,12 @@ module tb_csr;
   logic switch_req;
   logic tti_valid;
   am_tti_wr_t tti;
-  logic [CONTEXTS-1:0] sel_port;
+  logic snc_wr_valid;
+  am_snc_wr_t snc_wr;
+  am_snc_addr_t snc_rd_addr;
+  am_snc_wr_t snc_last_wr;
+
+  always @(posedge clk) if (snc_wr_valid) snc_last_wr <= snc_wr;
 
   am_csr u_dut (
       .clk                   (clk),
@@ -91,7 +96,9 @@ module tb_csr;
       .csr_gmx_switch_req    (switch_req),
       .csr_tti_valid         (tti_valid),
       .csr_tti               (tti),
-      .csr_sel_port          (sel_port),
+      .csr_snc_wr_valid      (snc_wr_valid),
+      .csr_snc_wr            (snc_wr),
+      .csr_snc_rd_addr       (snc_rd_addr),
       .lrx_csr_status_0      (lrx_status[0]),
       .lrx_csr_status_1      (lrx_status[1]),
       .lrx_csr_evt_valid_0   (lrx_evt_valid[0]),
@@ -125,7 +132,10 @@ module tb_csr;
       .tbuf_egr_csr_evt      (tbuf_egr_evt),
       .pace_csr_evt_valid    (pace_evt_valid),
       .pace_csr_evt          (pace_evt),
-      .snc_csr_ctx_sf        (ctx_sf)
+      .snc_csr_ctx_sf        (ctx_sf),
+      .snc_csr_evt_valid     (1'b0),
+      .snc_csr_evt           ('0),
+      .snc_csr_rd_data       ('0)
   );
 
   bind am_csr am_csr_chk u_chk (.*);
@@ -298,19 +308,18 @@ module tb_csr;
         if (ltx_evt[p].underrun || ltx_evt[p].overrun) model.irq_status[13+p] = 1'b1;
       end
       if (lrx_evt_valid[p]) e.port_inc[p][22] = 9'(lrx_evt[p].oof_entry);
+    end
+    // Force both ports onto one context now and then. The JC events are counted after this,
+    // so a port 1 event that is replaced here is not counted.
+    if (gdm_evt_valid[0] && $urandom_range(0, 3) == 0) begin
+      gdm_evt[1] = gdm_evt[0];
+      gdm_evt_valid[1] = 1'b1;
+    end
+    for (int p = 0; p < 2; p++) begin
       if (gdm_evt_valid[p] && gdm_evt[p].jc_error) begin
         e.port_inc[p][23] = 9'd1;
         model.irq_status[10] = 1'b1;
         if (gdm_evt[p].ctx < 80) e.ctx_hits[gdm_evt[p].ctx][2]++;
-      end
-    end
-    // Force both ports onto one context now and then
-    if (gdm_evt_valid[0] && $urandom_range(0, 3) == 0) begin
-      gdm_evt[1] = gdm_evt[0];
-      gdm_evt_valid[1] = 1'b1;
-      if (gdm_evt[1].jc_error) begin
-        e.port_inc[1][23] = 9'd1;
-        if (gdm_evt[1].ctx < 80) e.ctx_hits[gdm_evt[1].ctx][2]++;
       end
     end
     tbuf_ing_evt_valid = $urandom_range(0, 99) < percent;
@@ -417,7 +426,7 @@ module tb_csr;
         16'h3460,
         16'h4500,
         16'h5FFC,
-        16'h6000,
+        16'h6500,
         16'hFFFC
     };
     foreach (model.regs[i]) begin
@@ -445,7 +454,7 @@ module tb_csr;
     write_check(16'h0440, 32'h1);
     write_check(16'h0604, 32'd17);
     write_check(16'h0030, 32'd99);
-    write_check(16'h0044, 32'h8000_0001);
+    write_check(16'h6024, 32'h00AB_CDEF);
     @(negedge clk);
     check("ltx0 enable", 32'(ltx_cfg[0].enable), 0);
     check("ltx1 enable", 32'(ltx_cfg[1].enable), 1);
@@ -461,9 +470,8 @@ module tb_csr;
     check("bypass", 32'(fecd_cfg[0].bypass), 1);
     check("lof1", 32'(lrx_cfg[1].lof_frames), 17);
     check("ais idle", 32'(gmx_cfg.ais_idle_cycles), 99);
-    check("sel 32", 32'(sel_port[32]), 1);
-    check("sel 63", 32'(sel_port[63]), 1);
-    check("sel 33", 32'(sel_port[33]), 0);
+    check("selector write address", 32'(snc_last_wr.addr), 32'h009);
+    check("selector write data", snc_last_wr.data, 32'h00AB_CDEF);
   endtask
 
   task automatic test_status_and_irq();
@@ -615,7 +623,7 @@ module tb_csr;
     fork
       for (int i = 0; i < 50; i++) begin
         logic [15:0] a;
-        a = 16'h0040 + 16'(4 * (i % 2));
+        a = 16'h0404 + 16'(4 * (i % 2));
         void'(model.write(a, 32'(i * 3), 4'hF));
         drv.write(a, 32'(i * 3), resp);
       end
@@ -625,8 +633,8 @@ module tb_csr;
       end
     join
     $display("RESULT back_to_back_cycles_per_100 %0d", cycle - start);
-    read_check(16'h0040);
-    read_check(16'h0044);
+    read_check(16'h0404);
+    read_check(16'h0408);
   endtask
 
   // A write and a read handshaken in the same cycle on one address return the new value
@@ -637,24 +645,24 @@ module tb_csr;
       logic [31:0] v;
       v = $urandom;
       @(negedge clk);
-      bus.awaddr  = 16'h0040;
+      bus.awaddr  = 16'h0404;
       bus.awvalid = 1'b1;
       bus.wdata   = v;
       bus.wstrb   = 4'hF;
       bus.wvalid  = 1'b1;
-      bus.araddr  = 16'h0040;
+      bus.araddr  = 16'h0404;
       bus.arvalid = 1'b1;
       check("all ready", 32'({bus.awready, bus.wready, bus.arready}), 7);
       @(negedge clk);
       bus.awvalid = 1'b0;
       bus.wvalid  = 1'b0;
       bus.arvalid = 1'b0;
-      void'(model.write(16'h0040, v, 4'hF));
+      void'(model.write(16'h0404, v, 4'hF));
       fork
         drv.take_b(resp, 0);
         drv.take_r(data, resp, 0);
       join
-      check("same cycle read", data, v);
+      check("same cycle read", data, model.read(16'h0404));
     end
   endtask
 
@@ -663,7 +671,7 @@ module tb_csr;
     logic [31:0] data;
     logic [ 1:0] resp;
     @(negedge clk);
-    bus.awaddr  = 16'h0044;
+    bus.awaddr  = 16'h0408;
     bus.awvalid = 1'b1;
     bus.araddr  = 16'h0000;
     bus.arvalid = 1'b1;
@@ -685,7 +693,7 @@ module tb_csr;
     bus.wvalid = 1'b0;
     #500 rst_n = 1'b1;
     test_first_cycle();
-    read_check(16'h0044);
+    read_check(16'h0408);
     read_check(16'h0008);
   endtask
 

@@ -181,11 +181,19 @@ package am_top_tests;
       abort($sformatf("port %0d never declared LOF (LRX_STATUS %08h)", port, status));
     endtask
 
+    // Lockout holds a context on port 0. A forced switch puts it on port 1 and
+    // needs the lockout cleared first, because a lockout refuses it.
     task select_ports();
-      bit [31:0] select[3];
-      foreach (select[i]) select[i] = '0;
-      foreach (plan[i]) select[plan[i].ctx/32][plan[i].ctx%32] = plan[i].port[0];
-      foreach (select[i]) env.reg_write(REG_EGR_SEL + 16'(4 * i), select[i]);
+      foreach (plan[i]) begin
+        bit [15:0] command;
+        command = REG_SNC_COMMAND + 16'(16 * plan[i].ctx);
+        if (plan[i].port == 0) begin
+          env.reg_write(command, 32'd1);
+        end else begin
+          env.reg_write(command, 32'd0);
+          env.reg_write(command, 32'd2);
+        end
+      end
     endtask
 
     // Tables loaded into both banks, traffic ports locked

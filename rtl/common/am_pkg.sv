@@ -345,6 +345,53 @@ package am_pkg;
   // END am_looh
 
   // SECTION am_snc
+  localparam int unsigned SNC_HOLDOFF_W = 24;  // up to 19.5 s of ODU4 frames
+  localparam int unsigned SNC_WTR_W = 30;  // up to 20.9 min of ODU4 frames
+  localparam int unsigned SNC_ADDR_W = 10;  // word address in the 4 KB register window
+  localparam logic [SNC_WTR_W-1:0] SNC_WTR_RESET = SNC_WTR_W'(256_916_400);  // 5 minutes
+
+  typedef enum logic [2:0] {
+    SNC_CMD_CLEAR = 3'd0,
+    SNC_CMD_LO    = 3'd1,
+    SNC_CMD_FS    = 3'd2,
+    SNC_CMD_MS_P  = 3'd3,
+    SNC_CMD_MS_W  = 3'd4
+  } am_snc_cmd_e;
+
+  // Request codes as shown in SNC_STATUS, in rising priority except that MS-P and MS-W share one
+  typedef enum logic [3:0] {
+    SNC_REQ_NR   = 4'd0,
+    SNC_REQ_DNR  = 4'd1,
+    SNC_REQ_WTR  = 4'd2,
+    SNC_REQ_MS_W = 4'd3,
+    SNC_REQ_MS_P = 4'd4,
+    SNC_REQ_SF   = 4'd5,
+    SNC_REQ_FS   = 4'd6,
+    SNC_REQ_SF_P = 4'd7,
+    SNC_REQ_LO   = 4'd8
+  } am_snc_req_e;
+
+  // Word address in the selector window: {status half, context, register}
+  typedef logic [SNC_ADDR_W-1:0] am_snc_addr_t;
+  typedef logic [31:0] am_snc_data_t;
+
+  typedef struct packed {
+    am_snc_addr_t addr;
+    am_snc_data_t data;
+  } am_snc_wr_t;
+
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;  // context whose selector moved
+  } am_snc_evt_t;
+
+  // Selector state of one context, written back by each visit
+  typedef struct packed {
+    logic sel;  // 0 working (port 0), 1 protection (port 1)
+    am_snc_req_e req;
+    logic [PORTS-1:0] sf;  // declared after hold-off
+    logic [PORTS-1:0] defect;  // raw, as sampled by the visit
+    logic [PORTS-1:0] holdoff_run;
+  } am_snc_state_t;
   // END am_snc
 
   // SECTION am_amp

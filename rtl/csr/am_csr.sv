@@ -27,21 +27,23 @@ module am_csr
     input  logic                   pm_tick,
 
     // CONFIGURATION
-    output am_lrx_cfg_t                 csr_lrx_cfg_0,
-    output am_lrx_cfg_t                 csr_lrx_cfg_1,
-    output am_fecd_cfg_t                csr_fecd_cfg_0,
-    output am_fecd_cfg_t                csr_fecd_cfg_1,
-    output am_ohm_cfg_t                 csr_ohm_cfg_0,
-    output am_ohm_cfg_t                 csr_ohm_cfg_1,
-    output am_ltx_cfg_t                 csr_ltx_cfg_0,
-    output am_ltx_cfg_t                 csr_ltx_cfg_1,
-    output am_gmx_cfg_t                 csr_gmx_cfg,
-    output logic                        csr_tbl_wr_valid,
-    output am_tbl_wr_t                  csr_tbl_wr,
-    output logic                        csr_gmx_switch_req,
-    output logic                        csr_tti_valid,
-    output am_tti_wr_t                  csr_tti,
-    output logic         [CONTEXTS-1:0] csr_sel_port,
+    output am_lrx_cfg_t  csr_lrx_cfg_0,
+    output am_lrx_cfg_t  csr_lrx_cfg_1,
+    output am_fecd_cfg_t csr_fecd_cfg_0,
+    output am_fecd_cfg_t csr_fecd_cfg_1,
+    output am_ohm_cfg_t  csr_ohm_cfg_0,
+    output am_ohm_cfg_t  csr_ohm_cfg_1,
+    output am_ltx_cfg_t  csr_ltx_cfg_0,
+    output am_ltx_cfg_t  csr_ltx_cfg_1,
+    output am_gmx_cfg_t  csr_gmx_cfg,
+    output logic         csr_tbl_wr_valid,
+    output am_tbl_wr_t   csr_tbl_wr,
+    output logic         csr_gmx_switch_req,
+    output logic         csr_tti_valid,
+    output am_tti_wr_t   csr_tti,
+    output logic         csr_snc_wr_valid,
+    output am_snc_wr_t   csr_snc_wr,
+    output am_snc_addr_t csr_snc_rd_addr,
 
     // STATUS AND EVENTS
     input am_lrx_status_t                lrx_csr_status_0,
@@ -77,7 +79,10 @@ module am_csr
     input am_tbuf_evt_t                  tbuf_egr_csr_evt,
     input logic                          pace_csr_evt_valid,
     input am_pace_evt_t                  pace_csr_evt,
-    input logic           [CONTEXTS-1:0] snc_csr_ctx_sf
+    input logic           [CONTEXTS-1:0] snc_csr_ctx_sf,
+    input logic                          snc_csr_evt_valid,
+    input am_snc_evt_t                   snc_csr_evt,
+    input am_snc_data_t                  snc_csr_rd_data
 );
 
   // CONSTANTS
@@ -86,9 +91,10 @@ module am_csr
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam int unsigned PORT_COUNTERS = 24;
-  localparam int unsigned CTX_COUNTERS = 4;
+  localparam int unsigned CTX_COUNTERS = 5;
+  localparam int unsigned SNC_SWITCHES = 4;  // context counter column of selector switches
   localparam int unsigned INC_W = 9;
-  localparam int unsigned IRQ_BITS = 17;
+  localparam int unsigned IRQ_BITS = 18;
   localparam int unsigned CTX_WORDS = 3;
   localparam int unsigned TTI_BYTES_PER_WORD = 4;
   localparam int unsigned REGIONS = 7;
@@ -101,9 +107,6 @@ module am_csr
   localparam logic [5:0] GW_IRQ_MASK = 6'h05;
   localparam logic [5:0] GW_TABLE_CTRL = 6'h08;
   localparam logic [5:0] GW_GMX_CFG = 6'h0C;
-  localparam logic [5:0] GW_EGR_SEL0 = 6'h10;
-  localparam logic [5:0] GW_EGR_SEL1 = 6'h11;
-  localparam logic [5:0] GW_EGR_SEL2 = 6'h12;
   localparam logic [5:0] GW_CTX_SF0 = 6'h14;
   localparam logic [5:0] GW_CTX_SF1 = 6'h15;
   localparam logic [5:0] GW_CTX_SF2 = 6'h16;
@@ -131,7 +134,8 @@ module am_csr
     REGION_CTX    = 3'd3,
     REGION_COUNT  = 3'd4,
     REGION_TTI    = 3'd5,
-    REGION_NONE   = 3'd6
+    REGION_SNC    = 3'd6,
+    REGION_NONE   = 3'd7
   } region_e;
 
   // Decoded address
@@ -195,6 +199,10 @@ module am_csr
       d.index = addr[10:4];
       d.word  = {4'd0, addr[12], addr[3:2]};
       if (addr[11] == 1'b0 && addr[10:4] < 7'(CONTEXTS)) d.region = REGION_COUNT;
+    end else if (addr[15:12] == 4'h6) begin
+      d.index = addr[10:4];
+      d.word  = {4'd0, addr[11], addr[3:2]};
+      if (addr[10:4] < 7'(CONTEXTS)) d.region = REGION_SNC;
     end
     return d;
   endfunction
@@ -239,6 +247,8 @@ module am_csr
   am_tbuf_evt_t tbuf_egr_evt_q;
   logic pace_evt_valid_q;
   am_pace_evt_t pace_evt_q;
+  logic snc_evt_valid_q;
+  logic [CTX_W-1:0] snc_evt_ctx_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -269,6 +279,8 @@ module am_csr
       tbuf_egr_evt_q <= '0;
       pace_evt_valid_q <= 1'b0;
       pace_evt_q <= '0;
+      snc_evt_valid_q <= 1'b0;
+      snc_evt_ctx_q <= '0;
     end else begin
       lrx_status_q <= {lrx_csr_status_1, lrx_csr_status_0};
       lrx_status_prev_q <= lrx_status_q;
@@ -297,6 +309,8 @@ module am_csr
       tbuf_egr_evt_q <= tbuf_egr_csr_evt;
       pace_evt_valid_q <= pace_csr_evt_valid;
       pace_evt_q <= pace_csr_evt;
+      snc_evt_valid_q <= snc_csr_evt_valid;
+      snc_evt_ctx_q <= snc_csr_evt.ctx;
     end
   end
 
@@ -334,6 +348,7 @@ module am_csr
   logic write_tti;
   logic write_global;
   logic write_port;
+  logic write_snc;
   logic switch_pending;
 
   assign table_refused = wbank_q == gmx_bank_q || switch_pending;
@@ -343,6 +358,7 @@ module am_csr
   assign write_tti = write_exec && write_full && write_decode.region == REGION_TTI;
   assign write_global = write_exec && write_full && write_decode.region == REGION_GLOBAL;
   assign write_port = write_exec && write_full && write_decode.region == REGION_PORT;
+  assign write_snc = write_exec && write_full && write_decode.region == REGION_SNC;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -431,7 +447,6 @@ module am_csr
   logic switch_req_q;
   logic switch_hold_q;
   logic [15:0] ais_idle_cycles_q;
-  logic [CONTEXTS-1:0] egr_sel_q;
   logic irq_q;
   logic switch_write;
   logic tx_bank_flip;
@@ -458,6 +473,7 @@ module am_csr
     irq_set[10] = |(gdm_evt_valid_q &{gdm_evt_q[1].jc_error, gdm_evt_q[0].jc_error});
     irq_set[15] = tx_bank_flip;
     irq_set[16] = pm_tick_q;
+    irq_set[17] = snc_evt_valid_q;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -469,7 +485,6 @@ module am_csr
       switch_req_q <= 1'b0;
       switch_hold_q <= 1'b0;
       ais_idle_cycles_q <= 16'd4096;
-      egr_sel_q <= '0;
       irq_q <= 1'b0;
     end else begin
       irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
@@ -489,9 +504,6 @@ module am_csr
           GW_IRQ_MASK: irq_mask_q <= w_data_q[IRQ_BITS-1:0];
           GW_TABLE_CTRL: wbank_q <= w_data_q[4];
           GW_GMX_CFG: ais_idle_cycles_q <= w_data_q[15:0];
-          GW_EGR_SEL0: egr_sel_q[31:0] <= w_data_q;
-          GW_EGR_SEL1: egr_sel_q[63:32] <= w_data_q;
-          GW_EGR_SEL2: egr_sel_q[CONTEXTS-1:64] <= w_data_q[CONTEXTS-65:0];
           default: ;
         endcase
       end
@@ -501,7 +513,11 @@ module am_csr
   assign irq = irq_q;
   assign csr_gmx_switch_req = switch_req_q;
   assign csr_gmx_cfg.ais_idle_cycles = ais_idle_cycles_q;
-  assign csr_sel_port = egr_sel_q;
+
+  // PROTECTION SELECTOR WINDOW
+  assign csr_snc_wr_valid = write_snc;
+  assign csr_snc_wr.addr = aw_addr_q[SNC_ADDR_W+1:2];
+  assign csr_snc_wr.data = w_data_q;
 
   // PER-PORT REGISTERS
   port_regs_t [PORTS-1:0] port_regs_q;
@@ -668,22 +684,27 @@ module am_csr
     end
   end
 
-  // Context counter sources: ingress overflow, egress overflow, JC error, egress underflow
+  // Context counter sources: ingress overflow, egress overflow, JC error, egress underflow,
+  // selector switches
   assign ctx_evt_a_valid = {
+    snc_evt_valid_q,
     pace_evt_valid_q && pace_evt_q.underflow,
     gdm_evt_valid_q[0] && gdm_evt_q[0].jc_error,
     tbuf_egr_evt_valid_q && tbuf_egr_evt_q.overflow,
     tbuf_ing_evt_valid_q && tbuf_ing_overflow_q
   };
+  assign ctx_evt_a_ctx[4] = snc_evt_ctx_q;
   assign ctx_evt_a_ctx[3] = pace_evt_q.ctx;
   assign ctx_evt_a_ctx[2] = gdm_evt_q[0].ctx;
   assign ctx_evt_a_ctx[1] = tbuf_egr_evt_q.ctx;
   assign ctx_evt_a_ctx[0] = tbuf_ing_ctx_q;
   assign ctx_evt_b_valid = {
+    1'b0,
     tbuf_egr_evt_valid_q && tbuf_egr_evt_q.underflow,
     gdm_evt_valid_q[1] && gdm_evt_q[1].jc_error,
     2'b00
   };
+  assign ctx_evt_b_ctx[4] = '0;
   assign ctx_evt_b_ctx[3] = tbuf_egr_evt_q.ctx;
   assign ctx_evt_b_ctx[2] = gdm_evt_q[1].ctx;
   assign ctx_evt_b_ctx[1:0] = '0;
@@ -731,7 +752,6 @@ module am_csr
   logic [AXIL_DATA_W-1:0] port_word;
   logic [AXIL_DATA_W-1:0] table_ctrl_word;
   logic [CONTEXTS+15:0] ctx_sf_padded;
-  logic [CONTEXTS+15:0] egr_sel_padded;
   port_regs_t read_port_regs;
   am_lrx_status_t read_lrx_status;
   am_ohm_status_t read_ohm_status;
@@ -739,7 +759,6 @@ module am_csr
   logic [2:0] read_level;
 
   assign ctx_sf_padded = {16'd0, ctx_sf_q};
-  assign egr_sel_padded = {16'd0, egr_sel_q};
   assign table_ctrl_word = {
     18'd0,
     gdm_status_q[1].bank_locked,
@@ -762,9 +781,6 @@ module am_csr
       GW_IRQ_MASK: global_word = AXIL_DATA_W'(irq_mask_q);
       GW_TABLE_CTRL: global_word = table_ctrl_word;
       GW_GMX_CFG: global_word = AXIL_DATA_W'(ais_idle_cycles_q);
-      GW_EGR_SEL0: global_word = egr_sel_padded[31:0];
-      GW_EGR_SEL1: global_word = egr_sel_padded[63:32];
-      GW_EGR_SEL2: global_word = egr_sel_padded[95:64];
       GW_CTX_SF0: global_word = ctx_sf_padded[31:0];
       GW_CTX_SF1: global_word = ctx_sf_padded[63:32];
       GW_CTX_SF2: global_word = ctx_sf_padded[95:64];
@@ -847,7 +863,14 @@ module am_csr
     end else begin
       region_data[REGION_COUNT] = ctx_snap[read_decode_q.index][read_decode_q.word[1:0]];
     end
+    case (read_decode_q.word[2:0])
+      3'd6: region_data[REGION_SNC] = ctx_snap[read_decode_q.index][SNC_SWITCHES];
+      3'd7: region_data[REGION_SNC] = ctx_live[read_decode_q.index][SNC_SWITCHES];
+      default: region_data[REGION_SNC] = snc_csr_rd_data;
+    endcase
   end
+
+  assign csr_snc_rd_addr = {read_decode_q.word[2], read_decode_q.index, read_decode_q.word[1:0]};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -884,7 +907,8 @@ module am_csr
 
       if (read_s3_q) begin
         rvalid_q <= 1'b1;
-        rdata_q  <= read_region_s3_q < REGION_TTI ? region_data_q[read_region_s3_q] : '0;
+        rdata_q  <= read_region_s3_q < REGION_TTI || read_region_s3_q == REGION_SNC ?
+            region_data_q[read_region_s3_q] : '0;
       end else if (s_axil_rready) begin
         rvalid_q <= 1'b0;
       end

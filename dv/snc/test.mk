@@ -1,0 +1,10 @@
+SNC_BENCH := -f rtl/am_snc.f dv/snc/am_snc_chk.sv dv/snc/snc_model.sv dv/snc/tb_snc.sv
+
+TESTS += test-snc test-snc-timing
+
+.PHONY: test-snc test-snc-timing
+test-snc:
+	@VSIM_SHARED=snc SEED=3 scripts/vsim snc tb_snc $(SNC_BENCH) -- +TEST=random +FRAMES=400
+
+test-snc-timing:
+	@VSIM_SHARED=snc SEED=5 scripts/vsim snc-timing tb_snc $(SNC_BENCH) -- +TEST=timing

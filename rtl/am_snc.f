@@ -1,0 +1,3 @@
+rtl/common/am_pkg.sv
+rtl/snc/am_snc_eval.sv
+rtl/snc/am_snc.sv
