@@ -245,13 +245,14 @@ am_csr     1          AXI4-Lite registers, table broadcast, counters,
                       interrupt
 am_amp     1          AMP mux and demux (not built yet)
 am_looh    1          time-shared LO ODU overhead engine (not built yet)
-am_snc     1          protection selectors (not built yet)
+am_snc     1          protection selectors, hold-off and WTR timers,
+                      commands
 =========  =========  ======================================================
 
 am_gdm runs per port, because 1+1 and SNC/P need the status of the standby copy
-of every tributary. Until am_snc is built, each context takes its egress copy
-from the port named in the EGR_SEL registers, and a change of that choice
-flushes only that context's egress buffer.
+of every tributary. The protection selectors of am_snc choose the copy that
+each context takes to egress, and a change of that choice flushes only that
+context's egress buffer.
 
 Line receive
 ------------
@@ -473,8 +474,8 @@ cycle stays idle rather than send a word that is not there.
 * After 200 ODU4 frames of settling, the egress word count of every context
   stays within 2 words of an ideal clock at its true rate.
 
-Monitoring and protection (not built yet)
------------------------------------------
+Monitoring (LO levels not built yet)
+------------------------------------
 
 On every tributary and on the ODU4, PM and TCM1 to TCM6 are each set to source,
 sink, both or transparent. A sink level detects BIP-8 errors, BEI, BDI, STAT,
@@ -486,12 +487,121 @@ disturbs another level's BIP-8, which is the intermediate-node rule. For the
 ODU4 this is done by am_ohm and am_ltx. For the LO ODUs it is the job of the
 overhead engine am_looh, which is not built yet.
 
-Each leaf context has a selector between port 0 (working) and port 1
-(protection), driven by PM (1+1) or by the TSF of one chosen TCM level (SNC/P),
-with hold-off and wait-to-restore counted in ODU4 frames, revertive or
-non-revertive operation, and lockout, forced and manual commands. With zero
-hold-off the selector moves within 3 ODU4 frames of the defect declaration. A
-switch flushes only that context's egress buffer. am_snc is not built yet.
+Protection
+----------
+
+Each context has a selector between port 0 (working) and port 1 (protection).
+The transmitter bridges every context to both ports, and selection is
+unidirectional with no APS. The requests, their priorities, the commands and
+the timer rules are those of the interface document, and this section covers
+how am_snc carries them out.
+
+Signal fail
+~~~~~~~~~~~
+
+The raw defect of context c on port p is registered once in flops, for all 160
+pairs in parallel, from three sources:
+
+* ``ohm_port_sf`` of port p (LOS, LOF, LOM and ODU4 defects). It is one bit per
+  port, so a port failure sets the defect of every context in the same cycle.
+* ``gdm_ctx_sf`` of port p (loss of the context's LO frame, or its carrier's
+  failure once AMP is built).
+* ``looh_snc_sf`` of the overhead engine, taken as ``pm_sf`` for 1+1 or as the
+  ``tcm_tsf`` bit of the configured TCM level for SNC/P. The engine is not
+  built yet, so the top ties this input to zero.
+
+The copy that a context selects is reported as failed to the pacer and to
+CTX_SF straight from these flops, without hold-off, so that the pacer can
+start ODU-AIS at once when both copies are down.
+
+Sweep
+~~~~~
+
+One pipeline serves the 80 selectors in turn, one context per cycle. It visits
+context 0 in the first cycle after reset and every context once per 80 cycles.
+
+=====  ==============================================================
+Stage  Work
+=====  ==============================================================
+S0     Context counter, frame tick of the round
+S1     Read the context's state, timers, registers and raw defects
+S2     Hold-off and WTR timers, request priority, command drop
+S3     Write back the state, move the selector, raise the event
+=====  ==============================================================
+
+The write-back of a context lands two cycles after its read and 78 cycles
+before its next read, so the pipeline needs no forwarding. A port failure that
+fails all 80 contexts in one cycle moves all of them within one round, so the
+worst switch time is 83 cycles after the defect reaches am_snc, against 3 ODU4
+frames (1,576 cycles) allowed. S2 holds a 30-bit decrement and a 24-bit
+decrement in parallel, then a priority chain of seven terms, which fits the
+2.22 ns period. The read in S1 is an 80-to-1 multiplexer of 160 bits.
+
+Timers count frame ticks. A tick is the ODU4 frame start of the transmit
+timebase, taken at the top as the mapper's word with index 0
+(``gmx_ltx_valid`` and ``gmx_ltx_word.index == 0``). Ticks are at least 478
+cycles apart, so a round of 80 cycles sees at most one. The tick is latched
+when context 0 enters S0 and is applied to every context of that round, which
+counts each tick exactly once per context. While no transmitter pulls from the
+mapper the ticks stop and the timers hold.
+
+The command of a context has two writers: the register write from am_csr and
+the drop of a manual switch decided in S2. A register write wins a conflict in
+the same cycle. A drop clears the command only while it still equals the value
+that S1 read, so a command written between the read and the write-back is
+never lost.
+
+Registers and state
+~~~~~~~~~~~~~~~~~~~
+
+am_csr decodes the window 0x6000 to 0x6FFF and hands am_snc each write as a
+word address and data. Reads go through a multiplexer inside am_snc that the
+read pipeline of am_csr registers, except the switch counters, which am_csr
+keeps in its own per-context counter scheme as column 4. Every switch is one
+event, and as only one context is visited per cycle, one source per counter is
+enough.
+
+All state is in flops, and no array reaches 4,096 bits.
+
+=====================  ==========================  ======
+array                  per context                 bits
+=====================  ==========================  ======
+hold-off counters      2 x 24                      3,840
+WTR counters           30                          2,400
+WTR setting            30                          2,400
+hold-off setting       24                          1,920
+state                  11 (selected, request, SF,    880
+                       defects, hold-off flags)
+configuration          5                             400
+command                3                             240
+raw defects            2                             160
+=====================  ==========================  ======
+
+Reset clears every selector to working with no request, and the registers to
+their reset values. After reset the selectors are visited in order from
+context 0, so the first visit of every context takes place within 83 cycles.
+
+Switching
+~~~~~~~~~
+
+``snc_sel_port`` goes to the egress buffer and to the pacer. The buffer flushes
+a context whose bit changes and then takes that context's words from the new
+port only, so the frame-start flags on egress are those of the new port's
+frames. The pacer restarts the context at its target fill and ignores the Cm of
+the other port. Both handle any number of changed bits in one cycle, although
+am_snc changes at most one per cycle. No other context's pointers move.
+
+Measured in the unit testbench (``make test-snc-timing``), from the cycle the
+defect reaches am_snc to the move of the last selector:
+
+==========================================  =======  ==========
+case                                        cycles   ODU4 frames
+==========================================  =======  ==========
+port failure, all 80 contexts               83       0.158
+LO frame loss, one context                  80       0.152
+PM defect, one context, 1+1                 73       0.139
+TCM defect, one context, SNC/P              68       0.129
+==========================================  =======  ==========
 
 Errors and counters
 -------------------

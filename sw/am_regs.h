@@ -25,7 +25,8 @@
 #define AM_IRQ_LTX_FIFO(p)          (1u << (13 + (p)))
 #define AM_IRQ_TABLE_SWITCH         (1u << 15)
 #define AM_IRQ_PM_TICK              (1u << 16)
-#define AM_IRQ_ALL                  0x0001FFFFu
+#define AM_IRQ_SNC_SWITCH           (1u << 17)
+#define AM_IRQ_ALL                  0x0003FFFFu
 
 #define AM_TABLE_CTRL               0x0020u
 #define AM_TABLE_CTRL_SWITCH        (1u << 0)
@@ -39,7 +40,6 @@
 #define AM_GMX_CFG_AIS_IDLE_MASK    0x0000FFFFu
 
 /* Context c is bit c % 32 of word c / 32 */
-#define AM_EGR_SEL(n)               (0x0040u + 4u * (n))
 #define AM_CTX_SF(n)                (0x0050u + 4u * (n))
 
 /* TABLE WINDOWS (bank WBANK) */
@@ -169,6 +169,48 @@ enum am_ctx_counter {
   AM_CNT_EGR_OVERFLOW = 1,
   AM_CNT_CTX_JC_ERRORS = 2,
   AM_CNT_EGR_UNDERFLOW = 3
+};
+
+/* PROTECTION SELECTORS, context c */
+#define AM_SNC_CFG(c)               (0x6000u + 16u * (c))
+#define AM_SNC_CFG_SNCP             (1u << 0)
+#define AM_SNC_CFG_TCM_SHIFT        1
+#define AM_SNC_CFG_TCM_MASK         (0x7u << AM_SNC_CFG_TCM_SHIFT)
+#define AM_SNC_CFG_REVERTIVE        (1u << 4)
+#define AM_SNC_HOLDOFF(c)           (0x6004u + 16u * (c))
+#define AM_SNC_HOLDOFF_MASK         0x00FFFFFFu
+#define AM_SNC_WTR(c)               (0x6008u + 16u * (c))
+#define AM_SNC_WTR_MASK             0x3FFFFFFFu
+#define AM_SNC_COMMAND(c)           (0x600Cu + 16u * (c))
+#define AM_SNC_STATUS(c)            (0x6800u + 16u * (c))
+#define AM_SNC_STATUS_REQUEST_MASK  0x0000000Fu
+#define AM_SNC_STATUS_SELECTED      (1u << 4)
+#define AM_SNC_STATUS_WTR           (1u << 5)
+#define AM_SNC_STATUS_SF(p)         (1u << (6 + (p)))
+#define AM_SNC_STATUS_DEFECT(p)     (1u << (8 + (p)))
+#define AM_SNC_STATUS_HOLDOFF(p)    (1u << (10 + (p)))
+#define AM_SNC_WTR_LEFT(c)          (0x6804u + 16u * (c))
+#define AM_SNC_SWITCHES_SNAP(c)     (0x6808u + 16u * (c))
+#define AM_SNC_SWITCHES_LIVE(c)     (0x680Cu + 16u * (c))
+
+enum am_snc_command {
+  AM_SNC_CMD_CLEAR = 0,
+  AM_SNC_CMD_LO = 1,
+  AM_SNC_CMD_FS = 2,
+  AM_SNC_CMD_MS_P = 3,
+  AM_SNC_CMD_MS_W = 4
+};
+
+enum am_snc_request {
+  AM_SNC_REQ_NR = 0,
+  AM_SNC_REQ_DNR = 1,
+  AM_SNC_REQ_WTR = 2,
+  AM_SNC_REQ_MS_W = 3,
+  AM_SNC_REQ_MS_P = 4,
+  AM_SNC_REQ_SF = 5,
+  AM_SNC_REQ_FS = 6,
+  AM_SNC_REQ_SF_P = 7,
+  AM_SNC_REQ_LO = 8
 };
 
 #define AM_SLOTS                    80
