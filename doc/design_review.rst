@@ -130,7 +130,9 @@ Second review
      - LOS after a programmable number of cycles without rx valid declares
        server failure. The pacer sends ODU-AIS at the last rate for a failed
        context with no buffered word.
-     - test-lrx (LOS), test-top-failures (both ports down sends AIS on egress). Selector movement waits for am_snc.
+     - test-lrx (LOS), test-top-failures (both ports down sends AIS on egress),
+       test-top-protection (rx valid held low on port 0 moves all 80 selectors to
+       port 1, and egress resumes without errors), test-snc-timing
    * - S2
      - Both skew FIFOs are full. Port 1 drops tx ready, the mapper stops at once
        and port 0 runs dry in about 20 cycles, well before the 64-cycle

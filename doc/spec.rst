@@ -533,9 +533,9 @@ The write-back of a context lands two cycles after its read and 78 cycles
 before its next read, so the pipeline needs no forwarding. A port failure that
 fails all 80 contexts in one cycle moves all of them within one round, so the
 worst switch time is 83 cycles after the defect reaches am_snc, against 3 ODU4
-frames (1,576 cycles) allowed. S2 holds a 30-bit decrement and a 24-bit
+frames (1,576 cycles) allowed. S2 holds two 24-bit decrements and a 30-bit
 decrement in parallel, then a priority chain of seven terms, which fits the
-2.22 ns period. The read in S1 is an 80-to-1 multiplexer of 160 bits.
+2.22 ns period. The read in S1 is an 80-to-1 multiplexer of about 160 bits.
 
 Timers count frame ticks. A tick is the ODU4 frame start of the transmit
 timebase, taken at the top as the mapper's word with index 0

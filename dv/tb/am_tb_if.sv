@@ -49,4 +49,7 @@ interface am_ctl_if (
   logic probe_valid;  // buffer fills are wired
   logic [am_pkg::CONTEXTS-1:0][am_pkg::FILL_W-1:0] ing_fill;
   logic [am_pkg::CONTEXTS-1:0][am_pkg::FILL_W-1:0] egr_fill;
+  logic snc_probe_valid;  // port failure and selector probes are wired
+  logic [am_pkg::PORTS-1:0] port_sf;
+  logic [am_pkg::CONTEXTS-1:0] sel_port;
 endinterface

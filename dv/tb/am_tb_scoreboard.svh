@@ -33,6 +33,8 @@ class am_tb_scoreboard;
   int unsigned fill_errors;
   int unsigned ctx_errors[CONTEXTS];
   bit lenient[CONTEXTS];  // forward jumps and frame start flags only counted
+  bit foreign_allowed[CONTEXTS];  // words of a failing line before its failure is declared
+  longint unsigned foreign_words[CONTEXTS];
   int unsigned sof_errors[CONTEXTS];
   int unsigned jumps[CONTEXTS];
   bit after_foreign[SINKS][CONTEXTS];  // name the next good word
@@ -56,6 +58,8 @@ class am_tb_scoreboard;
       ctx_errors[c] = 0;
       bip_ctx_errors[c] = 0;
       lenient[c] = 0;
+      foreign_allowed[c] = 0;
+      foreign_words[c] = 0;
       sof_errors[c] = 0;
       jumps[c] = 0;
       for (int p = 0; p < PORTS; p++) begin
@@ -156,6 +160,11 @@ class am_tb_scoreboard;
     end
     id_lane = data[WORD_BITS-1-LANE_BITS-:LANE_BITS];
     seq = id_lane[55:24];
+    if (id_lane[63:56] != 8'(8'h80 | ctx) && foreign_allowed[ctx]) begin
+      foreign_words[ctx]++;
+      after_foreign[sink][ctx] = 1;
+      return;
+    end
     if (id_lane[63:56] != 8'(8'h80 | ctx)) begin
       data_errors++;
       ctx_errors[ctx]++;

@@ -72,6 +72,17 @@ module tb_top;
   assign ctl.egr_fill = '0;
 `endif
 
+  // PROTECTION PROBES
+`ifdef AM_TB_SNC_PROBE
+  assign ctl.snc_probe_valid = 1'b1;
+  assign ctl.port_sf = {u_dut.ohm_port_sf_1, u_dut.ohm_port_sf_0};
+  assign ctl.sel_port = u_dut.snc_sel_port;
+`else
+  assign ctl.snc_probe_valid = 1'b0;
+  assign ctl.port_sf = '0;
+  assign ctl.sel_port = '0;
+`endif
+
   // PROTOCOL CHECKS
   default clocking cb @(posedge clk);
   endclocking

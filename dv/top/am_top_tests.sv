@@ -444,6 +444,9 @@ package am_top_tests;
       entry = add_odu0(port);
       bring_up();
       start(entry);
+      // With port 0 down, both copies count as failed until port 1 has locked the LO frame, and
+      // the selector then takes port 1 from its next word, which is inside a frame.
+      if (port == 1) env.scoreboard.expect_zero[am_tb_scoreboard::EGRESS][entry.ctx] = 0;
       env.wait_frames(120);
       set_ais_allowed(0);
 
@@ -1116,6 +1119,233 @@ package am_top_tests;
     endtask
   endclass
 
+  // PROTECTION SELECTORS
+  // ODU0 contexts start on port 0 under automatic selection. One is moved by a
+  // manual switch while the others run on, then a fibre cut and random data
+  // move every selector, and WTR and hold-off are timed in frames.
+  class am_top_protection_test extends am_top_test;
+    localparam bit [15:0] REG_SNC_CFG = 16'h6000;
+    localparam bit [15:0] REG_SNC_HOLDOFF = 16'h6004;
+    localparam bit [15:0] REG_SNC_WTR = 16'h6008;
+    localparam bit [15:0] REG_SNC_STATUS = 16'h6800;
+    localparam real FRAME_CYCLES = OTU_BEATS / LINE_RATE;
+    localparam int MOVE_LIMIT_CYCLES = 3 * 525;
+    localparam int unsigned RELOCK_FRAMES = 250;  // LO frame lock of an ODU0 takes 2 of its frames
+
+    function new(am_tb_env env);
+      super.new(env);
+    endfunction
+
+    task write_all(bit [15:0] base, bit [31:0] value);
+      foreach (plan[i]) env.reg_write(base + 16'(16 * plan[i].ctx), value);
+    endtask
+
+    task expect_status(string when, int request, int selected);
+      bit [31:0] status;
+      foreach (plan[i]) begin
+        env.reg_read(REG_SNC_STATUS + 16'(16 * plan[i].ctx), status);
+        if (status[3:0] != 4'(request) || status[4] != selected[0]) begin
+          env.scoreboard.error($sformatf(
+                               "%s: ctx %0d SNC_STATUS %08h, expected request %0d on port %0d",
+                               when,
+                               plan[i].ctx,
+                               status,
+                               request,
+                               selected
+                               ));
+        end
+      end
+    endtask
+
+    // Every context on the failed port is resynced, and AIS is allowed until it settles
+    task expect_move(string when, int to_port);
+      foreach (plan[i]) begin
+        env.scoreboard.ais_allowed[plan[i].ctx] = 1;
+        env.scoreboard.resync_context(am_tb_scoreboard::EGRESS, plan[i].ctx);
+        plan[i].port = to_port;
+      end
+    endtask
+
+    // Cycles from the port failure changing to the last selector of the mask reaching the target
+    task time_move(string what, int port, bit rising, bit [CONTEXTS-1:0] mask, bit target,
+                   int least_cycles, int most_cycles);
+      longint unsigned declared;
+      longint unsigned cycles;
+      bit [CONTEXTS-1:0] want;
+      want = target ? mask : '0;
+      for (int i = 0; i < 400_000 && env.ctl_vif.port_sf[port] != rising; i++) env.wait_cycles(1);
+      if (env.ctl_vif.port_sf[port] != rising) begin
+        abort($sformatf("%s: port %0d failure never changed", what, port));
+      end
+      declared = env.cycle_count;
+      while ((env.ctl_vif.sel_port & mask) != want
+             && env.cycle_count - declared < 2 * longint'(most_cycles)) begin
+        env.wait_cycles(1);
+      end
+      cycles = env.cycle_count - declared;
+      $display("MEASURE top_%s cycles %0d frames %.3f", what, cycles, real'(cycles) / FRAME_CYCLES);
+      if ((env.ctl_vif.sel_port & mask) != want) begin
+        env.scoreboard.error(
+            $sformatf(
+            "%s: selectors %020h never reached port %0d", what, env.ctl_vif.sel_port, target));
+      end else if (int'(cycles) < least_cycles || int'(cycles) > most_cycles) begin
+        env.scoreboard.error($sformatf(
+                             "%s: moved after %0d cycles, allowed %0d to %0d",
+                             what,
+                             cycles,
+                             least_cycles,
+                             most_cycles
+                             ));
+      end
+    endtask
+
+    task run();
+      am_top_context moved;
+      bit [CONTEXTS-1:0] all;
+      bit [CONTEXTS-1:0] idle;
+      int wtr_frames;
+      int holdoff_frames;
+      env.watchdog_cycles = 3_000_000;
+      if (!env.ctl_vif.snc_probe_valid) abort("the protection probes are not wired");
+
+      // BRING-UP ON PORT 0, THEN AUTOMATIC SELECTION
+      // A context's LO frame locks on each port in its own time, so the lockout of bring-up
+      // is cleared only once both copies are up.
+      env.wait_cycles(3);
+      env.reset_dut(20, REG_ID, ID_VALUE);
+      for (int i = 0; i < 4; i++) void'(add_odu0(0));
+      bring_up();
+      foreach (plan[i]) start(plan[i]);
+      env.wait_frames(200);
+      set_ais_allowed(0);
+      write_all(REG_SNC_COMMAND, 32'd0);
+      all  = '1;
+      idle = '1;
+      foreach (plan[i]) idle[plan[i].ctx] = 1'b0;
+      env.wait_frames(20);
+      check_defects("bring-up");
+      expect_status("bring-up", 0, 0);
+
+      // MANUAL SWITCH OF ONE CONTEXT, THE OTHERS UNTOUCHED
+      moved = plan[0];
+      note($sformatf("ctx %0d manual switch to port 1", moved.ctx));
+      env.scoreboard.ais_allowed[moved.ctx] = 1;
+      env.scoreboard.resync_context(am_tb_scoreboard::EGRESS, moved.ctx);
+      env.reg_write(REG_SNC_COMMAND + 16'(16 * moved.ctx), 32'd3);
+      moved.port = 1;
+      env.wait_frames(120);
+      env.scoreboard.ais_allowed[moved.ctx] = 0;
+      env.wait_frames(40);
+      check_defects("manual switch");
+
+      // FIBRE CUT ON PORT 0: RX VALID HELD LOW
+      note("port 0 fibre cut");
+      expect_move("fibre cut", 1);
+      set_link(0, LINK_LOS);
+      time_move("fibre_cut_port0_all_80", 0, 1, all, 1, 0, MOVE_LIMIT_CYCLES);
+      env.wait_frames(120);
+      set_ais_allowed(0);
+      env.wait_frames(40);
+      check_defects("port 0 cut");
+      expect_status("port 0 cut", 5, 1);
+
+      // PORT 0 BACK, NON-REVERTIVE
+      note("port 0 back");
+      set_link(0, LINK_CLEAN);
+      wait_port_bank(0);
+      env.wait_frames(RELOCK_FRAMES);
+      check_defects("port 0 back");
+      expect_status("port 0 back", 1, 1);
+
+      // RANDOM DATA ON PORT 1
+      // Until the port declares LOF its demapper passes random words, which reach egress.
+      note("port 1 receives random data");
+      expect_move("random data", 0);
+      foreach (plan[i]) env.scoreboard.foreign_allowed[plan[i].ctx] = 1;
+      set_link(1, LINK_GARBAGE);
+      time_move("random_data_port1_all_80", 1, 1, all, 0, 0, MOVE_LIMIT_CYCLES);
+      env.wait_frames(120);
+      foreach (plan[i]) begin
+        $display("RESULT ctx%0d_egress_words_before_lof %0d", plan[i].ctx,
+                 env.scoreboard.foreign_words[plan[i].ctx]);
+        env.scoreboard.foreign_allowed[plan[i].ctx] = 0;
+      end
+      set_ais_allowed(0);
+      env.wait_frames(40);
+      check_defects("port 1 random data");
+      expect_status("port 1 random data", 7, 0);
+      set_link(1, LINK_CLEAN);
+      wait_port_bank(1);
+      env.wait_frames(RELOCK_FRAMES);
+      expect_status("port 1 back", 0, 0);
+
+      // REVERTIVE WITH WAIT-TO-RESTORE
+      // Contexts without traffic see only the port failure, so they time the WTR. Those with
+      // traffic start it when their LO frame locks again on port 0.
+      wtr_frames = 30;
+      note($sformatf("revertive, WTR %0d frames, port 0 cut and back", wtr_frames));
+      for (int c = 0; c < CONTEXTS; c++) begin
+        env.reg_write(REG_SNC_CFG + 16'(16 * c), 32'h10);
+        env.reg_write(REG_SNC_WTR + 16'(16 * c), wtr_frames);
+      end
+      expect_move("WTR cut", 1);
+      set_link(0, LINK_LOS);
+      time_move("wtr_cut_port0_all_80", 0, 1, all, 1, 0, MOVE_LIMIT_CYCLES);
+      env.wait_frames(100);
+      set_ais_allowed(0);
+      env.wait_frames(20);
+      set_link(0, LINK_CLEAN);
+      expect_move("WTR revert", 0);
+      time_move("wtr_revert", 0, 0, idle, 0, int'((wtr_frames - 1) * FRAME_CYCLES) - 80,
+                int'(wtr_frames * FRAME_CYCLES) + 240);
+      wait_port_bank(0);
+      env.wait_frames(RELOCK_FRAMES + wtr_frames);
+      set_ais_allowed(0);
+      env.wait_frames(40);
+      check_defects("after WTR");
+      expect_status("after WTR", 0, 0);
+
+      // HOLD-OFF: A SHORT CUT IS RIDDEN OUT, A LONG ONE SWITCHES
+      // Only the contexts without traffic get the hold-off, because a context with traffic
+      // loses its LO frame for longer than the cut.
+      holdoff_frames = 40;
+      note($sformatf("hold-off %0d frames, port 0 cut for 10 frames", holdoff_frames));
+      for (int c = 0; c < CONTEXTS; c++) begin
+        env.reg_write(REG_SNC_CFG + 16'(16 * c), 32'h0);
+        env.reg_write(REG_SNC_HOLDOFF + 16'(16 * c), idle[c] ? holdoff_frames : 0);
+      end
+      expect_move("short cut", 1);
+      set_link(0, LINK_LOS);
+      env.wait_frames(10);
+      set_link(0, LINK_CLEAN);
+      env.wait_frames(holdoff_frames + 10);
+      if ((env.ctl_vif.sel_port & idle) != '0) begin
+        env.scoreboard.error($sformatf(
+                             "a cut inside hold-off moved selectors %020h", env.ctl_vif.sel_port));
+      end
+      wait_port_bank(0);
+      env.wait_frames(RELOCK_FRAMES);
+      expect_move("manual back", 0);
+      foreach (plan[i]) env.reg_write(REG_SNC_COMMAND + 16'(16 * plan[i].ctx), 32'd4);
+      env.wait_frames(20);
+      write_all(REG_SNC_COMMAND, 32'd0);
+      env.wait_frames(120);
+      set_ais_allowed(0);
+      env.wait_frames(40);
+      check_defects("short cut");
+      note("port 0 cut beyond hold-off");
+      expect_move("long cut", 1);
+      set_link(0, LINK_LOS);
+      time_move("holdoff_expiry", 0, 1, idle, 1, int'((holdoff_frames - 1) * FRAME_CYCLES) - 80,
+                int'(holdoff_frames * FRAME_CYCLES) + 240);
+      env.wait_frames(120);
+      set_ais_allowed(0);
+      env.wait_frames(40);
+      check_defects("long cut");
+      finish();
+    endtask
+  endclass
+
   task automatic run(am_tb_env env);
     string name;
     int port;
@@ -1123,6 +1353,7 @@ package am_top_tests;
     am_top_failure_test failure;
     am_top_isolation_test isolation;
     am_top_cm_range_test cm_range;
+    am_top_protection_test protection;
     int unsigned frames;
     int unsigned low_words;
     if (!$value$plusargs("TEST=%s", name)) name = "odu0";
@@ -1151,6 +1382,10 @@ package am_top_tests;
         if (!$value$plusargs("CM_LOW=%d", low_words)) low_words = 954;
         cm_range = new(env, low_words, frames);
         cm_range.run();
+      end
+      "protection": begin
+        protection = new(env);
+        protection.run();
       end
       default: $fatal(1, "unknown test %s", name);
     endcase

@@ -2,12 +2,12 @@
 TOP_TB := +incdir+dv/tb dv/tb/am_tb_if.sv dv/tb/am_tb_pkg.sv
 
 # Every top-level test runs the same build
-TOP_RTL := -f rtl/am_top.f $(wildcard rtl/sim/*.sv) +define+AM_TB_TBUF_PROBE
+TOP_RTL := -f rtl/am_top.f $(wildcard rtl/sim/*.sv) +define+AM_TB_TBUF_PROBE +define+AM_TB_SNC_PROBE
 
 TOP_BENCH := $(TOP_RTL) $(TOP_TB) dv/top/am_top_tests.sv dv/tb/tb_top.sv
 
 TESTS += test-top-tb-selftest test-top-odu0-p0 test-top-odu0-p1 test-top-tx-stall test-top-failures
-TESTS += test-top-isolation test-top-cm-range
+TESTS += test-top-isolation test-top-cm-range test-top-protection
 
 test-top-tb-selftest:
 	@mkdir -p build/sim/top-tb-selftest
@@ -33,4 +33,7 @@ test-top-cm-range:
 	@VSIM_SHARED=top SEED=19 scripts/vsim top-cm-range tb_top $(TOP_BENCH) -- +TEST=cm_range +FRAMES=240
 
 .PHONY: test-top-tb-selftest test-top-odu0-p0 test-top-odu0-p1 test-top-tx-stall test-top-failures
-.PHONY: test-top-isolation test-top-cm-range
+test-top-protection:
+	@VSIM_SHARED=top SEED=23 scripts/vsim top-protection tb_top $(TOP_BENCH) -- +TEST=protection
+
+.PHONY: test-top-isolation test-top-cm-range test-top-protection

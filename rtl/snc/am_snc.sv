@@ -88,7 +88,8 @@ module am_snc
   assign wr_command_value = am_snc_cmd_e'(csr_snc_wr.data[2:0]);
   assign wr_command_legal = csr_snc_wr.data[2:0] <= 3'(SNC_CMD_MS_W);
 
-  // A command below the held command or the active request is refused; clear always passes.
+  // A command ranked below the held command or the active request is refused. Clear always
+  // passes.
   always_comb begin
     wr_command_accept = 1'b0;
     if (wr_command && wr_command_legal) begin
@@ -153,7 +154,7 @@ module am_snc
     end
   end
 
-  // STAGE 1: READ THE VISITED CONTEXT
+  // READ STAGE
   logic s1_valid_q;
   logic [CTX_W-1:0] s1_ctx_q;
   logic s1_tick_q;
@@ -196,7 +197,7 @@ module am_snc
     end
   end
 
-  // STAGE 2: EVALUATE
+  // EVALUATE STAGE
   am_snc_state_t eval_state;
   logic [PORTS-1:0][SNC_HOLDOFF_W-1:0] eval_holdoff_left;
   logic [SNC_WTR_W-1:0] eval_wtr_left;
@@ -251,7 +252,7 @@ module am_snc
     end
   end
 
-  // STAGE 3: WRITE BACK AND REGISTER WRITES
+  // WRITE-BACK STAGE AND REGISTER WRITES
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_ctx
     localparam logic [CTX_W-1:0] CTX_ID = CTX_W'(c);
     logic visit_here;
