@@ -57,7 +57,7 @@ module am_csr_counters
   end
 
   // CONTEXT COUNTER LAYOUT
-  localparam int unsigned CTX_PER_ROW = 2;
+  localparam int unsigned CTX_PER_ROW = 256 / (CTX_COUNTERS * AXIL_DATA_W);
   localparam int unsigned ROW_COUNTERS = CTX_PER_ROW * CTX_COUNTERS;
   localparam int unsigned CTX_ROWS = CONTEXTS / CTX_PER_ROW;
   localparam int unsigned ROW_W = $clog2(CTX_ROWS);
@@ -246,7 +246,13 @@ module am_csr_counters
   end
 
   assign ctx_rd_done = ram_rd_data_valid;
-  assign ctx_rd_data = ram_rd_data[{rd_ctx_q[0], rd_counter_q}] + AXIL_DATA_W'(rd_pending_q);
+  logic [ROW_W-1:0] rd_row;
+  logic [$clog2(ROW_COUNTERS)-1:0] rd_column;
+
+  assign rd_row = ROW_W'(rd_ctx_q / CTX_W'(CTX_PER_ROW));
+  assign rd_column = $clog2(ROW_COUNTERS)'(
+      (rd_ctx_q % CTX_W'(CTX_PER_ROW)) * CTX_W'(CTX_COUNTERS) + CTX_W'(rd_counter_q));
+  assign ctx_rd_data = ram_rd_data[rd_column] + AXIL_DATA_W'(rd_pending_q);
 
   am_cnt_sram #(
       .ROWS       (CTX_ROWS),
@@ -267,7 +273,7 @@ module am_csr_counters
       .rd_valid     (rd_waiting_q),
       .rd_ready     (ram_rd_ready),
       .rd_snapshot  (rd_snapshot_q),
-      .rd_row       (rd_ctx_q[CTX_W-1:1]),
+      .rd_row       (rd_row),
       .rd_data_valid(ram_rd_data_valid),
       .rd_data      (ram_rd_data)
   );
