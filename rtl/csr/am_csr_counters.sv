@@ -246,10 +246,12 @@ module am_csr_counters
   end
 
   assign ctx_rd_done = ram_rd_data_valid;
+  logic [CTX_W-1:0] rd_ctx_row;
   logic [ROW_W-1:0] rd_row;
   logic [$clog2(ROW_COUNTERS)-1:0] rd_column;
 
-  assign rd_row = ROW_W'(rd_ctx_q / CTX_W'(CTX_PER_ROW));
+  assign rd_ctx_row = rd_ctx_q / CTX_W'(CTX_PER_ROW);
+  assign rd_row = rd_ctx_row[ROW_W-1:0];
   assign rd_column = $clog2(ROW_COUNTERS)'(
       (rd_ctx_q % CTX_W'(CTX_PER_ROW)) * CTX_W'(CTX_COUNTERS) + CTX_W'(rd_counter_q));
   assign ctx_rd_data = ram_rd_data[rd_column] + AXIL_DATA_W'(rd_pending_q);
