@@ -146,7 +146,7 @@ Address       Name              Access  Fields
 0x0004        VERSION           RO      0x00010000
 0x0008        CTRL              RW      bit 0 TX0_EN, bit 1 TX1_EN (reset 1, 1)
 0x0010        IRQ_STATUS        W1C     sticky event bits, see below (reset 0)
-0x0014        IRQ_MASK          RW      bits 16:0, 1 enables the bit into ``irq`` (reset 0)
+0x0014        IRQ_MASK          RW      bits 20:0, 1 enables the bit into ``irq`` (reset 0)
 0x0020        TABLE_CTRL        mixed   see below
 0x0030        GMX_CFG           RW      bits 15:0 AIS_IDLE_CYCLES (reset 4096)
 0x0040        EGR_SEL0          RW      bit c selects port 1 for context c, c = 0..31 (reset 0)
@@ -179,6 +179,8 @@ Bit     Event
 13, 14  Line transmit underrun or overrun, port 0, port 1
 15      Transmit table switch done
 16      PM tick
+19      LO defect declared or cleared (any context)
+20      LO job queue overflow
 ======  ==================================================
 
 TABLE_CTRL controls the double-buffered slot and context tables.
@@ -304,6 +306,139 @@ cycle. An event in that cycle counts in the new interval. Reset clears both
 copies. An event that adds more than one (FEC counts, BIP-8 errors, BEI) adds
 its whole value.
 
+LO overhead registers
+~~~~~~~~~~~~~~~~~~~~~
+
+The LO overhead engine has the window 0x8000 to 0xBFFF. A read in this window
+returns its data within 8 rising edges after its address handshake, and a write
+is answered within 8 edges after both its handshakes. Unmapped addresses in the
+window read as 0.
+
+=========================  ==========  ======  ================================================
+Address                    Name        Access  Fields
+=========================  ==========  ======  ================================================
+0x8000                     LOOH_CFG    RW      bits 2:0 PERSIST_FRAMES (reset 3)
+0x8004                     LOOH_ERR    W1C     bits 5:0 job queue overflow of tap t (reset 0)
+0x8008                     LOOH_BANK   RO      bit 0 counter bank that is live
+0x8010                     TTI_SEL     RW      bits 6:0 CTX, 10:8 LEVEL, 12 EXPECTED, 19:16 WORD
+0x8014                     TTI_DATA    WO      TTI bytes 4 WORD to 4 WORD + 3 at TTI_SEL
+0x8020                     CAP_SEL     RW      bits 6:0 CTX, 8 PORT, 18:16 LEVEL
+0x8024                     CAP_STATUS  RO      bit 0 COMPLETE
+0x8040 + 4w, w = 0..15     CAP_DATA    RO      captured TTI bytes 4w to 4w+3
+0x8400 + 4c, c = 0..79     CTX_CFG     RW      context c, see below (reset 0)
+0x8800 + 16c + 8p + 4k     CTX_STATUS  RO      defects of context c on port p, k = 0, 1
+0x9000 + 128c + 64p + 4l   BIP_SNAP    RO      BIP-8 errors of level l, snapshot
+0x9020 + 128c + 64p + 4l   BEI_SNAP    RO      BEI of level l, snapshot
+=========================  ==========  ======  ================================================
+
+Level l is PM for l = 0 and TCMl for l = 1 to 6, and tap t is 0 tx outer,
+1 tx inner, 2 and 3 rx outer of port 0 and 1, 4 and 5 rx inner of port 0 and
+1.
+
+CTX_CFG of context c:
+
+=======  ==========  ============================================================
+Bits     Name        Description
+=======  ==========  ============================================================
+0        ENABLE      Monitor and source the context. Setting it clears the
+                     context's defect state on both ports.
+15:2     MODE        Level l in bits 2l+3:2l+2: 0 transparent, 1 source, 2 sink,
+                     3 both
+22:16    TIM_ENABLE  Bit 16+l enables TIM of level l
+25:24    TX_MAINT    0 none, 1 AIS, 2 OCI, 3 LCK sent toward the line
+27:26    EGR_MAINT   0 none, 1 AIS, 2 OCI, 3 LCK sent toward egress
+=======  ==========  ============================================================
+
+CTX_STATUS word k holds the defect bytes of levels 4k to 4k+3, level 4k in
+bits 7:0 (word 1 has levels 4 to 6). A defect byte holds, from bit 7 down: TIM,
+BDI, AIS, OCI, LCK, LTC, IAE and BIAE. Levels that are not sink or both read as
+0. A context that is not enabled reads its last state.
+
+The TTI memories are written through TTI_SEL and TTI_DATA. With EXPECTED clear,
+WORD 0 to 15 selects transmit TTI bytes 4 WORD to 4 WORD + 3 of level LEVEL of
+context CTX. With EXPECTED set, WORD 0 to 7 selects the expected SAPI and DAPI
+bytes, and a write with WORD above 7 is ignored. Byte 4 WORD is in bits 31:24.
+Each write to TTI_DATA advances WORD by one (modulo 16). The memories are not
+cleared by reset, so software writes every TTI that it enables, and before
+setting ENABLE.
+
+Writing CAP_SEL starts a capture of the TTI received on port PORT at level
+LEVEL of context CTX. Each received frame stores its TTI byte at MFAS mod 64,
+and COMPLETE is set once all 64 positions have been stored since the write.
+CAP_DATA word w holds bytes 4w to 4w+3, byte 4w in bits 31:24.
+
+The BIP_SNAP and BEI_SNAP counters are 32 bits and wrap. Reset clears them.
+``pm_tick`` makes the counts of the interval that ended readable and starts the
+new interval at zero. A count of the current interval cannot be read.
+
+IRQ_STATUS bit 19 is set when any defect of any context, port and level is
+declared or cleared. Bit 20 is set when a job queue overflows, which cannot
+happen in a legal configuration.
+
+LO overhead behaviour
+~~~~~~~~~~~~~~~~~~~~~
+
+These rules hold for every enabled context, seen at the line and egress ports.
+They apply from the first frame start of the context after ENABLE.
+
+Toward the line, every level in source or both mode has, in each LO frame:
+
+* row 2 byte l (word 119, byte 16+l) equal to byte MFAS mod 64 of the level's
+  transmit TTI, where MFAS is the frame's own MFAS. The first frame after
+  ENABLE may carry 0.
+* row 3 byte l (word 239, byte l) equal to the BIP-8 over columns 8 to 3,824
+  of the previous frame as sent.
+* row 4 byte l (word 358, byte 16+l) equal to BEI[7:4], BDI[3] and STAT 001.
+
+Levels in transparent or sink mode, and every other byte of the frame, pass
+unchanged. TX_MAINT replaces every byte of the frame with the pattern (0xFF,
+0x66 or 0x55) except row 1 columns 1 to 7.
+
+Toward egress:
+
+* Row 2, 3 and 4 bytes of a TCM level in sink or both mode are zero. PM bytes
+  pass.
+* ODU-AIS (every byte 0xFF except row 1 columns 1 to 7) is sent while the
+  selected copy has a server failure, while a sink PM has AIS, OCI, LCK or TIM
+  declared on the selected port, or while a sink TCM has AIS, OCI, LCK or LTC
+  declared there. EGR_MAINT sends its pattern in the same way, and AIS wins
+  over it.
+
+Monitoring, for each port and each level in sink or both mode:
+
+* A frame is monitored when all its words arrived in order since its frame
+  start and the copy had no server failure. Only monitored frames count or
+  change defect state.
+* BIP-8 errors of a frame are the number of bit positions in which its row 3
+  byte differs from the BIP-8 of the previous frame, 0 to 8. They are counted
+  only when the previous frame was complete and monitored, and not while the
+  level has IAE, AIS, OCI or LCK declared.
+* BEI is the row 4 byte's bits 7:4. Values 9 to 15 count as 0. BEI is not
+  counted while the level has BIAE declared.
+* Raw defects of a frame: BDI is bit 3 of the row 4 byte. STAT 111, 110 and
+  101 are AIS, OCI and LCK. For TCM levels STAT 000 is LTC, STAT 010 is IAE,
+  and BEI 1011 is BIAE. TIM is judged once per window of the 32 frames with
+  MFAS mod 64 = 0 to 31, all monitored and in MFAS order, and is a mismatch of
+  any of the 32 bytes with the expected SAPI and DAPI, when TIM_ENABLE is set.
+* A defect is declared after PERSIST_FRAMES consecutive monitored frames that
+  show it and cleared after as many that do not. 0 acts as 1.
+* A defect change is visible in CTX_STATUS, in ``looh_snc_sf`` and at the
+  egress within 2,000 cycles after the row 4 word of the frame that causes it.
+
+Backward information, sent in the source of the same level:
+
+* BDI is set while the selected copy has a server failure, or while the level
+  has AIS, OCI, LCK, LTC or TIM declared on the selected port.
+* The BIP-8 errors of every monitored frame of the selected port are added to
+  a BEI account of the level, and each transmitted frame sends at most 8 of
+  it. Summed over a run, the BEI sent equals the BIP-8 errors received on the
+  selected port, give or take the frames in flight.
+* A level that is source only sends BDI 0 and BEI 0.
+
+The signal fail vector toward the selectors, ``looh_snc_sf[p][c]``, carries for
+port p and context c the PM fail (AIS, OCI, LCK or TIM declared on a sink PM)
+and the TSF of each sink TCM (AIS, OCI, LCK or LTC declared).
+
 Requests that meet
 ------------------
 
@@ -319,3 +454,11 @@ Requests that meet
 * A table write and a switch request cannot meet, because one write is handled
   at a time. A table write in the cycle where the transmit bank flips is
   checked against the bank in force before the flip.
+* A job whose BIP-8 or BEI count meets ``pm_tick`` counts in the new interval
+  when the engine processes it in the cycle of the strobe or later. The engine
+  processes a job within 2,000 cycles of its overhead word.
+* Jobs of a context that are still queued when ENABLE is set are processed
+  against the clean state, and a job in its write slot in that cycle is
+  dropped.
+* A register read of CTX_STATUS in the cycle where the engine writes the same
+  row returns either the old or the new state.

@@ -244,7 +244,8 @@ am_pace    1          per-context rate loop, largest-lag-first scheduler,
 am_csr     1          AXI4-Lite registers, table broadcast, counters,
                       interrupt
 am_amp     1          AMP mux and demux (not built yet)
-am_looh    1          time-shared LO ODU overhead engine (not built yet)
+am_looh    1          LO ODU overhead taps on every context stream and
+                      one time-shared engine with its state in SRAM
 am_snc     1          protection selectors (not built yet)
 =========  =========  ======================================================
 
@@ -483,8 +484,8 @@ own frames, and is cleared to zeros after termination. A source level is
 rewritten, with BDI and BEI taken from the same level's sink on the selected
 port. Because BIP-8 covers only columns 8 to 3,824, rewriting overhead never
 disturbs another level's BIP-8, which is the intermediate-node rule. For the
-ODU4 this is done by am_ohm and am_ltx. For the LO ODUs it is the job of the
-overhead engine am_looh, which is not built yet.
+ODU4 this is done by am_ohm and am_ltx. For the LO ODUs it is the job of
+am_looh, described in the next section.
 
 Each leaf context has a selector between port 0 (working) and port 1
 (protection), driven by PM (1+1) or by the TSF of one chosen TCM level (SNC/P),
@@ -492,6 +493,216 @@ with hold-off and wait-to-restore counted in ODU4 frames, revertive or
 non-revertive operation, and lockout, forced and manual commands. With zero
 hold-off the selector moves within 3 ODU4 frames of the defect declaration. A
 switch flushes only that context's egress buffer. am_snc is not built yet.
+
+LO overhead engine
+------------------
+
+am_looh monitors and sources the PM and TCM1 to TCM6 overhead of every LO ODU.
+It has two parts. Taps sit on the context streams and do the work that must
+happen at the word rate: BIP-8, overhead capture and the rewrite of outgoing
+words. One engine, shared by all taps, does everything that is counted in
+frames: defects, persistence, counters, TTI and the overhead that the transmit
+taps insert in the next frame. The engine keeps its state in SRAM and serves
+each tributary at that tributary's own frame rate, so an ODU0 is served about
+once every 84 ODU4 frames and an 80-slot ODUflex about once per ODU4 frame.
+
+Taps
+~~~~
+
+==============  =============================================  ==========  ==========
+tap             stream                                         jobs        rewrites
+==============  =============================================  ==========  ==========
+tx outer        words that am_gmx reads from the ingress       TX          source
+                buffer (direct contexts)                                   levels
+tx inner        AMP sub-tributary words inside am_amp          TX          source
+                                                                           levels
+rx outer p      demapped words of port p toward the egress     ROW2 to     no
+                buffer (direct contexts)                       ROW4
+rx inner p      AMP demux output of port p                     ROW2 to     no
+                                                               ROW4
+egress          egress words between am_pace and the AXI       none        sink TCM,
+                output                                                     AIS, OCI,
+                                                                           LCK
+==============  =============================================  ==========  ==========
+
+The outer taps and the egress stage are placed on the streams between units in
+am_top, so no other unit changes. The tx outer tap is combinational, because
+am_gmx expects its buffer data a fixed number of cycles after the request. The
+egress stage is one register slice. Until am_amp exists the three inner job
+inputs are tied off.
+
+Every tap keeps, per context, the word index inside the LO frame (set to 0 by
+the frame-start flag, counting every word after it), a BIP-8 accumulator and
+the BIP-8 of the frame before. A context whose tap has not yet seen a frame
+start since it was enabled is not monitored and not rewritten. BIP-8 covers
+columns 8 to 3,824 of all four rows, so the tap masks bytes 0 to 6 of the
+overhead lane of each row (word 0 lane 0, word 119 lane 2, word 239 lane 0,
+word 358 lane 2).
+
+A receive tap sends three jobs per frame, at the overhead words of rows 2, 3
+and 4. A transmit tap sends one job per frame, at the row 2 word, once the TTI
+byte of that frame has gone out.
+
+The transmit taps rewrite, for every level that is source or both:
+
+* row 2 byte l with the prepared TTI byte of level l,
+* row 3 byte l with the BIP-8 of the previous frame from its own accumulator,
+* row 4 byte l with BEI, BDI and STAT 001.
+
+With TX_MAINT set, every word of the context carries the OCI, LCK or AIS
+pattern instead, except bytes 0 to 6 of word 0 (FAS, MFAS and the zero SM
+columns). Nothing else in the frame changes, so a transparent level keeps its
+bytes and its BIP-8 stays valid (the intermediate-node rule).
+
+Jobs
+~~~~
+
+A job is 83 bits and is held in the tap's queue.
+
+=========  ====  ============================================================
+field      bits  meaning
+=========  ====  ============================================================
+ctx        7     context
+kind       2     0 ROW2, 1 ROW3, 2 ROW4 (receive), 3 TX (transmit)
+frame_ok   1     every word of the frame up to this one arrived in order,
+                 with no context server failure
+bip_ok     1     the previous frame was complete and frame_ok (ROW3 only)
+mfas       8     MFAS of the frame (byte 3 of word 0)
+bip        8     BIP-8 computed over the previous frame (ROW3 only)
+bytes      56    bytes 0 to 6 of the overhead lane, level l in byte l
+=========  ====  ============================================================
+
+The type is ``am_looh_job_t`` in the package. The inner taps of am_amp will
+instantiate the same tap module, ``am_looh_tap``, and connect its job output to
+the inner job input of am_looh, and its lookup port (below) to the inner
+lookup port.
+
+Transmit lookup
+~~~~~~~~~~~~~~~
+
+A transmit tap looks up the prepared overhead of the context of its current
+word, combinationally, from am_looh (``am_looh_prep_t``): the enable bit, the
+source mask, the maintenance command, the TTI byte and the status byte of each
+level. When it inserts a row 4 word it reports the context, and the engine
+subtracts the BEI it sent from that context's BEI accumulators in the same
+cycle. The prepared table is in flops, see Memories.
+
+Engine
+~~~~~~
+
+The engine serves the six job queues round-robin, one job at a time. A job
+takes two cycles: a read slot, in which it reads its state row, TTI row and
+counter row, and a write slot, in which it computes and writes them back. Every
+RAM is therefore used once per slot and never read and written in the same
+cycle, and two jobs of one context never overlap, so no forwarding is needed.
+A register access that needs a RAM takes the next read slot instead of a job.
+
+========  ================================================================
+job       work
+========  ================================================================
+ROW2      TTI: compare the received SAPI and DAPI bytes with the expected
+          ones and feed the TTI capture
+ROW3      BIP-8: error count per sink level into the counter bank, and into
+          the BEI accumulator when this port is the selected one
+ROW4      status: raw defects, persistence, BEI counter, BDI for the source,
+          defect state toward am_snc and the egress stage
+TX        read the transmit TTI byte of each level for the next frame
+========  ================================================================
+
+Engine details:
+
+* A frame with frame_ok clear is not monitored. Its defects and persistence
+  counts are held and it adds nothing to any counter.
+* BIP-8 errors of level l are the popcount of the received byte l of row 3
+  XOR the computed BIP-8, judged only with bip_ok. They are not counted while
+  IAE, AIS, OCI or LCK of that level is declared.
+* BEI is bits 7:4 of the row 4 byte. 9 to 15 count as 0. BEI is not counted
+  while BIAE of that level is declared.
+* Raw defects per frame: BDI is bit 3 of the status byte. STAT 111 is AIS, 110
+  OCI and 101 LCK. For TCM levels, STAT 000 is LTC, 010 is IAE and BEI 1011 is
+  BIAE. TIM is the result of the last complete TTI window, when TIM_ENABLE of
+  the level is set.
+* TTI is compared over one window of 32 frames with MFAS mod 64 = 0 to 31, in
+  MFAS order and all monitored. A window that breaks is dropped, and the TIM
+  result stays as it was.
+* A defect is declared after PERSIST_FRAMES consecutive monitored frames with
+  the raw defect present, and cleared after as many without it. A setting of 0
+  acts as 1.
+* Only levels that are sink or both are monitored. Other levels show no
+  defects and count nothing.
+
+Consequent actions:
+
+* The transmit status byte of a level that is source or both carries BDI and
+  BEI from the same level's sink on the selected port. BDI is set on the
+  level's declared AIS, OCI, LCK, LTC or TIM, and whenever the selected copy has
+  a server failure. BEI takes the BIP-8 errors of each ROW3 job of the
+  selected port. They accumulate, and each frame sends at most 8, so none is
+  lost when the receive and transmit frames are not aligned.
+* The egress stage sends ODU-AIS when the selected copy has a server failure
+  or when, on the selected port, a sink PM has AIS, OCI, LCK or TIM declared
+  or a sink TCM has TSF (AIS, OCI, LCK or LTC). EGR_MAINT sends OCI or LCK by
+  command. The pattern covers every word except bytes 0 to 6 of the
+  frame-start word.
+* The egress stage clears the row 2, 3 and 4 bytes of every TCM level that is
+  sink or both to zero, which is "no source TC". PM bytes are passed, because
+  PM belongs to the path and the ODU switch may monitor it again.
+
+Signal fail toward the selectors
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``looh_snc_sf[p][c]`` (``am_looh_sf_t``) is held in flops and updated by each
+ROW4 job. ``pm_sf`` is PM AIS, OCI, LCK or TIM declared on a sink PM, and
+``tcm_tsf[i-1]`` is AIS, OCI, LCK or LTC declared on a sink TCMi. Server
+failure of a context copy is not repeated there. The selectors take it from
+the demapper, as the egress stage does. The selected port comes back to
+am_looh as ``snc_looh_sel_port``.
+
+State and counters in SRAM
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The state row of a context and port is 245 bits. Per level it holds the eight
+declared defects, a 3-bit persistence count per defect, the TIM result and the
+running TTI mismatch. It also holds the MFAS of the last TTI byte compared and
+whether the TTI window is intact.
+
+Every state row has a valid bit in flops. Reset clears all of them, and setting
+ENABLE of a context clears the bits of that context on both ports. A row whose
+bit is clear reads as all zeros, and its first write sets the bit, so nothing
+depends on RAM contents after reset or from an earlier use of the context.
+
+The counters of a context, level and port are near-end BIP-8 errors and
+far-end BEI, 32 bits each, wrapping. They sit in two banks. The engine adds to
+the live bank, and ``pm_tick`` flips the banks. The bank that was live becomes
+the readable snapshot, and the new live bank starts at zero. Each bank has a
+valid bit per row in flops, cleared for the new live bank at the flip and for
+both banks at reset. A row whose bit is clear reads as zero, and its first
+update writes the increment. A job whose read slot is in the cycle of
+``pm_tick`` counts in the new interval.
+
+The transmit TTI and expected SAPI and DAPI are configuration, written by
+software before it enables a context. They are not cleared by reset.
+
+Queue depth
+~~~~~~~~~~~
+
+Each tap queue holds 256 jobs in one RAM, with a two-entry prefetch so the
+arbiter always sees the head. The worst case is every context's frame aligned
+on all six taps. Each receive tap then delivers one job per context, up to 80,
+within 80 cycles, and the next row of those contexts comes at least 119 of
+their words later. The engine serves each non-empty queue at least once in
+every 12 cycles (six queues, two cycles per job), so a queue of 80 drains in
+960 cycles, less than the 119 x 80 cycles between rows of an ODU0. A context
+with n slots shares the line with at most 80 - n others, so it waits at most
+12 x (81 - n) cycles, always less than one row of its own. A queue thus never
+holds more than one row's jobs per context, 80 in all, and 256 leaves room for
+three rows. An overflow cannot occur in a legal configuration. It is asserted,
+drops the job, and sets a sticky status bit and IRQ bit 20.
+
+The TX job of frame N is sent at its row 2 word, and the engine must write the
+TTI bytes of frame N+1 before row 2 of that frame, 478 words later. The bound
+above gives at most 960 cycles of wait, and a context that can reach row 2 in
+fewer cycles than that has more than 40 slots and so waits at most 492 cycles.
 
 Errors and counters
 -------------------
@@ -510,7 +721,22 @@ user               contents                                 macros
 =================  ======================================  =======================
 am_tbuf x2         tributary data                           8 x 256x256 each
 am_fecd x2         row delay line                           banked 64x256
+am_looh            state rows, 160 x 245                    1 x 256x256
+am_looh            transmit TTI, 1280 rows of 4 bytes x 7   5 x 256x256
+                   levels
+am_looh            expected SAPI/DAPI, 640 rows of 4 bytes  3 x 256x256
+                   x 7 levels
+am_looh            counters, BIP-8 and BEI x 2 banks, 160   4 x 256x256
+                   rows of 7 x 32 bits each
+am_looh            job queues, 6 x 256 jobs                 6 x 256x256
 =================  ======================================  =======================
+
+The prepared transmit overhead of am_looh (per context the TTI byte of 7
+levels, BDI and a 4-bit BEI accumulator per level, 7,280 bits) is in flops.
+The transmit tap reads it combinationally in the cycle its word arrives from
+the ingress buffer, the engine and the tap both update the BEI accumulators in
+one cycle, and the buffer read rate leaves no guaranteed free cycle for a
+one-port RAM.
 
 Everything under 4,096 bits is in flops. RAMs are reached only through
 ``am_ram_sp``, which maps a 256 x 256 or 64 x 256 array to the ASAP7 fakeram

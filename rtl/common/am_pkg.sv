@@ -342,6 +342,57 @@ package am_pkg;
     logic pm_sf;  // PM AIS, OCI, LCK or TIM declared on a sink PM
     logic [LEVELS-2:0] tcm_tsf;  // TSF of TCM1 (bit 0) to TCM6 (bit 5), sink levels only
   } am_looh_sf_t;
+
+  localparam int unsigned LOOH_TAPS = 6;
+  localparam int unsigned LOOH_TAP_TX_OUTER = 0;
+  localparam int unsigned LOOH_TAP_TX_INNER = 1;
+  localparam int unsigned LOOH_TAP_RX_OUTER = 2;  // port p at 2 + p
+  localparam int unsigned LOOH_TAP_RX_INNER = 4;  // port p at 4 + p
+  localparam int unsigned LOOH_PERSIST_W = 3;
+  localparam int unsigned LOOH_ADDR_W = 12;  // word address inside the 16 KiB window
+
+  typedef enum logic [1:0] {
+    LOOH_JOB_ROW2 = 2'd0,
+    LOOH_JOB_ROW3 = 2'd1,
+    LOOH_JOB_ROW4 = 2'd2,
+    LOOH_JOB_TX   = 2'd3
+  } am_looh_kind_e;
+
+  // Overhead of one row of one frame, from a tap to the engine
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    am_looh_kind_e kind;
+    logic frame_ok;
+    logic bip_ok;
+    logic [7:0] mfas;
+    logic [7:0] bip;  // BIP-8 of the previous frame
+    logic [LEVELS-1:0][7:0] bytes;  // overhead lane bytes 0 to 6, level l in byte l
+  } am_looh_job_t;
+
+  // Per-context configuration held by am_looh
+  typedef struct packed {
+    am_maint_e egr_maint;
+    am_maint_e tx_maint;
+    logic [LEVELS-1:0] tim_enable;
+    logic [LEVELS-1:0][1:0] mode;  // am_level_mode_e per level, PM first
+    logic enable;
+  } am_looh_ctx_cfg_t;
+
+  // Prepared transmit overhead of one context, looked up by a transmit tap
+  typedef struct packed {
+    logic enable;
+    logic [LEVELS-1:0] source;
+    am_maint_e maint;
+    logic [LEVELS-1:0][7:0] tti;
+    logic [LEVELS-1:0][7:0] status;
+  } am_looh_prep_t;
+
+  // Register access from am_csr into the window 0x8000 to 0xBFFF
+  typedef struct packed {
+    logic write;
+    logic [LOOH_ADDR_W-1:0] addr;
+    logic [31:0] wdata;
+  } am_looh_reg_req_t;
   // END am_looh
 
   // SECTION am_snc
