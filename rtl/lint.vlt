@@ -37,3 +37,12 @@ lint_off -rule UNUSEDSIGNAL -file "*/pace/am_pace_rate.sv" -match "*period_avera
 lint_off -rule UNUSEDSIGNAL -file "*/pace/am_pace_rate.sv" -match "*div_remainder*"
 // The context of returned read data is checked by the bound checker only.
 lint_off -rule UNUSEDSIGNAL -file "*/pace/am_pace_sched.sv" -match "*tbuf_pace_rd_word*"
+// am_looh: the receive taps leave the transmit rewrite outputs of the shared tap module open.
+lint_off -rule PINCONNECTEMPTY -file "*/looh/am_looh.sv"
+// am_looh_mem: rows narrower than the 256-bit macro leave its upper bits unused.
+lint_off -rule UNUSEDSIGNAL -file "*/looh/am_looh_mem.sv" -match "*bank_rdata*"
+// am_looh_engine: the port and counter kind of a register operation travel in the slot registers
+// that jobs share, so those two fields of the held operation are not read again.
+lint_off -rule UNUSEDSIGNAL -file "*/looh/am_looh_engine.sv" -match "*s_opd_q*"
+// am_looh_mem: a single-macro memory has no bank select flop to reset.
+lint_off -rule UNUSEDSIGNAL -file "*/looh/am_looh_mem.sv" -match "*rst_n*"
