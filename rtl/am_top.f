@@ -37,4 +37,14 @@ rtl/gmx/am_gmx_cm.sv
 rtl/gmx/am_gmx.sv
 rtl/gdm/am_gdm_dec.sv
 rtl/gdm/am_gdm.sv
+rtl/looh/am_looh_pkg.sv
+rtl/looh/am_looh_mem.sv
+rtl/looh/am_looh_queue.sv
+rtl/looh/am_looh_tap.sv
+rtl/looh/am_looh_level.sv
+rtl/looh/am_looh_engine.sv
+rtl/looh/am_looh_prep.sv
+rtl/looh/am_looh_egr.sv
+rtl/looh/am_looh_regs.sv
+rtl/looh/am_looh.sv
 rtl/am_top.sv

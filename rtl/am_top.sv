@@ -166,6 +166,20 @@ module am_top
   am_pace_evt_t pace_csr_evt;
   logic [CONTEXTS-1:0] sel_ctx_sf;
 
+  // LO OVERHEAD
+  am_ctx_word_t looh_gmx_rd_word;
+  logic [WORD_BITS-1:0] pace_looh_tdata;
+  logic pace_looh_tvalid;
+  logic looh_pace_tready;
+  logic [CTX_W-1:0] pace_looh_tdest;
+  logic pace_looh_tuser;
+  logic csr_looh_req_valid;
+  am_looh_reg_req_t csr_looh_req;
+  logic looh_csr_rsp_valid;
+  logic [AXIL_DATA_W-1:0] looh_csr_rsp_rdata;
+  logic looh_csr_defect_change;
+  logic looh_csr_overflow;
+
   // SELECTED COPY STATUS
   assign sel_ctx_sf = (csr_sel_port & gdm_ctx_sf_1) | (~csr_sel_port & gdm_ctx_sf_0);
 
@@ -239,7 +253,13 @@ module am_top
       .tbuf_egr_csr_evt      (tbuf_egr_csr_evt),
       .pace_csr_evt_valid    (pace_csr_evt_valid),
       .pace_csr_evt          (pace_csr_evt),
-      .snc_csr_ctx_sf        (sel_ctx_sf)
+      .snc_csr_ctx_sf        (sel_ctx_sf),
+      .csr_looh_req_valid    (csr_looh_req_valid),
+      .csr_looh_req          (csr_looh_req),
+      .looh_csr_rsp_valid    (looh_csr_rsp_valid),
+      .looh_csr_rsp_rdata    (looh_csr_rsp_rdata),
+      .looh_csr_defect_change(looh_csr_defect_change),
+      .looh_csr_overflow     (looh_csr_overflow)
   );
 
   // PORT 0
@@ -434,7 +454,7 @@ module am_top
       .gmx_tbuf_rd_valid(gmx_tbuf_rd_valid),
       .gmx_tbuf_rd_ctx(gmx_tbuf_rd_ctx),
       .tbuf_gmx_rd_valid(tbuf_gmx_rd_valid),
-      .tbuf_gmx_rd_word(tbuf_gmx_rd_word),
+      .tbuf_gmx_rd_word(looh_gmx_rd_word),
       .tbuf_gmx_fill(tbuf_gmx_fill),
       .ltx_gmx_pull(ltx_gmx_pull),
       .ltx_gmx_sync(ltx_gmx_sync),
@@ -516,13 +536,54 @@ module am_top
       .tbuf_pace_rd_ready(tbuf_pace_rd_ready),
       .tbuf_pace_rd_valid(tbuf_pace_rd_valid),
       .tbuf_pace_rd_word(tbuf_pace_rd_word),
-      .egr_tdata(egr_tdata),
-      .egr_tvalid(egr_tvalid),
-      .egr_tdest(egr_tdest),
-      .egr_tuser(egr_tuser),
-      .egr_tready(egr_tready),
+      .egr_tdata(pace_looh_tdata),
+      .egr_tvalid(pace_looh_tvalid),
+      .egr_tdest(pace_looh_tdest),
+      .egr_tuser(pace_looh_tuser),
+      .egr_tready(looh_pace_tready),
       .pace_csr_evt_valid(pace_csr_evt_valid),
       .pace_csr_evt(pace_csr_evt)
+  );
+
+  // LO OVERHEAD ENGINE
+  // The taps sit on the streams between units: ingress buffer to mapper, demapper to egress
+  // buffer on each port, and pacer to the egress port. The AMP inner taps are not built yet.
+  am_looh u_looh (
+      .clk                   (clk),
+      .rst_n                 (rst_core_n),
+      .tbuf_looh_valid       (tbuf_gmx_rd_valid),
+      .tbuf_looh_word        (tbuf_gmx_rd_word),
+      .looh_gmx_word         (looh_gmx_rd_word),
+      .gdm_looh_valid        (gdm_tbuf_valid),
+      .gdm_looh_word         (gdm_tbuf_word),
+      .gdm_looh_ctx_sf       ({gdm_ctx_sf_1, gdm_ctx_sf_0}),
+      .amp_looh_tx_job_valid (1'b0),
+      .amp_looh_tx_job       ('0),
+      .amp_looh_lookup_ctx   ('0),
+      .looh_amp_prep         (),
+      .amp_looh_sent_valid   (1'b0),
+      .amp_looh_sent_ctx     ('0),
+      .amp_looh_rx_job_valid ('0),
+      .amp_looh_rx_job       ('0),
+      .pace_looh_tdata       (pace_looh_tdata),
+      .pace_looh_tvalid      (pace_looh_tvalid),
+      .looh_pace_tready      (looh_pace_tready),
+      .pace_looh_tdest       (pace_looh_tdest),
+      .pace_looh_tuser       (pace_looh_tuser),
+      .egr_tdata             (egr_tdata),
+      .egr_tvalid            (egr_tvalid),
+      .egr_tready            (egr_tready),
+      .egr_tdest             (egr_tdest),
+      .egr_tuser             (egr_tuser),
+      .snc_looh_sel_port     (csr_sel_port),
+      .looh_snc_sf           (),
+      .pm_tick               (pm_tick),
+      .csr_looh_req_valid    (csr_looh_req_valid),
+      .csr_looh_req          (csr_looh_req),
+      .looh_csr_rsp_valid    (looh_csr_rsp_valid),
+      .looh_csr_rsp_rdata    (looh_csr_rsp_rdata),
+      .looh_csr_defect_change(looh_csr_defect_change),
+      .looh_csr_overflow     (looh_csr_overflow)
   );
 
 endmodule

@@ -77,7 +77,15 @@ module am_csr
     input am_tbuf_evt_t                  tbuf_egr_csr_evt,
     input logic                          pace_csr_evt_valid,
     input am_pace_evt_t                  pace_csr_evt,
-    input logic           [CONTEXTS-1:0] snc_csr_ctx_sf
+    input logic           [CONTEXTS-1:0] snc_csr_ctx_sf,
+
+    // LO OVERHEAD WINDOW
+    output logic                               csr_looh_req_valid,
+    output am_looh_reg_req_t                   csr_looh_req,
+    input  logic                               looh_csr_rsp_valid,
+    input  logic             [AXIL_DATA_W-1:0] looh_csr_rsp_rdata,
+    input  logic                               looh_csr_defect_change,
+    input  logic                               looh_csr_overflow
 );
 
   // CONSTANTS
@@ -88,7 +96,7 @@ module am_csr
   localparam int unsigned PORT_COUNTERS = 24;
   localparam int unsigned CTX_COUNTERS = 4;
   localparam int unsigned INC_W = 9;
-  localparam int unsigned IRQ_BITS = 17;
+  localparam int unsigned IRQ_BITS = 21;
   localparam int unsigned CTX_WORDS = 3;
   localparam int unsigned TTI_BYTES_PER_WORD = 4;
   localparam int unsigned REGIONS = 7;
@@ -131,7 +139,8 @@ module am_csr
     REGION_CTX    = 3'd3,
     REGION_COUNT  = 3'd4,
     REGION_TTI    = 3'd5,
-    REGION_NONE   = 3'd6
+    REGION_NONE   = 3'd6,
+    REGION_LOOH   = 3'd7
   } region_e;
 
   // Decoded address
@@ -195,6 +204,8 @@ module am_csr
       d.index = addr[10:4];
       d.word  = {4'd0, addr[12], addr[3:2]};
       if (addr[11] == 1'b0 && addr[10:4] < 7'(CONTEXTS)) d.region = REGION_COUNT;
+    end else if (addr[15:14] == 2'b10) begin
+      d.region = REGION_LOOH;
     end
     return d;
   endfunction
@@ -239,6 +250,8 @@ module am_csr
   am_tbuf_evt_t tbuf_egr_evt_q;
   logic pace_evt_valid_q;
   am_pace_evt_t pace_evt_q;
+  logic looh_defect_q;
+  logic looh_overflow_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -269,6 +282,8 @@ module am_csr
       tbuf_egr_evt_q <= '0;
       pace_evt_valid_q <= 1'b0;
       pace_evt_q <= '0;
+      looh_defect_q <= 1'b0;
+      looh_overflow_q <= 1'b0;
     end else begin
       lrx_status_q <= {lrx_csr_status_1, lrx_csr_status_0};
       lrx_status_prev_q <= lrx_status_q;
@@ -297,6 +312,8 @@ module am_csr
       tbuf_egr_evt_q <= tbuf_egr_csr_evt;
       pace_evt_valid_q <= pace_csr_evt_valid;
       pace_evt_q <= pace_csr_evt;
+      looh_defect_q <= looh_csr_defect_change;
+      looh_overflow_q <= looh_csr_overflow;
     end
   end
 
@@ -315,8 +332,19 @@ module am_csr
   logic write_full;
   decode_t write_decode;
 
-  assign s_axil_awready = active_q && !aw_held_q && !bvalid_q && !tti_busy_q;
-  assign s_axil_wready = active_q && !w_held_q && !bvalid_q && !tti_busy_q;
+  logic looh_write_busy_q;
+  logic looh_write_done;
+  logic write_looh;
+  logic looh_read_start;
+  logic looh_read_pending_q;
+  logic looh_read_busy_q;
+  logic looh_read_done;
+  logic looh_issue_read;
+  logic looh_bus_busy;
+  logic [LOOH_ADDR_W+1:2] looh_read_addr_q;
+
+  assign s_axil_awready = active_q && !aw_held_q && !bvalid_q && !tti_busy_q && !looh_write_busy_q;
+  assign s_axil_wready = active_q && !w_held_q && !bvalid_q && !tti_busy_q && !looh_write_busy_q;
   assign s_axil_bvalid = bvalid_q;
   assign s_axil_bresp = bresp_q;
 
@@ -343,6 +371,7 @@ module am_csr
   assign write_tti = write_exec && write_full && write_decode.region == REGION_TTI;
   assign write_global = write_exec && write_full && write_decode.region == REGION_GLOBAL;
   assign write_port = write_exec && write_full && write_decode.region == REGION_PORT;
+  assign write_looh = write_exec && write_full && write_decode.region == REGION_LOOH;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -381,7 +410,7 @@ module am_csr
         end
       end
 
-      if ((write_exec && !write_tti) || tti_last) begin
+      if ((write_exec && !write_tti && !write_looh) || tti_last || looh_write_done) begin
         bvalid_q <= 1'b1;
         bresp_q  <= (write_slot || write_ctx) && table_refused ? RESP_SLVERR : RESP_OKAY;
       end else if (s_axil_bready) begin
@@ -458,6 +487,8 @@ module am_csr
     irq_set[10] = |(gdm_evt_valid_q &{gdm_evt_q[1].jc_error, gdm_evt_q[0].jc_error});
     irq_set[15] = tx_bank_flip;
     irq_set[16] = pm_tick_q;
+    irq_set[19] = looh_defect_q;
+    irq_set[20] = looh_overflow_q;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -721,10 +752,12 @@ module am_csr
   logic rvalid_q;
   logic [AXIL_DATA_W-1:0] rdata_q;
 
+  assign looh_read_start = read_s2_q && read_decode_q.region == REGION_LOOH;
+
   assign s_axil_arready = active_q && !ar_busy_q;
-  assign s_axil_rvalid  = rvalid_q;
-  assign s_axil_rdata   = rdata_q;
-  assign s_axil_rresp   = RESP_OKAY;
+  assign s_axil_rvalid = rvalid_q;
+  assign s_axil_rdata = rdata_q;
+  assign s_axil_rresp = RESP_OKAY;
 
   // Region muxes
   logic [AXIL_DATA_W-1:0] global_word;
@@ -882,11 +915,63 @@ module am_csr
         read_region_s3_q <= read_decode_q.region;
       end
 
-      if (read_s3_q) begin
+      if (read_s3_q && read_region_s3_q != REGION_LOOH) begin
         rvalid_q <= 1'b1;
         rdata_q  <= read_region_s3_q < REGION_TTI ? region_data_q[read_region_s3_q] : '0;
+      end else if (looh_read_done) begin
+        rvalid_q <= 1'b1;
+        rdata_q  <= looh_csr_rsp_rdata;
       end else if (s_axil_rready) begin
         rvalid_q <= 1'b0;
+      end
+    end
+  end
+
+  // LO OVERHEAD WINDOW
+  // am_looh takes one request at a time and answers it within a few cycles. A write that meets
+  // a read goes first, and the read waits for the bus.
+  assign looh_bus_busy   = looh_write_busy_q || looh_read_busy_q;
+  assign looh_issue_read = looh_read_pending_q && !looh_bus_busy && !write_looh;
+  assign looh_write_done = looh_write_busy_q && looh_csr_rsp_valid;
+  assign looh_read_done  = looh_read_busy_q && looh_csr_rsp_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      looh_write_busy_q <= 1'b0;
+      looh_read_pending_q <= 1'b0;
+      looh_read_busy_q <= 1'b0;
+      looh_read_addr_q <= '0;
+      csr_looh_req_valid <= 1'b0;
+      csr_looh_req <= '0;
+    end else begin
+      csr_looh_req_valid <= write_looh || looh_issue_read;
+      if (write_looh) begin
+        csr_looh_req.write <= 1'b1;
+        csr_looh_req.addr  <= aw_addr_q[LOOH_ADDR_W+1:2];
+        csr_looh_req.wdata <= w_data_q;
+      end else if (looh_issue_read) begin
+        csr_looh_req.write <= 1'b0;
+        csr_looh_req.addr  <= looh_read_addr_q;
+        csr_looh_req.wdata <= '0;
+      end
+
+      if (write_looh) begin
+        looh_write_busy_q <= 1'b1;
+      end else if (looh_write_done) begin
+        looh_write_busy_q <= 1'b0;
+      end
+
+      if (looh_read_start) begin
+        looh_read_pending_q <= 1'b1;
+        looh_read_addr_q <= ar_addr_q[LOOH_ADDR_W+1:2];
+      end else if (looh_issue_read) begin
+        looh_read_pending_q <= 1'b0;
+      end
+
+      if (looh_issue_read) begin
+        looh_read_busy_q <= 1'b1;
+      end else if (looh_read_done) begin
+        looh_read_busy_q <= 1'b0;
       end
     end
   end
