@@ -93,7 +93,10 @@ First review
      - major
      - A valid bitmap per bank in flops, cleared at the flip and at reset.
        State rows initialised on context enable.
-     - Not written: the counters are in flops for now, and am_looh, whose state is in SRAM, is not built.
+     - test-looh-r10 (every LO counter reads zero after reset from random RAM
+       contents, a BIP-8 job in the strobe cycle counts in the new interval,
+       a re-enabled context starts clean), test-looh-errors (counts over
+       intervals). The counters of am_csr are still in flops.
    * - R11
      - Picking the largest lag of 80 contexts and feeding back the decrement
        takes about 7 ns. A naive pipeline underflows or caps a context below an
@@ -106,8 +109,11 @@ First review
      - The overhead engine needs about 13 macros before job queues and about 20
        with them, not 8 to 10.
      - major
-     - Memory table corrected. Job queues sized for aligned frames.
-     - Not written: am_looh is not built.
+     - Memory table corrected (19 macros in am_looh). Job queues of 256 jobs,
+       sized for every context's frames aligned on all six taps.
+     - test-looh-r12 (80 contexts aligned on the three outer taps and on the
+       three inner job inputs, no overflow, every context counted every
+       frame). No synthesis report of the memory count has been run.
 
 Second review
 -------------

@@ -732,7 +732,7 @@ am_looh            job queues, 6 x 256 jobs                 6 x 256x256
 =================  ======================================  =======================
 
 The prepared transmit overhead of am_looh (per context the TTI byte of 7
-levels, BDI and a 4-bit BEI accumulator per level, 7,280 bits) is in flops.
+levels, BDI and a 5-bit BEI account per level, 7,840 bits) is in flops.
 The transmit tap reads it combinationally in the cycle its word arrives from
 the ingress buffer, the engine and the tap both update the BEI accumulators in
 one cycle, and the buffer read rate leaves no guaranteed free cycle for a

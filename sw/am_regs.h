@@ -25,7 +25,9 @@
 #define AM_IRQ_LTX_FIFO(p)          (1u << (13 + (p)))
 #define AM_IRQ_TABLE_SWITCH         (1u << 15)
 #define AM_IRQ_PM_TICK              (1u << 16)
-#define AM_IRQ_ALL                  0x0001FFFFu
+#define AM_IRQ_LO_DEFECT            (1u << 19)
+#define AM_IRQ_LO_QUEUE_OVERFLOW    (1u << 20)
+#define AM_IRQ_ALL                  0x0019FFFFu
 
 #define AM_TABLE_CTRL               0x0020u
 #define AM_TABLE_CTRL_SWITCH        (1u << 0)
@@ -169,6 +171,42 @@ enum am_ctx_counter {
   AM_CNT_EGR_OVERFLOW = 1,
   AM_CNT_CTX_JC_ERRORS = 2,
   AM_CNT_EGR_UNDERFLOW = 3
+};
+
+/* LO OVERHEAD ENGINE, level l: 0 PM, 1..6 TCM1..TCM6 */
+#define AM_LOOH_CFG                 0x8000u  /* bits 2:0 PERSIST_FRAMES */
+#define AM_LOOH_ERR                 0x8004u  /* W1C, bit t: job queue t overflowed */
+#define AM_LOOH_BANK                0x8008u
+#define AM_LOOH_TTI_SEL             0x8010u
+#define AM_LOOH_TTI_DATA            0x8014u
+#define AM_LOOH_CAP_SEL             0x8020u
+#define AM_LOOH_CAP_STATUS          0x8024u
+#define AM_LOOH_CAP_DATA(w)         (0x8040u + 4u * (w))
+#define AM_LOOH_CTX_CFG(c)          (0x8400u + 4u * (c))
+#define AM_LOOH_CTX_STATUS(c, p, k) (0x8800u + 16u * (c) + 8u * (p) + 4u * (k))
+#define AM_LOOH_BIP_SNAP(c, p, l)   (0x9000u + 128u * (c) + 64u * (p) + 4u * (l))
+#define AM_LOOH_BEI_SNAP(c, p, l)   (0x9020u + 128u * (c) + 64u * (p) + 4u * (l))
+
+#define AM_LOOH_TTI_SEL_VALUE(c, l, expected, w) \
+  ((uint32_t)(c) | ((uint32_t)(l) << 8) | ((uint32_t)(expected) << 12) | ((uint32_t)(w) << 16))
+#define AM_LOOH_CAP_SEL_VALUE(c, p, l) \
+  ((uint32_t)(c) | ((uint32_t)(p) << 8) | ((uint32_t)(l) << 16))
+
+#define AM_LOOH_CTX_ENABLE          (1u << 0)
+#define AM_LOOH_CTX_MODE(l, m)      ((uint32_t)(m) << (2u + 2u * (l)))  /* 0 transparent, 1 source, 2 sink, 3 both */
+#define AM_LOOH_CTX_TIM_ENABLE(l)   (1u << (16u + (l)))
+#define AM_LOOH_CTX_TX_MAINT(m)     ((uint32_t)(m) << 24)  /* 0 none, 1 AIS, 2 OCI, 3 LCK */
+#define AM_LOOH_CTX_EGR_MAINT(m)    ((uint32_t)(m) << 26)
+
+enum am_looh_defect {
+  AM_LOOH_BIAE = 1u << 0,
+  AM_LOOH_IAE = 1u << 1,
+  AM_LOOH_LTC = 1u << 2,
+  AM_LOOH_LCK = 1u << 3,
+  AM_LOOH_OCI = 1u << 4,
+  AM_LOOH_AIS = 1u << 5,
+  AM_LOOH_BDI = 1u << 6,
+  AM_LOOH_TIM = 1u << 7
 };
 
 #define AM_SLOTS                    80
