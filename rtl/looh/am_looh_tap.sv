@@ -102,6 +102,7 @@ module am_looh_tap
   logic [CTX_W-1:0] s1_ctx_q;
   logic [FRAME_WORD_W-1:0] s1_index_q;
   logic s1_sf_q;
+  logic s1_first_q;
   logic [WORD_BITS-1:0] s1_data_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -110,6 +111,7 @@ module am_looh_tap
       s1_ctx_q   <= '0;
       s1_index_q <= '0;
       s1_sf_q    <= 1'b0;
+      s1_first_q <= 1'b0;
       s1_data_q  <= '0;
     end else begin
       s1_valid_q <= src_tap_valid && synced;
@@ -117,6 +119,7 @@ module am_looh_tap
         s1_ctx_q   <= ctx;
         s1_index_q <= word_index;
         s1_sf_q    <= src_tap_ctx_sf[ctx];
+        s1_first_q <= !synced_q[ctx];
         s1_data_q  <= data_out;
       end
     end
@@ -156,6 +159,7 @@ module am_looh_tap
   logic [CTX_W-1:0] s2_ctx_q;
   logic [FRAME_WORD_W-1:0] s2_index_q;
   logic s2_sf_q;
+  logic s2_first_q;
   logic [7:0] s2_fold_q;
   logic [LANE_BITS-1:0] s2_lane_q;
 
@@ -165,6 +169,7 @@ module am_looh_tap
       s2_ctx_q   <= '0;
       s2_index_q <= '0;
       s2_sf_q    <= 1'b0;
+      s2_first_q <= 1'b0;
       s2_fold_q  <= '0;
       s2_lane_q  <= '0;
     end else begin
@@ -173,6 +178,7 @@ module am_looh_tap
         s2_ctx_q <= s1_ctx_q;
         s2_index_q <= s1_index_q;
         s2_sf_q <= s1_sf_q;
+        s2_first_q <= s1_first_q;
         s2_fold_q <= bip_fold;
         s2_lane_q  <= lane2_row ? s1_data_q[WORD_BITS-1-2*LANE_BITS-:LANE_BITS]
                                 : s1_data_q[WORD_BITS-1-:LANE_BITS];
@@ -209,8 +215,9 @@ module am_looh_tap
       acc_q[s2_ctx_q] <= acc_next;
       frame_ok_q[s2_ctx_q] <= frame_ok_next;
       mfas_q[s2_ctx_q] <= frame_mfas;
+      // The first frame after a context is enabled has no previous frame to judge against
       if (first_word) begin
-        prev_ok_q[s2_ctx_q]  <= complete_q[s2_ctx_q];
+        prev_ok_q[s2_ctx_q]  <= complete_q[s2_ctx_q] && !s2_first_q;
         complete_q[s2_ctx_q] <= 1'b0;
       end
       if (s2_index_q == WORD_LAST) begin
