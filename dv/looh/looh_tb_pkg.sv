@@ -69,6 +69,7 @@ package looh_tb_pkg;
 
     // Monitor state
     logic [7:0] last_bip[MAX_CTX][PORTS];
+    logic [7:0] source_bip[MAX_CTX][PORTS];  // far-end BIP-8 of its last frame, before line errors
     bit have_last[MAX_CTX][PORTS];
     longint expect_bip[MAX_CTX][PORTS][LEVELS];
     longint expect_bei[MAX_CTX][PORTS][LEVELS];
@@ -142,12 +143,13 @@ package looh_tb_pkg;
       logic [7:0] bip_carried;
       for (int w = 0; w < WORDS; w++) words[w] = random_word();
       words[0][255-:64] = {FAS_PATTERN, mfas[c], 24'h000000, words[0][199:192]};
-      bip_carried = have_last[c][p] ? last_bip[c][p] : 8'h00;
+      bip_carried = have_last[c][p] ? source_bip[c][p] : 8'h00;
       for (int l = 0; l < LEVELS; l++) begin
         words[ROW2][255-128-8*l-:8] = tti_sent[c][p][l][mfas[c][5:0]];
         words[ROW3][255-8*l-:8] = bip_carried ^ bip_xor[c][p][l];
         words[ROW4][255-128-8*l-:8] = status_byte[c][p][l];
       end
+      source_bip[c][p] = frame_bip(words);
       for (int n = 0; n < flip_bits[c][p]; n++) begin
         int w = 1 + ($urandom() % (WORDS - 1));
         int b = $urandom() % 192;
