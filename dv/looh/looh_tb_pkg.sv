@@ -268,6 +268,23 @@ package looh_tb_pkg;
       tx_frames[c]++;
     endfunction
 
+    // Backward BDI of a transmitted frame, from the defects declared on the selected port by the
+    // frames received before it
+    function void check_tx_bdi(int c);
+      int p = int'(sel_port[c]);
+      for (int l = 0; l < LEVELS; l++) begin
+        if (mode[c][l] == 2'd3) begin
+          logic [7:0] d = declared[c][p][l];
+          bit want = d[D_AIS] || d[D_OCI] || d[D_LCK] || d[D_LTC] || d[D_TIM];
+          checks++;
+          if (byte_of(tx_out[c][ROW4], 16 + l) != {4'd0, want, 3'b001}) begin
+            fail($sformatf("tx ctx %0d level %0d status byte %h, expected BDI %0d", c, l,
+                           byte_of(tx_out[c][ROW4], 16 + l), want));
+          end
+        end
+      end
+    endfunction
+
     function logic [63:0] expected_defects(int c, int p);
       logic [63:0] want = '0;
       for (int l = 0; l < LEVELS; l++) want[8*l+:8] = declared[c][p][l];

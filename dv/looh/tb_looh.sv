@@ -96,6 +96,7 @@ module tb_looh;
   bit drive_tx;
   bit check_tx;
   bit drive_inner_jobs;
+  bit check_bdi;
 
   // ROUNDS
   // One frame of every context in [first, first + count) on both receive taps and the transmit
@@ -159,6 +160,7 @@ module tb_looh;
       amp_looh_rx_job_valid <= '0;
       amp_looh_tx_job_valid <= 1'b0;
       for (int c = round_first; c < round_first + round_count; c++) begin
+        if (drive_tx && check_bdi) m.check_tx_bdi(c);
         for (int p = 0; p < PORTS; p++) m.receive(c, p, rx_frames[c][p]);
         if (drive_tx && check_tx) m.check_tx(c);
         m.mfas[c]++;
@@ -378,6 +380,7 @@ module tb_looh;
     check_tx = 1'b0;
     setup(4, 2'd3, '1);
     for (int r = 0; r < 2; r++) run_round(0, nctx);
+    check_bdi = 1'b1;
 
     // Each defect held for 6 frames and removed, checked after every frame on every context
     for (int d = 0; d < 7; d++) begin
@@ -417,6 +420,9 @@ module tb_looh;
 
     // TTI capture of context 2, port 1, PM
     reg_write(R_CAP_SEL, {13'd0, 3'd0, 7'd0, 1'b1, 1'b0, 7'd2});
+    reg_read(R_CAP_SEL, v);
+    m.checks++;
+    if (v !== 32'h0000_0102) m.fail($sformatf("CAP_SEL reads %h", v));
     for (int f = 0; f < 64; f++) run_round(0, nctx);
     reg_read(R_CAP_STATUS, v);
     m.checks++;
@@ -432,6 +438,7 @@ module tb_looh;
     $display("RESULT TTI of context 2 port 1 PM captured");
 
     // OCI toward the line and LCK toward egress by command
+    check_bdi = 1'b0;
     set_ctx(1, 1'b1, 2'd3, '1, 2'd2, 2'd3);
     run_round(0, nctx);
     run_round(0, nctx);
@@ -566,6 +573,7 @@ module tb_looh;
   initial begin
     m = new();
     drive_inner_jobs = 1'b0;
+    check_bdi = 1'b0;
     if (!$value$plusargs("test=%s", test)) test = "clean";
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
