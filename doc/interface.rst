@@ -310,9 +310,11 @@ LO overhead registers
 ~~~~~~~~~~~~~~~~~~~~~
 
 The LO overhead engine has the window 0x8000 to 0xBFFF. A read in this window
-returns its data within 8 rising edges after its address handshake, and a write
-is answered within 8 edges after both its handshakes. Unmapped addresses in the
-window read as 0.
+returns its data within 24 rising edges after its address handshake, and a
+write is answered within 16 edges after both its handshakes. A read and a write
+to the window are served one after the other, the write first when both are
+ready in one cycle. Unmapped addresses in the window read as 0, and writes to
+them are ignored with OKAY.
 
 =========================  ==========  ======  ================================================
 Address                    Name        Access  Fields
