@@ -65,6 +65,7 @@ package looh_tb_pkg;
     logic [1:0] mode[MAX_CTX][LEVELS];
     logic [LEVELS-1:0] tim_enable[MAX_CTX];
     bit sel_port[MAX_CTX];
+    bit ctx_sf[MAX_CTX][PORTS];  // server failure of a context copy, from the demapper
     logic [7:0] mfas[MAX_CTX];
 
     // Monitor state
@@ -104,6 +105,7 @@ package looh_tb_pkg;
     function void init_ctx(int c);
       mfas[c] = 8'($urandom());
       sel_port[c] = 1'b0;
+      ctx_sf[c] = '{1'b0, 1'b0};
       for (int l = 0; l < LEVELS; l++) begin
         for (int k = 0; k < 64; k++) tti_tx[c][l][k] = 8'($urandom());
         for (int k = 0; k < 32; k++) tti_expected[c][l][k] = 8'($urandom());
@@ -168,6 +170,13 @@ package looh_tb_pkg;
       int k;
       frame_mfas = byte_of(words[0], 3);
       k = int'(frame_mfas[5:0]);
+
+      // A frame of a failed copy is not monitored, and the frame after it is not judged for BIP-8
+      if (ctx_sf[c][p]) begin
+        tti_run[c][p] = 1'b0;
+        have_last[c][p] = 1'b0;
+        return;
+      end
 
       if (k < 32) begin
         bit start = k == 0;
@@ -275,7 +284,7 @@ package looh_tb_pkg;
       for (int l = 0; l < LEVELS; l++) begin
         if (mode[c][l] == 2'd3) begin
           logic [7:0] d = declared[c][p][l];
-          bit want = d[D_AIS] || d[D_OCI] || d[D_LCK] || d[D_LTC] || d[D_TIM];
+          bit want = d[D_AIS] || d[D_OCI] || d[D_LCK] || d[D_LTC] || d[D_TIM] || ctx_sf[c][p];
           checks++;
           if (byte_of(tx_out[c][ROW4], 16 + l) != {4'd0, want, 3'b001}) begin
             fail($sformatf("tx ctx %0d level %0d status byte %h, expected BDI %0d", c, l,

@@ -39,6 +39,10 @@ module tb_looh;
   logic pace_looh_tuser = 1'b0;
   logic [WORD_BITS-1:0] egr_tdata;
   logic egr_tvalid;
+  logic egr_tready = 1'b1;
+  bit egress_stalls;
+
+  always @(posedge clk) egr_tready <= !egress_stalls || ($urandom() % 3 != 0);
   logic [CTX_W-1:0] egr_tdest;
   logic egr_tuser;
   logic [CONTEXTS-1:0] snc_looh_sel_port = '0;
@@ -77,7 +81,7 @@ module tb_looh;
       .pace_looh_tuser       (pace_looh_tuser),
       .egr_tdata             (egr_tdata),
       .egr_tvalid            (egr_tvalid),
-      .egr_tready            (1'b1),
+      .egr_tready            (egr_tready),
       .egr_tdest             (egr_tdest),
       .egr_tuser             (egr_tuser),
       .snc_looh_sel_port     (snc_looh_sel_port),
@@ -121,7 +125,10 @@ module tb_looh;
       int drive_word;
       wait (round_req);
       for (int c = round_first; c < round_first + round_count; c++) begin
-        for (int p = 0; p < PORTS; p++) m.build_rx_frame(c, p, rx_frames[c][p]);
+        for (int p = 0; p < PORTS; p++) begin
+          m.build_rx_frame(c, p, rx_frames[c][p]);
+          gdm_looh_ctx_sf[p][c] = m.ctx_sf[c][p];
+        end
         m.build_tx_frame(c);
       end
       drive_ctx = 0;
@@ -280,22 +287,24 @@ module tb_looh;
     int bad = 0;
     for (int w = 0; w < WORDS; w++) in[w] = random_word();
     in[0][255-:64] = {FAS_PATTERN, 8'h21, 32'h0};
+    // Both sides act on the falling edge, where the handshake of the next rising edge is stable
     fork
       begin
         for (int w = 0; w < WORDS; w++) begin
-          @(posedge clk);
-          pace_looh_tvalid <= 1'b1;
-          pace_looh_tdata  <= in[w];
-          pace_looh_tdest  <= CTX_W'(c);
-          pace_looh_tuser  <= w == 0;
+          @(negedge clk);
+          pace_looh_tvalid = 1'b1;
+          pace_looh_tdata  = in[w];
+          pace_looh_tdest  = CTX_W'(c);
+          pace_looh_tuser  = w == 0;
+          while (!looh_pace_tready) @(negedge clk);
         end
-        @(posedge clk);
-        pace_looh_tvalid <= 1'b0;
+        @(negedge clk);
+        pace_looh_tvalid = 1'b0;
       end
       begin
         while (got < WORDS) begin
-          @(posedge clk);
-          if (egr_tvalid) begin
+          @(negedge clk);
+          if (egr_tvalid && egr_tready) begin
             if (egr_tdata !== m.egress_word(c, got, in[got], ais, pattern)) bad++;
             got++;
           end
@@ -417,6 +426,19 @@ module tb_looh;
     for (int f = 0; f < 70; f++) run_round(0, nctx);
     check_status(0, nctx);
     $display("RESULT defect TIM on context 0 port 0 level 2 declared and cleared");
+
+    // Server failure of the selected copy of context 2: not monitored, BDI back, AIS to egress
+    egress_stalls = 1'b1;
+    m.ctx_sf[2][0] = 1'b1;
+    for (int f = 0; f < 3; f++) run_round(0, nctx);
+    check_status(0, nctx);
+    check_egress(2, 1'b1, 8'h00);
+    m.ctx_sf[2][0] = 1'b0;
+    for (int f = 0; f < 3; f++) run_round(0, nctx);
+    check_status(0, nctx);
+    check_egress(2, 1'b0, 8'h00);
+    egress_stalls = 1'b0;
+    $display("RESULT server failure of the selected copy of context 2, with egress stalls");
 
     // TTI capture of context 2, port 1, PM
     reg_write(R_CAP_SEL, {13'd0, 3'd0, 7'd0, 1'b1, 1'b0, 7'd2});
