@@ -381,19 +381,20 @@ LO overhead behaviour
 ~~~~~~~~~~~~~~~~~~~~~
 
 These rules hold for every enabled context, seen at the line and egress ports.
-They apply from the first frame start of the context after ENABLE.
+They apply from the first frame start of the context after ENABLE. The
+selected port of a context is the one that EGR_SEL names.
 
 Toward the line, every level in source or both mode has, in each LO frame:
 
 * row 2 byte l (word 119, byte 16+l) equal to byte MFAS mod 64 of the level's
-  transmit TTI, where MFAS is the frame's own MFAS. The first frame after
-  ENABLE may carry 0.
+  transmit TTI, where MFAS is the frame's own MFAS.
 * row 3 byte l (word 239, byte l) equal to the BIP-8 over columns 8 to 3,824
   of the previous frame as sent.
 * row 4 byte l (word 358, byte 16+l) equal to BEI[7:4], BDI[3] and STAT 001.
 
-Levels in transparent or sink mode, and every other byte of the frame, pass
-unchanged. TX_MAINT replaces every byte of the frame with the pattern (0xFF,
+The first frame after ENABLE carries 0 in row 2 and an undefined value in
+row 3. Levels in transparent or sink mode, and every other byte of the frame,
+pass unchanged. TX_MAINT replaces every byte of the frame with the pattern (0xFF,
 0x66 or 0x55) except row 1 columns 1 to 7.
 
 Toward egress:

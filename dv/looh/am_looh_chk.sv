@@ -45,7 +45,13 @@ module am_looh_chk
   // EGRESS HANDSHAKE
   a_egress_hold :
   assert property (@(posedge clk) disable iff (!rst_n) egr_tvalid && !egr_tready
-                   |=> egr_tvalid && $stable(egr_tdata) && $stable(egr_tdest) && $stable(egr_tuser))
+                   |=> egr_tvalid && $stable(
+      egr_tdata
+  ) && $stable(
+      egr_tdest
+  ) && $stable(
+      egr_tuser
+  ))
   else $error("egress word changed while stalled");
 
 endmodule

@@ -44,8 +44,9 @@ package looh_tb_pkg;
   endfunction
 
   function automatic logic [255:0] random_word();
-    return {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
-            $urandom()};
+    return {
+      $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()
+    };
   endfunction
 
   class looh_model;
@@ -130,11 +131,11 @@ package looh_tb_pkg;
       for (int p = 0; p < PORTS; p++) begin
         for (int l = 0; l < LEVELS; l++) begin
           declared[c][p][l] = '0;
-          tim_raw[c][p][l] = 1'b0;
+          tim_raw[c][p][l]  = 1'b0;
           tti_diff[c][p][l] = 1'b0;
           for (int d = 0; d < 8; d++) persist_count[c][p][l][d] = 0;
         end
-        tti_run[c][p] = 1'b0;
+        tti_run[c][p]   = 1'b0;
         have_last[c][p] = 1'b0;
       end
       tx_frames[c] = 0;
@@ -173,7 +174,7 @@ package looh_tb_pkg;
 
       // A frame of a failed copy is not monitored, and the frame after it is not judged for BIP-8
       if (ctx_sf[c][p]) begin
-        tti_run[c][p] = 1'b0;
+        tti_run[c][p]   = 1'b0;
         have_last[c][p] = 1'b0;
         return;
       end
@@ -187,14 +188,15 @@ package looh_tb_pkg;
           else if (cont) tti_diff[c][p][l] = tti_diff[c][p][l] || differs;
           if ((start || cont) && k == 31 && is_sink(c, l)) tim_raw[c][p][l] = tti_diff[c][p][l];
         end
-        tti_run[c][p] = (start || cont) && k != 31;
+        tti_run[c][p]  = (start || cont) && k != 31;
         tti_last[c][p] = k;
       end
 
       for (int l = 0; l < LEVELS; l++) begin
         logic [7:0] d = declared[c][p][l];
-        if (is_sink(c, l) && have_last[c][p] && !(d[D_IAE] || d[D_AIS] || d[D_OCI] || d[D_LCK]))
-        begin
+        if (is_sink(
+                c, l
+            ) && have_last[c][p] && !(d[D_IAE] || d[D_AIS] || d[D_OCI] || d[D_LCK])) begin
           int e = popcount(byte_of(words[ROW3], l) ^ last_bip[c][p]);
           expect_bip[c][p][l] += e;
           if (p == int'(sel_port[c]) && mode[c][l] == 2'd3) sent_errors_sel[c][l] += e;
@@ -232,7 +234,7 @@ package looh_tb_pkg;
           end
         end
       end
-      last_bip[c][p] = frame_bip(words);
+      last_bip[c][p]  = frame_bip(words);
       have_last[c][p] = 1'b1;
     endfunction
 
@@ -241,22 +243,37 @@ package looh_tb_pkg;
       frame_t out;
       logic [7:0] m;
       out = tx_out[c];
-      m = byte_of(out[0], 3);
+      m   = byte_of(out[0], 3);
       for (int l = 0; l < LEVELS; l++) begin
         if (is_source(c, l)) begin
           logic [7:0] s = byte_of(out[ROW4], 16 + l);
           if (tx_frames[c] >= 2) begin
             checks++;
             if (byte_of(out[ROW2], 16 + l) != tti_tx[c][l][m[5:0]]) begin
-              fail($sformatf("tx ctx %0d level %0d TTI byte %0d: %h, expected %h", c, l, m[5:0],
-                             byte_of(out[ROW2], 16 + l), tti_tx[c][l][m[5:0]]));
+              fail($sformatf(
+                   "tx ctx %0d level %0d TTI byte %0d: %h, expected %h",
+                   c,
+                   l,
+                   m[5:0],
+                   byte_of(
+                       out[ROW2], 16 + l
+                   ),
+                   tti_tx[c][l][m[5:0]]
+                   ));
             end
           end
           if (tx_frames[c] >= 1) begin
             checks++;
             if (byte_of(out[ROW3], l) != tx_prev_bip[c]) begin
-              fail($sformatf("tx ctx %0d level %0d BIP-8 %h, expected %h", c, l,
-                             byte_of(out[ROW3], l), tx_prev_bip[c]));
+              fail($sformatf(
+                   "tx ctx %0d level %0d BIP-8 %h, expected %h",
+                   c,
+                   l,
+                   byte_of(
+                       out[ROW3], l
+                   ),
+                   tx_prev_bip[c]
+                   ));
             end
           end
           checks++;
@@ -266,9 +283,19 @@ package looh_tb_pkg;
           bei_sent[c][l] += s[7:4];
         end else begin
           checks++;
-          if (byte_of(out[ROW2], 16 + l) != byte_of(tx_in[c][ROW2], 16 + l)
-              || byte_of(out[ROW3], l) != byte_of(tx_in[c][ROW3], l)
-              || byte_of(out[ROW4], 16 + l) != byte_of(tx_in[c][ROW4], 16 + l)) begin
+          if (byte_of(
+                  out[ROW2], 16 + l
+              ) != byte_of(
+                  tx_in[c][ROW2], 16 + l
+              ) || byte_of(
+                  out[ROW3], l
+              ) != byte_of(
+                  tx_in[c][ROW3], l
+              ) || byte_of(
+                  out[ROW4], 16 + l
+              ) != byte_of(
+                  tx_in[c][ROW4], 16 + l
+              )) begin
             fail($sformatf("tx ctx %0d level %0d is not a source but was rewritten", c, l));
           end
         end
@@ -287,8 +314,15 @@ package looh_tb_pkg;
           bit want = d[D_AIS] || d[D_OCI] || d[D_LCK] || d[D_LTC] || d[D_TIM] || ctx_sf[c][p];
           checks++;
           if (byte_of(tx_out[c][ROW4], 16 + l) != {4'd0, want, 3'b001}) begin
-            fail($sformatf("tx ctx %0d level %0d status byte %h, expected BDI %0d", c, l,
-                           byte_of(tx_out[c][ROW4], 16 + l), want));
+            fail($sformatf(
+                 "tx ctx %0d level %0d status byte %h, expected BDI %0d",
+                 c,
+                 l,
+                 byte_of(
+                     tx_out[c][ROW4], 16 + l
+                 ),
+                 want
+                 ));
           end
         end
       end
@@ -302,17 +336,18 @@ package looh_tb_pkg;
 
     function am_looh_sf_t expected_sf(int c, int p);
       am_looh_sf_t sf;
-      sf.pm_sf = is_sink(c, 0) && (declared[c][p][0][D_AIS] || declared[c][p][0][D_OCI]
-          || declared[c][p][0][D_LCK] || declared[c][p][0][D_TIM]);
+      sf.pm_sf = is_sink(c, 0) && (declared[c][p][0][D_AIS] || declared[c][p][0][D_OCI] ||
+                                   declared[c][p][0][D_LCK] || declared[c][p][0][D_TIM]);
       for (int l = 1; l < LEVELS; l++) begin
-        sf.tcm_tsf[l-1] = is_sink(c, l) && (declared[c][p][l][D_AIS] || declared[c][p][l][D_OCI]
-            || declared[c][p][l][D_LCK] || declared[c][p][l][D_LTC]);
+        sf.tcm_tsf[l-1] = is_sink(c, l) && (declared[c][p][l][D_AIS] || declared[c][p][l][D_OCI] ||
+                                            declared[c][p][l][D_LCK] || declared[c][p][l][D_LTC]);
       end
       return sf;
     endfunction
 
     // Egress word w of context c, given what entered the stage
-    function logic [255:0] egress_word(int c, int w, logic [255:0] in, bit ais, logic [7:0] pattern);
+    function logic [255:0] egress_word(int c, int w, logic [255:0] in, bit ais,
+                                       logic [7:0] pattern);
       logic [255:0] want = in;
       if (ais || pattern != 0) begin
         want = {32{ais ? 8'hFF : pattern}};

@@ -112,7 +112,7 @@ module tb_looh;
   task automatic run_round(int first, int count);
     round_first = first;
     round_count = count;
-    round_req = 1'b1;
+    round_req   = 1'b1;
     wait (!round_req);
   endtask
 
@@ -131,7 +131,7 @@ module tb_looh;
         end
         m.build_tx_frame(c);
       end
-      drive_ctx = 0;
+      drive_ctx  = 0;
       drive_word = 0;
       for (int w = 0; w < WORDS; w++) begin
         for (int c = round_first; c < round_first + round_count; c++) begin
@@ -189,7 +189,8 @@ module tb_looh;
       @(posedge clk);
       wait_cycles++;
     end
-    if (wait_cycles > 6) m.fail($sformatf("register access to %h took %0d cycles", addr, wait_cycles));
+    if (wait_cycles > 6)
+      m.fail($sformatf("register access to %h took %0d cycles", addr, wait_cycles));
     rdata = looh_csr_rsp_rdata;
   endtask
 
@@ -218,13 +219,19 @@ module tb_looh;
     for (int l = 0; l < LEVELS; l++) begin
       reg_write(R_TTI_SEL, {12'd0, 4'd0, 3'd0, 1'b0, 1'b0, 3'(l), 1'b0, 7'(c)});
       for (int w = 0; w < 16; w++) begin
-        reg_write(R_TTI_DATA, {m.tti_tx[c][l][4*w], m.tti_tx[c][l][4*w+1], m.tti_tx[c][l][4*w+2],
-                               m.tti_tx[c][l][4*w+3]});
+        reg_write(
+            R_TTI_DATA, {
+            m.tti_tx[c][l][4*w], m.tti_tx[c][l][4*w+1], m.tti_tx[c][l][4*w+2], m.tti_tx[c][l][4*w+3]
+            });
       end
       reg_write(R_TTI_SEL, {12'd0, 4'd0, 3'd0, 1'b1, 1'b0, 3'(l), 1'b0, 7'(c)});
       for (int w = 0; w < 8; w++) begin
-        reg_write(R_TTI_DATA, {m.tti_expected[c][l][4*w], m.tti_expected[c][l][4*w+1],
-                               m.tti_expected[c][l][4*w+2], m.tti_expected[c][l][4*w+3]});
+        reg_write(R_TTI_DATA, {
+                  m.tti_expected[c][l][4*w],
+                  m.tti_expected[c][l][4*w+1],
+                  m.tti_expected[c][l][4*w+2],
+                  m.tti_expected[c][l][4*w+3]
+                  });
       end
     end
   endtask
@@ -248,8 +255,15 @@ module tb_looh;
           reg_read(R_COUNT + 32 * c + 16 * p + 8 * int'(bei) + l, v);
           m.checks++;
           if (longint'(v) != want) begin
-            m.fail($sformatf("ctx %0d port %0d level %0d %s count %0d, expected %0d", c, p, l,
-                             bei ? "BEI" : "BIP-8", v, want));
+            m.fail($sformatf(
+                   "ctx %0d port %0d level %0d %s count %0d, expected %0d",
+                   c,
+                   p,
+                   l,
+                   bei ? "BEI" : "BIP-8",
+                   v,
+                   want
+                   ));
           end
           if (bei) m.expect_bei[c][p][l] = 0;
           else m.expect_bip[c][p][l] = 0;
@@ -269,12 +283,19 @@ module tb_looh;
         got = {8'd0, v1[23:0], v0};
         m.checks += 2;
         if (got !== m.expected_defects(c, p)) begin
-          m.fail($sformatf("ctx %0d port %0d defects %h, expected %h", c, p, got,
-                           m.expected_defects(c, p)));
+          m.fail($sformatf(
+                 "ctx %0d port %0d defects %h, expected %h", c, p, got, m.expected_defects(c, p)));
         end
         if (looh_snc_sf[p][c] !== m.expected_sf(c, p)) begin
-          m.fail($sformatf("ctx %0d port %0d signal fail %b, expected %b", c, p, looh_snc_sf[p][c],
-                           m.expected_sf(c, p)));
+          m.fail($sformatf(
+                 "ctx %0d port %0d signal fail %b, expected %b",
+                 c,
+                 p,
+                 looh_snc_sf[p][c],
+                 m.expected_sf(
+                     c, p
+                 )
+                 ));
         end
       end
     end
@@ -312,8 +333,9 @@ module tb_looh;
       end
     join
     m.checks++;
-    if (bad != 0) m.fail($sformatf("egress ctx %0d (AIS %0d, pattern %h): %0d words differ", c, ais,
-                                   pattern, bad));
+    if (bad != 0)
+      m.fail($sformatf(
+             "egress ctx %0d (AIS %0d, pattern %h): %0d words differ", c, ais, pattern, bad));
   endtask
 
   // TESTS
@@ -368,8 +390,13 @@ module tb_looh;
       for (int l = 0; l < LEVELS; l++) begin
         m.checks++;
         if (m.bei_sent[c][l] != m.sent_errors_sel[c][l]) begin
-          m.fail($sformatf("ctx %0d level %0d sent BEI %0d, expected %0d", c, l, m.bei_sent[c][l],
-                           m.sent_errors_sel[c][l]));
+          m.fail($sformatf(
+                 "ctx %0d level %0d sent BEI %0d, expected %0d",
+                 c,
+                 l,
+                 m.bei_sent[c][l],
+                 m.sent_errors_sel[c][l]
+                 ));
         end
       end
     end
@@ -428,7 +455,7 @@ module tb_looh;
     $display("RESULT defect TIM on context 0 port 0 level 2 declared and cleared");
 
     // Server failure of the selected copy of context 2: not monitored, BDI back, AIS to egress
-    egress_stalls = 1'b1;
+    egress_stalls  = 1'b1;
     m.ctx_sf[2][0] = 1'b1;
     for (int f = 0; f < 3; f++) run_round(0, nctx);
     check_status(0, nctx);
@@ -522,13 +549,14 @@ module tb_looh;
     keep = m.expect_bip[0][0][0];
     reg_read(R_COUNT + 0, v);
     m.checks++;
-    if (v !== 0) m.fail($sformatf("BIP-8 job in the strobe cycle counted in the old interval (%0d)", v));
+    if (v !== 0)
+      m.fail($sformatf("BIP-8 job in the strobe cycle counted in the old interval (%0d)", v));
     pulse_tick();
     reg_read(R_COUNT + 0, v);
     m.checks++;
     if (longint'(v) != keep || keep == 0) begin
-      m.fail($sformatf("BIP-8 job in the strobe cycle: new interval holds %0d, expected %0d", v,
-                       keep));
+      m.fail($sformatf(
+             "BIP-8 job in the strobe cycle: new interval holds %0d, expected %0d", v, keep));
     end
     $display("RESULT BIP-8 job in the strobe cycle counted %0d in the new interval", v);
     for (int p = 0; p < PORTS; p++) begin
