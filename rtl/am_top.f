@@ -41,4 +41,14 @@ rtl/gdm/am_gdm_dec.sv
 rtl/gdm/am_gdm.sv
 rtl/snc/am_snc_eval.sv
 rtl/snc/am_snc.sv
+rtl/looh/am_looh_pkg.sv
+rtl/looh/am_looh_mem.sv
+rtl/looh/am_looh_queue.sv
+rtl/looh/am_looh_tap.sv
+rtl/looh/am_looh_level.sv
+rtl/looh/am_looh_engine.sv
+rtl/looh/am_looh_prep.sv
+rtl/looh/am_looh_egr.sv
+rtl/looh/am_looh_regs.sv
+rtl/looh/am_looh.sv
 rtl/am_top.sv

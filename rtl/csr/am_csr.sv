@@ -82,7 +82,15 @@ module am_csr
     input logic           [CONTEXTS-1:0] snc_csr_ctx_sf,
     input logic                          snc_csr_evt_valid,
     input am_snc_evt_t                   snc_csr_evt,
-    input am_snc_data_t                  snc_csr_rd_data
+    input am_snc_data_t                  snc_csr_rd_data,
+
+    // LO OVERHEAD WINDOW
+    output logic                               csr_looh_req_valid,
+    output am_looh_reg_req_t                   csr_looh_req,
+    input  logic                               looh_csr_rsp_valid,
+    input  logic             [AXIL_DATA_W-1:0] looh_csr_rsp_rdata,
+    input  logic                               looh_csr_defect_change,
+    input  logic                               looh_csr_overflow
 );
 
   // CONSTANTS
@@ -95,7 +103,7 @@ module am_csr
   localparam int unsigned SNC_SWITCHES = 4;  // context counter column of selector switches
   localparam int unsigned COUNTER_SEL_W = $clog2(CTX_COUNTERS);
   localparam int unsigned INC_W = 9;
-  localparam int unsigned IRQ_BITS = 18;
+  localparam int unsigned IRQ_BITS = 21;
   localparam int unsigned CTX_WORDS = 3;
   localparam int unsigned TTI_BYTES_PER_WORD = 4;
   localparam int unsigned REGIONS = 7;
@@ -128,15 +136,16 @@ module am_csr
   localparam logic [6:0] PW_LIVE = 7'h60;
 
   // Read regions
-  typedef enum logic [2:0] {
-    REGION_GLOBAL = 3'd0,
-    REGION_PORT   = 3'd1,
-    REGION_SLOT   = 3'd2,
-    REGION_CTX    = 3'd3,
-    REGION_COUNT  = 3'd4,
-    REGION_TTI    = 3'd5,
-    REGION_SNC    = 3'd6,
-    REGION_NONE   = 3'd7
+  typedef enum logic [3:0] {
+    REGION_GLOBAL = 4'd0,
+    REGION_PORT   = 4'd1,
+    REGION_SLOT   = 4'd2,
+    REGION_CTX    = 4'd3,
+    REGION_COUNT  = 4'd4,
+    REGION_TTI    = 4'd5,
+    REGION_SNC    = 4'd6,
+    REGION_LOOH   = 4'd7,
+    REGION_NONE   = 4'd8
   } region_e;
 
   // Decoded address
@@ -204,6 +213,8 @@ module am_csr
       d.index = addr[10:4];
       d.word  = {4'd0, addr[11], addr[3:2]};
       if (addr[10:4] < 7'(CONTEXTS)) d.region = REGION_SNC;
+    end else if (addr[15:14] == 2'b10) begin
+      d.region = REGION_LOOH;
     end
     return d;
   endfunction
@@ -250,6 +261,8 @@ module am_csr
   am_pace_evt_t pace_evt_q;
   logic snc_evt_valid_q;
   logic [CTX_W-1:0] snc_evt_ctx_q;
+  logic looh_defect_q;
+  logic looh_overflow_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -282,6 +295,8 @@ module am_csr
       pace_evt_q <= '0;
       snc_evt_valid_q <= 1'b0;
       snc_evt_ctx_q <= '0;
+      looh_defect_q <= 1'b0;
+      looh_overflow_q <= 1'b0;
     end else begin
       lrx_status_q <= {lrx_csr_status_1, lrx_csr_status_0};
       lrx_status_prev_q <= lrx_status_q;
@@ -312,6 +327,8 @@ module am_csr
       pace_evt_q <= pace_csr_evt;
       snc_evt_valid_q <= snc_csr_evt_valid;
       snc_evt_ctx_q <= snc_csr_evt.ctx;
+      looh_defect_q <= looh_csr_defect_change;
+      looh_overflow_q <= looh_csr_overflow;
     end
   end
 
@@ -330,8 +347,19 @@ module am_csr
   logic write_full;
   decode_t write_decode;
 
-  assign s_axil_awready = active_q && !aw_held_q && !bvalid_q && !tti_busy_q;
-  assign s_axil_wready = active_q && !w_held_q && !bvalid_q && !tti_busy_q;
+  logic looh_write_busy_q;
+  logic looh_write_done;
+  logic write_looh;
+  logic looh_read_start;
+  logic looh_read_pending_q;
+  logic looh_read_busy_q;
+  logic looh_read_done;
+  logic looh_issue_read;
+  logic looh_bus_busy;
+  logic [LOOH_ADDR_W+1:2] looh_read_addr_q;
+
+  assign s_axil_awready = active_q && !aw_held_q && !bvalid_q && !tti_busy_q && !looh_write_busy_q;
+  assign s_axil_wready = active_q && !w_held_q && !bvalid_q && !tti_busy_q && !looh_write_busy_q;
   assign s_axil_bvalid = bvalid_q;
   assign s_axil_bresp = bresp_q;
 
@@ -360,6 +388,7 @@ module am_csr
   assign write_global = write_exec && write_full && write_decode.region == REGION_GLOBAL;
   assign write_port = write_exec && write_full && write_decode.region == REGION_PORT;
   assign write_snc = write_exec && write_full && write_decode.region == REGION_SNC;
+  assign write_looh = write_exec && write_full && write_decode.region == REGION_LOOH;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -398,7 +427,7 @@ module am_csr
         end
       end
 
-      if ((write_exec && !write_tti) || tti_last) begin
+      if ((write_exec && !write_tti && !write_looh) || tti_last || looh_write_done) begin
         bvalid_q <= 1'b1;
         bresp_q  <= (write_slot || write_ctx) && table_refused ? RESP_SLVERR : RESP_OKAY;
       end else if (s_axil_bready) begin
@@ -475,6 +504,8 @@ module am_csr
     irq_set[15] = tx_bank_flip;
     irq_set[16] = pm_tick_q;
     irq_set[17] = snc_evt_valid_q;
+    irq_set[19] = looh_defect_q;
+    irq_set[20] = looh_overflow_q;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -751,10 +782,12 @@ module am_csr
   logic rvalid_q;
   logic [AXIL_DATA_W-1:0] rdata_q;
 
+  assign looh_read_start = read_s2_q && read_decode_q.region == REGION_LOOH;
+
   assign s_axil_arready = active_q && !ar_busy_q;
-  assign s_axil_rvalid  = rvalid_q;
-  assign s_axil_rdata   = rdata_q;
-  assign s_axil_rresp   = RESP_OKAY;
+  assign s_axil_rvalid = rvalid_q;
+  assign s_axil_rdata = rdata_q;
+  assign s_axil_rresp = RESP_OKAY;
 
   // Context counters are held in RAM, so their reads wait in stage 2 until the data returns.
   // The selector switch counters sit in the same RAM, at words 6 and 7 of the selector window.
@@ -919,12 +952,64 @@ module am_csr
         region_data_q[read_region_s3_q] <= count_data;
       end
 
-      if (read_s3_q) begin
+      if (read_s3_q && read_region_s3_q != REGION_LOOH) begin
         rvalid_q <= 1'b1;
         rdata_q  <= read_region_s3_q < REGION_TTI || read_region_s3_q == REGION_SNC ?
             region_data_q[read_region_s3_q] : '0;
+      end else if (looh_read_done) begin
+        rvalid_q <= 1'b1;
+        rdata_q  <= looh_csr_rsp_rdata;
       end else if (s_axil_rready) begin
         rvalid_q <= 1'b0;
+      end
+    end
+  end
+
+  // LO OVERHEAD WINDOW
+  // am_looh takes one request at a time and answers it within a few cycles. A write that meets
+  // a read goes first, and the read waits for the bus.
+  assign looh_bus_busy   = looh_write_busy_q || looh_read_busy_q;
+  assign looh_issue_read = looh_read_pending_q && !looh_bus_busy && !write_looh;
+  assign looh_write_done = looh_write_busy_q && looh_csr_rsp_valid;
+  assign looh_read_done  = looh_read_busy_q && looh_csr_rsp_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      looh_write_busy_q <= 1'b0;
+      looh_read_pending_q <= 1'b0;
+      looh_read_busy_q <= 1'b0;
+      looh_read_addr_q <= '0;
+      csr_looh_req_valid <= 1'b0;
+      csr_looh_req <= '0;
+    end else begin
+      csr_looh_req_valid <= write_looh || looh_issue_read;
+      if (write_looh) begin
+        csr_looh_req.write <= 1'b1;
+        csr_looh_req.addr  <= aw_addr_q[LOOH_ADDR_W+1:2];
+        csr_looh_req.wdata <= w_data_q;
+      end else if (looh_issue_read) begin
+        csr_looh_req.write <= 1'b0;
+        csr_looh_req.addr  <= looh_read_addr_q;
+        csr_looh_req.wdata <= '0;
+      end
+
+      if (write_looh) begin
+        looh_write_busy_q <= 1'b1;
+      end else if (looh_write_done) begin
+        looh_write_busy_q <= 1'b0;
+      end
+
+      if (looh_read_start) begin
+        looh_read_pending_q <= 1'b1;
+        looh_read_addr_q <= ar_addr_q[LOOH_ADDR_W+1:2];
+      end else if (looh_issue_read) begin
+        looh_read_pending_q <= 1'b0;
+      end
+
+      if (looh_issue_read) begin
+        looh_read_busy_q <= 1'b1;
+      end else if (looh_read_done) begin
+        looh_read_busy_q <= 1'b0;
       end
     end
   end
