@@ -973,20 +973,21 @@ visible anywhere.
 Counters of am_csr
 ~~~~~~~~~~~~~~~~~~
 
-The 48 port counters (3,072 bits with their snapshots) stay in flops. The four
-counters of each of the 80 contexts (20,480 bits with their snapshots) are held
-in one ``am_cnt_sram`` with 40 rows of eight 32-bit counters, two contexts to a
-row, in one 256 x 256 macro.
+The 48 port counters (3,072 bits with their snapshots) stay in flops. The five
+counters of each of the 80 contexts (25,600 bits with their snapshots) are held
+in one ``am_cnt_sram`` with 80 rows of five 32-bit counters, one context to a
+row, in 160 words of one 256 x 256 macro. A row holds as many contexts as fit
+in 256 bits, so with four counters per context it would hold two.
 
-Context events arrive faster than the RAM can take them. The five sources
-(ingress buffer, egress buffer, pacer and the JC errors of both ports) can each
-name a different context in one cycle, and the RAM retires one row every two
-cycles. Events are therefore first added to pending counts in flops, 4 bits
+Context events arrive faster than the RAM can take them. The six sources
+(ingress buffer, egress buffer, pacer, protection selectors and the JC errors
+of both ports) can each name a different context in one cycle, and the RAM
+retires one row every two cycles. Events are therefore first added to pending counts in flops, 4 bits
 per counter, in two sets named by bank. An event adds to the set of the live
 bank, or in a tick cycle to the set of the bank that becomes live.
 
 * A drain picks, round robin, a row with a non-zero pending count, takes the
-  counts of both its contexts, clears them and sends them as one increment.
+  counts of the whole row, clears them and sends them as one increment.
   Rows of the snapshot set go before rows of the live set. The drain issues
   only while ``inc_space`` is high, so the queue never overflows.
 * At ``pm_tick`` the set of the bank that becomes live is cleared, together with
@@ -997,33 +998,30 @@ bank, or in a tick cycle to the set of the bank that becomes live.
   serves the read. The drain stops while a read waits, so the queue empties and
   the read is served within a few cycles.
 
-The drain visits every row within about 160 cycles. A pending count holds up
-to 15 events, far more than one counter of one context sees in that time. A
-buffer overflow or a pacer underflow is followed by a recenter and a refill
-before the next one, and a JC error comes at most once per multiframe and
-port. Only reads of an empty egress buffer could come faster, if the pacer read
+The drain visits every row of both sets within about 320 cycles. A pending
+count holds up to 15 events, far more than one counter of one context sees in
+that time. A buffer overflow or a pacer underflow is followed by a recenter and
+a refill before the next one, a JC error comes at most once per multiframe and
+port, and the selectors visit each context once every 80 cycles. Only reads of an empty egress buffer could come faster, if the pacer read
 an empty context on most cycles. A bound checker asserts that no pending count
 wraps.
 
 Memories
 --------
 
-=================  ======================================  =======================
-user               contents                                 macros
-=================  ======================================  =======================
-am_tbuf x2         tributary data                           8 x 256x256 each
-am_fecd x2         row delay line                           banked 64x256
-am_gdm x2          payload delay line                       2 x 256x256 each
-am_csr             per-context counters, both banks         1 x 256x256 (80 words)
-am_looh            state rows, 160 x 245                    1 x 256x256
-am_looh            transmit TTI, 1280 rows of 4 bytes x 7   5 x 256x256
-                   levels
-am_looh            expected SAPI/DAPI, 640 rows of 4 bytes  3 x 256x256
-                   x 7 levels
-am_looh            counters, BIP-8 and BEI x 2 banks, 160   4 x 256x256
-                   rows of 7 x 32 bits each
-am_looh            job queues, 6 x 256 jobs                 6 x 256x256
-=================  ======================================  =======================
+=================  ================================================================  =======================
+user               contents                                                          macros
+=================  ================================================================  =======================
+am_tbuf x2         tributary data                                                    8 x 256x256 each
+am_fecd x2         row delay line                                                    banked 64x256
+am_gdm x2          payload delay line                                                2 x 256x256 each
+am_csr             per-context counters, both banks                                  1 x 256x256 (160 words)
+am_looh            state rows, 160 x 245                                             1 x 256x256
+am_looh            transmit TTI, 1280 rows of 4 bytes x 7 levels                     5 x 256x256
+am_looh            expected SAPI/DAPI, 640 rows of 4 bytes x 7 levels                3 x 256x256
+am_looh            counters, BIP-8 and BEI x 2 banks, 160 rows of 7 x 32 bits each   4 x 256x256
+am_looh            job queues, 6 x 256 jobs                                          6 x 256x256
+=================  ================================================================  =======================
 
 The prepared transmit overhead of am_looh (per context the TTI byte of 7
 levels, BDI and a 5-bit BEI account per level, 7,840 bits) is in flops.
