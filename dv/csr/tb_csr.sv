@@ -823,7 +823,8 @@ module tb_csr;
     end
   endtask
 
-  // Both contexts of one RAM row every cycle, so requests of that row follow each other
+  // Context 20 on two cycles of three and its neighbour on the third, so requests of one RAM row
+  // follow each other whether a row holds one context or two
   int unsigned forwarded = 0;
   always @(negedge clk) begin
     if (rst_n && u_dut.u_counters.u_banks.forward && u_dut.u_counters.u_banks.s1_valid_q) begin
@@ -853,7 +854,7 @@ module tb_csr;
       begin
         for (int n = 0; n < 800; n++) begin
           @(negedge clk);
-          ctx_events(20 + n % 2, 4'($urandom), $urandom_range(0, 3) == 0, n == 400);
+          ctx_events(n % 3 == 2 ? 21 : 20, 4'($urandom), $urandom_range(0, 3) == 0, n == 400);
         end
         @(negedge clk);
         quiet_events();
