@@ -120,8 +120,9 @@ The management port is AXI4-Lite with a 16-bit byte address and 32-bit data.
 The write and read channels are independent and each holds one transaction at
 a time. The address and data of a write may arrive in either order. A read
 returns its data on the third rising edge after its address handshake, except
-a read of a per-context counter (0x4000 to 0x5FFF), which waits for a RAM and
-returns its data between the 6th and the 16th rising edge.
+a read of a per-context counter (0x4000 to 0x5FFF and SNC_SWITCHES), which
+waits for a RAM and returns its data between the 6th and the 16th rising edge,
+and a read of the LO overhead window (see below).
 
 * A register is written only when all four ``wstrb`` bits are set. Otherwise
   the write is ignored with an OKAY response.
