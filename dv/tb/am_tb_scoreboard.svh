@@ -33,7 +33,7 @@ class am_tb_scoreboard;
   int unsigned fill_errors;
   int unsigned ctx_errors[CONTEXTS];
   bit lenient[CONTEXTS];  // forward jumps and frame start flags only counted
-  bit foreign_allowed[CONTEXTS];  // words of a failing line before its failure is declared
+  bit foreign_allowed[CONTEXTS];  // random words of a failing line before its failure is declared
   longint unsigned foreign_words[CONTEXTS];
   int unsigned sof_errors[CONTEXTS];
   int unsigned jumps[CONTEXTS];
@@ -176,6 +176,11 @@ class am_tb_scoreboard;
             next_seq[sink][ctx],
             data
             ));
+      after_foreign[sink][ctx] = 1;
+      return;
+    end
+    if (seq >= streams[ctx].next_seq && foreign_allowed[ctx]) begin
+      foreign_words[ctx]++;
       after_foreign[sink][ctx] = 1;
       return;
     end
