@@ -55,6 +55,10 @@ module tb_csr;
   am_tti_wr_t tti;
   logic [CONTEXTS-1:0] sel_port;
 
+  logic looh_req_valid;
+  am_looh_reg_req_t looh_req;
+  logic looh_rsp_valid = 1'b0;
+
   am_csr u_dut (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -125,8 +129,17 @@ module tb_csr;
       .tbuf_egr_csr_evt      (tbuf_egr_evt),
       .pace_csr_evt_valid    (pace_evt_valid),
       .pace_csr_evt          (pace_evt),
-      .snc_csr_ctx_sf        (ctx_sf)
+      .snc_csr_ctx_sf        (ctx_sf),
+      .csr_looh_req_valid    (looh_req_valid),
+      .csr_looh_req          (looh_req),
+      .looh_csr_rsp_valid    (looh_rsp_valid),
+      .looh_csr_rsp_rdata    (32'h0),
+      .looh_csr_defect_change(1'b0),
+      .looh_csr_overflow     (1'b0)
   );
+
+  // The LO overhead window answers every request one cycle later with zero
+  always @(posedge clk) looh_rsp_valid <= looh_req_valid;
 
   bind am_csr am_csr_chk u_chk (.*);
 

@@ -348,7 +348,9 @@ module am_csr
   assign s_axil_bvalid = bvalid_q;
   assign s_axil_bresp = bresp_q;
 
-  assign write_exec = aw_held_q && w_held_q;
+  // A write to the LO overhead window waits while a read of the window is on its bus.
+  assign write_exec = aw_held_q && w_held_q
+      && !(write_decode.region == REGION_LOOH && looh_read_busy_q);
   assign write_full = &w_strb_q;
   assign write_decode = decode_address(aw_addr_q[AXIL_ADDR_W-1:2]);
   assign tti_last = tti_busy_q && tti_byte_q == 2'(TTI_BYTES_PER_WORD - 1);
