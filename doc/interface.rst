@@ -440,7 +440,8 @@ Backward information, sent in the source of the same level:
 
 The signal fail vector toward the selectors, ``looh_snc_sf[p][c]``, carries for
 port p and context c the PM fail (AIS, OCI, LCK or TIM declared on a sink PM)
-and the TSF of each sink TCM (AIS, OCI, LCK or LTC declared).
+and the TSF of each sink TCM (AIS, OCI, LCK or LTC declared). A context whose
+ENABLE bit is clear shows no signal fail.
 
 Requests that meet
 ------------------

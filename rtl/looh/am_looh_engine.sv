@@ -498,6 +498,12 @@ module am_looh_engine
         looh_snc_sf[s_port_q][w_ctx].pm_sf   <= level_fail[LEVEL_PM];
         looh_snc_sf[s_port_q][w_ctx].tcm_tsf <= level_fail[LEVELS-1:1];
       end
+      for (int unsigned c = 0; c < CONTEXTS; c++) begin
+        if (!cfg_ctx[c].enable) begin
+          looh_snc_sf[0][c] <= '0;
+          looh_snc_sf[1][c] <= '0;
+        end
+      end
       if (cfg_clear_valid) begin
         looh_snc_sf[0][cfg_clear_ctx] <= '0;
         looh_snc_sf[1][cfg_clear_ctx] <= '0;
