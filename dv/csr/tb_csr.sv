@@ -60,6 +60,10 @@ module tb_csr;
 
   always @(posedge clk) if (snc_wr_valid) snc_last_wr <= snc_wr;
 
+  logic looh_req_valid;
+  am_looh_reg_req_t looh_req;
+  logic looh_rsp_valid = 1'b0;
+
   am_csr u_dut (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -135,8 +139,17 @@ module tb_csr;
       .snc_csr_ctx_sf        (ctx_sf),
       .snc_csr_evt_valid     (1'b0),
       .snc_csr_evt           ('0),
-      .snc_csr_rd_data       ('0)
+      .snc_csr_rd_data       ('0),
+      .csr_looh_req_valid    (looh_req_valid),
+      .csr_looh_req          (looh_req),
+      .looh_csr_rsp_valid    (looh_rsp_valid),
+      .looh_csr_rsp_rdata    (32'h0),
+      .looh_csr_defect_change(1'b0),
+      .looh_csr_overflow     (1'b0)
   );
+
+  // The LO overhead window answers every request one cycle later with zero
+  always @(posedge clk) looh_rsp_valid <= looh_req_valid;
 
   bind am_csr am_csr_chk u_chk (.*);
   bind am_cnt_sram am_cnt_sram_chk #(
