@@ -146,7 +146,7 @@ Address       Name              Access  Fields
 0x0004        VERSION           RO      0x00010000
 0x0008        CTRL              RW      bit 0 TX0_EN, bit 1 TX1_EN (reset 1, 1)
 0x0010        IRQ_STATUS        W1C     sticky event bits, see below (reset 0)
-0x0014        IRQ_MASK          RW      bits 16:0, 1 enables the bit into ``irq`` (reset 0)
+0x0014        IRQ_MASK          RW      bits 16:0 and 18, 1 enables the bit into ``irq`` (reset 0)
 0x0020        TABLE_CTRL        mixed   see below
 0x0030        GMX_CFG           RW      bits 15:0 AIS_IDLE_CYCLES (reset 4096)
 0x0040        EGR_SEL0          RW      bit c selects port 1 for context c, c = 0..31 (reset 0)
@@ -179,6 +179,7 @@ Bit     Event
 13, 14  Line transmit underrun or overrun, port 0, port 1
 15      Transmit table switch done
 16      PM tick
+18      AMP event (see the AMP registers)
 ======  ==================================================
 
 TABLE_CTRL controls the double-buffered slot and context tables.
@@ -294,6 +295,40 @@ Address              Counter of context c
 
 Egress underflows count both pacer recenters and reads of an empty egress
 buffer.
+
+AMP registers
+~~~~~~~~~~~~~
+
+=====================  ===============  ======  ==============================================
+Address                Name             Access  Fields
+=====================  ===============  ======  ==============================================
+0x7000 + 4c, c=0..79   CARRIER_STATUS   RO      carrier state of context c, see below
+0x7200 + 4c, c=0..79   SUB_JC           RO      JC in force for sub-tributary c, see below
+0x7400                 AMP_STATUS       RO      bits 4:0 carrier entries in use, bit 8 FULL
+=====================  ===============  ======  ==============================================
+
+CARRIER_STATUS reads 0 for a context that is not a carrier in either bank.
+
+=====  ============  ========================================================
+Bit    Name          Description
+=====  ============  ========================================================
+0      CARRIER       Context c holds one of the 20 carrier state entries
+1      TX_BANK       Carrier bank in force on transmit
+2      TX_ANNOUNCE   Carrier bank announced on transmit
+4      P0_BANK       Carrier bank in force on receive port 0
+5      P0_LOCKED     Port 0 has accepted an announced bank and it is in force
+6      P0_MF         Port 0 is in carrier multiframe
+7      P0_FAIL       The carrier has failed on port 0
+8-11   P1\_\*        The same four bits for port 1
+=====  ============  ========================================================
+
+SUB_JC holds in bits 1:0 the JC in force on transmit for sub-tributary c, and
+in bits 3:2 and 5:4 the JC in force on receive ports 0 and 1. It reads 0 for a
+context that is not a sub-tributary. FULL is set while a carrier has found no
+free state entry, and such a carrier is not carried.
+
+IRQ_STATUS bit 18 is set when a carrier enters or leaves failure on either
+port, when a received JC has three copies that differ, and when FULL rises.
 
 Counters
 ~~~~~~~~

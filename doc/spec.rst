@@ -150,26 +150,155 @@ ODUflex    n      from its configured rate
 AMP second stage
 ~~~~~~~~~~~~~~~~
 
-An ODU2 or ODU3 tributary can be a carrier of lower-rate ODUs. Its OPU is
-divided into word-interleaved 2.5G slots over its own multiframe (16 frames for
-ODU3, 4 for ODU2), 477 words per slot per multiframe. A sub-tributary's
-positions run in slot order. The first F positions are fixed stuff, then one NJO
-and one PJO word, then data. JC (00 nominal, 01 NJO carries data, 11 PJO is
-stuff, 10 never sent and read as 00) is sent three times in bits 1:0 of JC1 to
-JC3 of the carrier frame whose index equals the sub-tributary's lowest slot. It
-is majority-voted and governs the next carrier multiframe. Bit 7 of the carrier
-multiframe byte is the carrier's table bank for the next multiframe.
+An ODU2 or ODU3 direct tributary is a carrier in a bank when at least one
+enabled context of that bank has SUB set and names it as PARENT. The ODU4 sees
+the carrier as an ordinary GMP tributary, and am_amp builds the carrier's LO
+frames from the words of its sub-tributaries. Only one AMP stage exists, so an
+ODU2 inside an ODU3 is always a leaf and a carrier is never a sub-tributary.
 
-======  =======  ==========  ===  ===============================
-client  carrier  slots       F    nominal data per multiframe
-======  =======  ==========  ===  ===============================
-ODU1    ODU3     1 of 16     2    474 (needs 473.98)
-ODU2    ODU3     4 of 16     3    1904 (needs 1903.93)
-ODU1    ODU2     1 of 4      0    476 (needs 475.99)
-======  =======  ==========  ===  ===============================
+Carrier frame:
 
-Only one AMP stage exists, so an ODU2 inside an ODU3 is always a leaf. The AMP
-unit is not built yet.
+* A carrier frame is a LO ODU frame of 478 words. Row 1 columns 1 to 4 carry
+  the carrier's own FAS and MFAS, and columns 5 to 7 are zero. The PM and TCM
+  bytes leave am_amp as zeros, and the transmit outer tap of the overhead
+  engine sources them like those of any direct context.
+* A carrier has S slots, 16 for an ODU3 and 4 for an ODU2. Its multiframe
+  index is f = MFAS mod S, so a carrier multiframe is S frames.
+* Payload word w (0 to 476) of carrier frame f belongs to carrier slot
+  (477f + w) mod S. Every slot gets 477 words per carrier multiframe.
+* Column 8 of rows 1 to 3 (JC1 to JC3) carries in bits 1:0 the JC of the
+  sub-tributary whose FIRST_SLOT equals f in the bank announced for the next
+  carrier multiframe. Bits 7:2 are zero, and all three bytes are zero when no
+  sub-tributary starts at slot f.
+* Column 8 of row 4 is the carrier multiframe byte. Bit 7 is the bank
+  announced for the next carrier multiframe and bits 6:0 are f.
+
+Sub-tributary positions:
+
+* A sub-tributary of n carrier slots owns 477n positions per carrier
+  multiframe. They are numbered from 0 in the order they are sent, starting
+  with the first payload word of frame 0.
+* Positions 0 to F-1 are fixed stuff, position F is NJO, position F+1 is PJO
+  and the rest carry data.
+* JC 00 makes NJO stuff and PJO data. JC 01 makes both data, and JC 11 makes
+  both stuff. JC 10 is never sent and reads as 00.
+* The JC sent in carrier multiframe i governs multiframe i+1. Every stuff word
+  is all zeros.
+
+======  =======  =========  ===  =========  ===============  ==================
+client  carrier  slots      F    positions  words per MF     needs per MF
+                                            (11, 00, 01)
+======  =======  =========  ===  =========  ===============  ==================
+ODU1    ODU3     1 of 16    2    477        473, 474, 475    473.98
+ODU2    ODU3     4 of 16    3    1908       1903, 1904,      1903.93
+                                            1905
+ODU1    ODU2     1 of 4     0    477        475, 476, 477    475.99
+======  =======  =========  ===  =========  ===============  ==================
+
+An ODU2 in an ODU3 takes an aligned group of 4 carrier slots (4g to 4g+3),
+because its buffer pages are split that way.
+
+Justification:
+
+* am_amp decides the JC of a sub-tributary in the carrier frame whose index is
+  its FIRST_SLOT, one multiframe ahead, from the sub-tributary's ingress buffer
+  fill. The target T is half its page share: 18 words for an ODU1 in an ODU3,
+  76 for an ODU2 in an ODU3 and 20 for an ODU1 in an ODU2. JC is 01 when the
+  fill is at least T+2, 11 when it is at most T-2, and 00 otherwise.
+* The carrier runs at its nominal rate (below), so a client within 100 ppm of
+  nominal needs at most one justification per multiframe and is carried
+  without loss.
+* A newly enabled sub-tributary is sent as ODU-AIS at its positions until its
+  fill reaches T. It then reads words and sends AIS in their place until the
+  first frame start, and carries data from that word on. A sub-tributary whose
+  ingress has stopped (GMX_CFG) is sent as ODU-AIS with its own frame counter.
+  A data position whose buffer is empty carries an all-ones word.
+
+Carrier rate:
+
+* A carrier holds no buffer pages. The mapper keeps a virtual fill for it, a
+  fixed-point count that rises by CM_NOMINAL at each ODU4 multiframe start and
+  falls by one for each carrier word taken. The ordinary Cm loop runs on this
+  count in place of a buffer fill, with the same target of 10n words.
+* The carrier's Cm therefore stays within one word of its nominal value in
+  every multiframe once settled (14712 or 14713 for an ODU3, 3662 or 3663 for
+  an ODU2), and the carrier is never sent as ODU-AIS for ingress silence.
+
+Carrier tables:
+
+* A sub-tributary entry has SUB set, PARENT the carrier's context, KIND ODU1
+  or ODU2, CARRIER_SLOTS the mask of its carrier slots, SLOT_COUNT their number
+  and FIRST_SLOT the lowest of them. CM_NOMINAL is its nominal rate in words
+  per ODU4 multiframe, as for a direct context. A sub-tributary has no entry in
+  the ODU4 slot table.
+* Each carrier keeps its own bank in force and its own announced bank. At each
+  carrier multiframe start the bank in force takes the announced value, and the
+  announced bank takes the ODU4 transmit bank in force. A carrier therefore
+  follows an ODU4 table switch one or two carrier multiframes after it, and
+  every frame of the multiframe before its flip announces the new bank.
+* Sub-tributary entries are always read in the carrier's own bank. Adding,
+  removing or re-slotting a sub-tributary leaves the carrier's own entry as it
+  is, so the carrier and its other sub-tributaries continue without a gap.
+* A context that is a carrier in either bank takes one of 20 carrier state
+  entries. One bank holds at most 10 carriers, so 20 always suffice while
+  software follows the management rules. Software must wait until every
+  carrier shows the new bank in force on both ports before it rewrites the
+  old bank.
+
+Receive demux (one per port):
+
+* The demapper passes each carrier's words, with its LO frame starts and its
+  context server failure, to the demux of the same port instead of the egress
+  buffer.
+* The carrier is in multiframe after 2 consecutive frames whose MFAS is the
+  previous value plus one, and out of multiframe after 5 consecutive frames
+  that break the sequence. While in multiframe the expected MFAS runs free.
+* A carrier frame is good when the carrier has no server failure, is in
+  multiframe, has bits 6:0 of its multiframe byte equal to f, and carries no
+  AIS, OCI or LCK in its PM STAT. The announced bank is accepted after 3
+  consecutive good frames agree on bit 7, and it takes force at the next
+  carrier multiframe start.
+* A carrier failure or loss of multiframe withdraws the accepted bank. The
+  demux then delivers no words of that carrier until 3 good frames have
+  accepted a bank and that bank is in force.
+* JC is the bitwise majority of the three copies, with 10 read as 00. It is
+  taken only from frames of a carrier in multiframe and applies to the
+  sub-tributary whose FIRST_SLOT equals f in the bank that governs the next
+  multiframe. A sub-tributary for which no JC arrived uses 00. A JC whose
+  three copies differ sets the AMP event bit.
+* A word is emitted for a sub-tributary only when its PARENT, in that port's
+  bank for this carrier, is this carrier and the bank is in force.
+* Each sub-tributary is delineated by its own FAS like a direct context
+  (2 hits to lock, 5 misses to lose, and the restart rule inside an all-AIS
+  frame).
+* A sub-tributary fails on a port when its carrier fails there, when the
+  carrier's bank is not in force, or when its own LO frame is lost. Its
+  selector can then move, and its egress carries ODU-AIS when the selected
+  copy has failed.
+* The demux counts the words it delivers for each sub-tributary during each
+  ODU4 multiframe of the port. At the end of the multiframe it reports each
+  count to the pacer as that sub-tributary's Cm, one per cycle after the
+  demapper's own Cm reports.
+
+Transmit inner tap:
+
+am_amp presents every sub-tributary word as it is placed, for the overhead
+engine. The engine may replace the word in the next cycle. While no engine is
+connected, ``looh_amp_tap_valid`` is tied low and the words pass unchanged.
+
+============================  ===  ==============================================
+signal                        dir  meaning
+============================  ===  ==============================================
+``amp_looh_tap_valid``        out  a sub-tributary word is placed in this cycle
+``amp_looh_tap_word``         out  ``am_ctx_word_t``: the sub-tributary context,
+                                   its frame start flag and the word
+``amp_looh_tap_carrier``      out  context number of the carrier
+``looh_amp_tap_valid``        in   one cycle after a tap word: replace it
+``looh_amp_tap_data``         in   the replacement word
+============================  ===  ==============================================
+
+The replacement is taken only in the cycle right after the tap word. Words that
+are stuff, fixed stuff or ODU-AIS of a sub-tributary are not presented.
 
 Contexts and tables
 -------------------
@@ -217,9 +346,10 @@ Units and data flow
 
 ::
 
-   AXI-S in -> tbuf (ingress) -> gmx ----------------+--> ltx0 -> line 0 tx
-                                                     +--> ltx1 -> line 1 tx
-   line p rx -> lrx -> fecd -> ohm -> gdm --> select -> tbuf (egress) -> pace -> AXI-S out
+   AXI-S in -> tbuf (ingress) -> amp mux -> gmx ------+--> ltx0 -> line 0 tx
+                                                      +--> ltx1 -> line 1 tx
+   line p rx -> lrx -> fecd -> ohm -> gdm --+----------------+--> select -> tbuf (egress) -> pace -> AXI-S out
+                                            +--> amp demux --+
                                   (per port p = 0, 1)
 
 =========  =========  ======================================================
@@ -243,7 +373,8 @@ am_pace    1          per-context rate loop, largest-lag-first scheduler,
                       egress AXI4-Stream
 am_csr     1          AXI4-Lite registers, table broadcast, counters,
                       interrupt
-am_amp     1          AMP mux and demux (not built yet)
+am_amp     1          AMP mux, one AMP demux per port, carrier framing,
+                      JC, transmit inner tap
 am_looh    1          time-shared LO ODU overhead engine (not built yet)
 am_snc     1          protection selectors (not built yet)
 =========  =========  ======================================================
@@ -429,6 +560,12 @@ read-modify-write with forwarding for back-to-back slots of one context.
 
 Mapper and demapper details:
 
+* The mapper's buffer reads pass through am_amp, which serves a read for a
+  carrier with a carrier word that it builds and passes other reads to the
+  buffer unchanged, with the same fixed delay for both.
+* The demapper delays the words of direct contexts by the demux's latency and
+  merges them with the sub-tributary words that the demux emits, so each
+  port still writes at most one word per cycle into the egress buffer.
 * A switch request is announced for one whole multiframe, and the bank flips at
   the boundary after that, so that every receiver can see 3 agreeing frames
   first. The flip therefore comes one or two boundaries after the request.
@@ -452,7 +589,8 @@ Egress pacer
 ------------
 
 Each context has a fixed-point loop whose input is the words delivered per ODU4
-multiframe (Cm of the selected port) plus its buffer fill, and whose output is a
+multiframe (Cm of the selected port, or the demux's word count for an AMP
+sub-tributary) plus its buffer fill, and whose output is a
 credit added every cycle. Each cycle the scheduler sends the context with the
 largest lag that has a word. The selection is pipelined over a few stages, each
 candidate's lag and fill are corrected for the picks still in flight, and a
@@ -512,6 +650,11 @@ am_tbuf x2         tributary data                           8 x 256x256 each
 am_fecd x2         row delay line                           banked 64x256
 =================  ======================================  =======================
 
-Everything under 4,096 bits is in flops. RAMs are reached only through
+Everything under 4,096 bits is in flops, and so are two larger groups whose
+access forbids a one-port RAM. The table copies of am_amp (33 bits per context
+and bank, 5,280 bits) are searched by all 80 contexts at once to find the
+owner of a carrier slot. The carrier state of the AMP mux and of each demux
+(three leftover lanes and counters for each of the 20 carrier entries, about
+4,300 bits) is read and written in every cycle for a different carrier. RAMs are reached only through
 ``am_ram_sp``, which maps a 256 x 256 or 64 x 256 array to the ASAP7 fakeram
 macro of that size and has a behavioural model for simulation.
