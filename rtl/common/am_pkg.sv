@@ -348,6 +348,58 @@ package am_pkg;
   // END am_snc
 
   // SECTION am_amp
+  localparam int unsigned AMP_CARRIERS = 20;  // carrier state entries, both banks together
+  localparam int unsigned AMP_CAR_W = 5;
+  localparam int unsigned AMP_SLOT_W = 4;  // carrier slot, 0 to 15
+  localparam int unsigned AMP_POS_W = 11;  // sub-tributary position, up to 1907
+
+  typedef enum logic [1:0] {
+    JC_NOMINAL  = 2'b00,
+    JC_NJO_DATA = 2'b01,
+    JC_UNUSED   = 2'b10,
+    JC_PJO_STUFF = 2'b11
+  } am_jc_e;
+
+  // Context fields kept by the AMP mux and demux
+  typedef struct packed {
+    logic enable;
+    logic sub;
+    am_odu_kind_e kind;
+    logic [CTX_W-1:0] parent;
+    logic [AMP_SLOT_W-1:0] first_slot;
+    logic [CARRIER_SLOTS_MAX-1:0] carrier_slots;
+  } am_amp_ctx_t;
+
+  typedef struct packed {
+    logic bank;
+    logic locked;  // an accepted bank is in force
+    logic in_mf;
+    logic fail;
+  } am_amp_rx_status_t;
+
+  // Status of one carrier, indexed by its context
+  typedef struct packed {
+    logic carrier;
+    logic tx_bank;
+    logic tx_announce;
+    am_amp_rx_status_t [PORTS-1:0] rx;
+  } am_amp_car_status_t;
+
+  typedef struct packed {
+    logic [AMP_CAR_W-1:0] used;
+    logic full;
+  } am_amp_status_t;
+
+  // Request from the mapper to the buffer read port, through the AMP mux
+  typedef struct packed {
+    logic carrier;  // build a word of this carrier instead of reading the buffer
+    logic [CTX_W-1:0] ctx;
+  } am_amp_rd_t;
+
+  // Cycles from a mapper read request to the word the AMP mux returns
+  localparam int unsigned AMP_MUX_LATENCY = TBUF_RD_LATENCY + 8;
+  // Cycles from a carrier word into the demux to the sub-tributary word it gives
+  localparam int unsigned AMP_DMX_LATENCY = 5;
   // END am_amp
 
   // SECTION am_csr

@@ -1,0 +1,3 @@
+-f rtl/am_amp.f
+dv/amp/am_amp_chk.sv
+dv/amp/tb_amp.sv

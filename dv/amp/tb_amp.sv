@@ -1,0 +1,641 @@
+// Unit testbench for am_amp against an independent model of the AMP mapping.
+module tb_amp;
+  import am_pkg::*;
+
+  localparam int unsigned MAX_CARRIERS = 4;
+  localparam logic [WORD_BITS-1:0] ONES = '1;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint unsigned cycle = 0;
+
+  always #1.111ns clk = !clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DUT SIGNALS
+  logic csr_tbl_wr_valid = 1'b0;
+  am_tbl_wr_t csr_tbl_wr = '0;
+  logic gmx_tx_bank = 1'b0;
+  logic [1:0][CONTEXTS-1:0] amp_carrier;
+  logic gmx_amp_rd_valid = 1'b0;
+  am_amp_rd_t gmx_amp_rd = '0;
+  logic [CONTEXTS-1:0] gmx_amp_idle = '0;
+  logic amp_gmx_rd_valid;
+  am_ctx_word_t amp_gmx_rd_word;
+  logic amp_tbuf_rd_valid;
+  logic [CTX_W-1:0] amp_tbuf_rd_ctx;
+  logic tbuf_amp_rd_valid = 1'b0;
+  am_ctx_word_t tbuf_amp_rd_word = '0;
+  logic [CONTEXTS-1:0][FILL_W-1:0] tbuf_amp_fill = '0;
+  logic amp_looh_tap_valid;
+  am_ctx_word_t amp_looh_tap_word;
+  logic [CTX_W-1:0] amp_looh_tap_carrier;
+  logic looh_amp_tap_valid = 1'b0;
+  logic [WORD_BITS-1:0] looh_amp_tap_data = '0;
+  logic [PORTS-1:0] gdm_amp_valid = '0;
+  am_ctx_word_t [PORTS-1:0] gdm_amp_word = '0;
+  logic [PORTS-1:0][CONTEXTS-1:0] gdm_amp_sf = '0;
+  logic [PORTS-1:0] gdm_amp_mf_tick = '0;
+  logic [PORTS-1:0] gdm_amp_cm_busy = '0;
+  logic [PORTS-1:0] amp_egr_valid;
+  am_ctx_word_t [PORTS-1:0] amp_egr_word;
+  logic [PORTS-1:0] amp_pace_cm_valid;
+  am_cm_evt_t [PORTS-1:0] amp_pace_cm;
+  logic [PORTS-1:0][CONTEXTS-1:0] amp_ctx_sf;
+  am_amp_car_status_t [CONTEXTS-1:0] amp_csr_carrier;
+  logic [CONTEXTS-1:0][5:0] amp_csr_jc;
+  am_amp_status_t amp_csr_status;
+  logic amp_csr_evt;
+
+  am_amp u_dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .csr_tbl_wr_valid    (csr_tbl_wr_valid),
+      .csr_tbl_wr          (csr_tbl_wr),
+      .gmx_tx_bank         (gmx_tx_bank),
+      .amp_carrier         (amp_carrier),
+      .gmx_amp_rd_valid    (gmx_amp_rd_valid),
+      .gmx_amp_rd          (gmx_amp_rd),
+      .gmx_amp_idle        (gmx_amp_idle),
+      .amp_gmx_rd_valid    (amp_gmx_rd_valid),
+      .amp_gmx_rd_word     (amp_gmx_rd_word),
+      .amp_tbuf_rd_valid   (amp_tbuf_rd_valid),
+      .amp_tbuf_rd_ctx     (amp_tbuf_rd_ctx),
+      .tbuf_amp_rd_valid   (tbuf_amp_rd_valid),
+      .tbuf_amp_rd_word    (tbuf_amp_rd_word),
+      .tbuf_amp_fill       (tbuf_amp_fill),
+      .amp_looh_tap_valid  (amp_looh_tap_valid),
+      .amp_looh_tap_word   (amp_looh_tap_word),
+      .amp_looh_tap_carrier(amp_looh_tap_carrier),
+      .looh_amp_tap_valid  (looh_amp_tap_valid),
+      .looh_amp_tap_data   (looh_amp_tap_data),
+      .gdm_amp_valid       (gdm_amp_valid),
+      .gdm_amp_word        (gdm_amp_word),
+      .gdm_amp_sf          (gdm_amp_sf),
+      .gdm_amp_mf_tick     (gdm_amp_mf_tick),
+      .gdm_amp_cm_busy     (gdm_amp_cm_busy),
+      .amp_egr_valid       (amp_egr_valid),
+      .amp_egr_word        (amp_egr_word),
+      .amp_pace_cm_valid   (amp_pace_cm_valid),
+      .amp_pace_cm         (amp_pace_cm),
+      .amp_ctx_sf          (amp_ctx_sf),
+      .amp_csr_carrier     (amp_csr_carrier),
+      .amp_csr_jc          (amp_csr_jc),
+      .amp_csr_status      (amp_csr_status),
+      .amp_csr_evt         (amp_csr_evt)
+  );
+
+  bind am_amp am_amp_chk u_chk (.*);
+
+  // SCENARIO TABLES (the model's own copy)
+  typedef struct {
+    bit enable;
+    bit sub;
+    am_odu_kind_e kind;
+    int parent;
+    logic [15:0] slots;
+  } ctx_desc_t;
+
+  ctx_desc_t desc[2][CONTEXTS];
+  real client_rate[CONTEXTS];  // words per cycle
+  real client_acc[CONTEXTS];
+  bit client_on[CONTEXTS];
+  real carrier_rate[CONTEXTS];
+  real carrier_acc[CONTEXTS];
+  int carrier_pending[CONTEXTS];
+  int direct_ctx = 70;
+  real direct_rate = 0.08;
+  int errors = 0;
+  string test_name;
+
+  task automatic fail_check(input string msg);
+    errors++;
+    if (errors <= 200) begin
+      $display("ERROR cycle %0d: %s", cycle, msg);
+    end
+  endtask
+
+  // Client words carry their context and sequence number, so any word can be checked alone
+  function automatic logic [WORD_BITS-1:0] client_word(input int ctx, input int seq);
+    logic [WORD_BITS-1:0] w;
+    logic [31:0] h;
+    h = 32'(seq) * 32'h9E3779B1 ^ 32'(ctx) * 32'h85EBCA6B;
+    w = {8'hC3, 8'(ctx), 32'(seq), {6{h}}, 16'(h ^ 32'h5A5A)};
+    if (seq % ODU_WORDS == 0) begin
+      w[255:192] = {FAS_PATTERN, 8'(seq / ODU_WORDS), 24'h000000, 8'h00};
+      w[191:144] = {8'hC3, 8'(ctx), 32'(seq)};
+    end
+    return w;
+  endfunction
+
+  // Returns the sequence number of a client word of ctx, or -1 for AIS, or -2 for anything else
+  function automatic int classify(input int ctx, input logic [WORD_BITS-1:0] w);
+    int seq;
+    if (w == ONES) return -1;
+    if (w[255:232] == FAS_PATTERN && w[199:192] == AIS_BYTE && w[191:0] == ONES[191:0]) return -1;
+    if (w[255:232] == FAS_PATTERN && w[199:192] == 8'h00) begin
+      if (w[191:176] != {8'hC3, 8'(ctx)}) return -2;
+      seq = int'(w[175:144]);
+    end else begin
+      if (w[255:240] != {8'hC3, 8'(ctx)}) return -2;
+      seq = int'(w[239:208]);
+    end
+    if (seq < 0 || client_word(ctx, seq) != w) return -2;
+    return seq;
+  endfunction
+
+  // STREAM CHECKERS: 0 line model, 1 and 2 egress of ports 0 and 1
+  int next_seq[3][CONTEXTS];
+  bit started[3][CONTEXTS];
+  bit resync[3][CONTEXTS];  // a gap is expected, so start again at the next frame
+  int stream_errors[3][CONTEXTS];
+  longint words_seen[3][CONTEXTS];
+  bit touched[CONTEXTS];  // reconfigured on purpose in this test
+
+  task automatic check_stream(input int point, input int ctx, input logic [WORD_BITS-1:0] w,
+                              input int sof);
+    int seq;
+    seq = classify(ctx, w);
+    if (seq == -2) begin
+      stream_errors[point][ctx]++;
+      fail_check($sformatf("point %0d ctx %0d: foreign word %h", point, ctx, w[255:192]));
+      return;
+    end
+    if (seq == -1) begin
+      if (started[point][ctx] && !resync[point][ctx] && !touched[ctx]) begin
+        stream_errors[point][ctx]++;
+        fail_check($sformatf("point %0d ctx %0d: AIS after data", point, ctx));
+      end
+      return;
+    end
+    if (!started[point][ctx] || resync[point][ctx]) begin
+      if (seq % ODU_WORDS != 0) begin
+        // The demux starts at a carrier multiframe, which may fall inside a LO frame
+        if (!resync[point][ctx] && point == 0) begin
+          stream_errors[point][ctx]++;
+          fail_check($sformatf("point %0d ctx %0d: starts mid-frame at %0d", point, ctx, seq));
+        end
+        return;
+      end
+      started[point][ctx] = 1'b1;
+      resync[point][ctx] = 1'b0;
+    end else if (seq != next_seq[point][ctx]) begin
+      stream_errors[point][ctx]++;
+      fail_check($sformatf("point %0d ctx %0d: seq %0d, expected %0d", point, ctx, seq,
+                           next_seq[point][ctx]));
+    end
+    if (sof >= 0 && (sof == 1) != (seq % ODU_WORDS == 0)) begin
+      stream_errors[point][ctx]++;
+      fail_check($sformatf("point %0d ctx %0d: frame start flag %0d at seq %0d", point, ctx, sof,
+                           seq));
+    end
+    next_seq[point][ctx] = seq + 1;
+    words_seen[point][ctx]++;
+  endtask
+
+  // INGRESS BUFFER MODEL
+  logic [WORD_BITS-1:0] fifo_data[CONTEXTS][$];
+  int client_seq[CONTEXTS];
+  int fill_max[CONTEXTS];
+  // A read seen at a clock edge returns TBUF_RD_LATENCY cycles after it was presented
+  localparam int unsigned PIPE = TBUF_RD_LATENCY - 1;
+  am_ctx_word_t rd_pipe[PIPE];
+  bit rd_pipe_valid[PIPE];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      tbuf_amp_rd_valid <= rd_pipe_valid[PIPE-1];
+      tbuf_amp_rd_word  <= rd_pipe[PIPE-1];
+      for (int i = PIPE - 1; i > 0; i--) begin
+        rd_pipe[i] = rd_pipe[i-1];
+        rd_pipe_valid[i] = rd_pipe_valid[i-1];
+      end
+      rd_pipe_valid[0] = 1'b0;
+      if (amp_tbuf_rd_valid) begin
+        if (fifo_data[amp_tbuf_rd_ctx].size() == 0) begin
+          fail_check($sformatf("read of empty buffer, ctx %0d", amp_tbuf_rd_ctx));
+          rd_pipe[0] = '0;
+        end else begin
+          rd_pipe[0].ctx = amp_tbuf_rd_ctx;
+          rd_pipe[0].data = fifo_data[amp_tbuf_rd_ctx].pop_front();
+          rd_pipe[0].sof = (rd_pipe[0].data[255:232] == FAS_PATTERN);
+        end
+        rd_pipe_valid[0] = 1'b1;
+      end
+
+      // Clients at their own rates
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (client_on[c]) begin
+          client_acc[c] += client_rate[c];
+          if (client_acc[c] >= 1.0) begin
+            client_acc[c] -= 1.0;
+            fifo_data[c].push_back(client_word(c, client_seq[c]));
+            client_seq[c]++;
+          end
+        end
+        if (fifo_data[c].size() > fill_max[c]) fill_max[c] = fifo_data[c].size();
+        tbuf_amp_fill[c] <= FILL_W'(fifo_data[c].size());
+      end
+    end
+  end
+
+  // MAPPER MODEL: carrier and direct requests at their rates, one per cycle
+  int rr = 0;
+  int direct_sent = 0;
+  int direct_checked = 0;
+  int request_ctx[$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      int pick;
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (carrier_rate[c] > 0.0) begin
+          carrier_acc[c] += carrier_rate[c];
+          if (carrier_acc[c] >= 1.0) begin
+            carrier_acc[c] -= 1.0;
+            carrier_pending[c]++;
+          end
+        end
+      end
+      pick = -1;
+      for (int i = 0; i < CONTEXTS; i++) begin
+        int c;
+        c = (rr + i) % CONTEXTS;
+        if (pick < 0 && carrier_pending[c] > 0) pick = c;
+      end
+      gmx_amp_rd_valid <= 1'b0;
+      if (pick >= 0) begin
+        carrier_pending[pick]--;
+        rr = pick + 1;
+        gmx_amp_rd_valid <= 1'b1;
+        gmx_amp_rd.ctx <= CTX_W'(pick);
+        gmx_amp_rd.carrier <= (pick != direct_ctx);
+        request_ctx.push_back(pick);
+      end
+    end
+  end
+
+  // LINE MODEL: rebuild each carrier frame from lanes and check every position
+  int car_k[CONTEXTS];
+  logic [LANE_BITS-1:0] car_lanes[CONTEXTS][ODU_WORDS*LANES];
+  int car_frames[CONTEXTS];
+  int car_bank[CONTEXTS];  // bank in force in the current carrier multiframe, -1 unknown
+  int car_announce[CONTEXTS];
+  int car_last_mfas[CONTEXTS];
+  int car_jc_prev[CONTEXTS][16];
+  int car_jc_cur[CONTEXTS][16];
+  int sub_pos[CONTEXTS];
+  int sub_data_words[CONTEXTS];
+  int sub_mf_words[CONTEXTS][$];
+  int jc_count[CONTEXTS][4];
+  longint carrier_words = 0;
+
+  function automatic int fixed_stuff(input int carrier, input int sub, input int bank);
+    if (desc[bank][carrier].kind != ODU3) return 0;
+    return (desc[bank][sub].kind == ODU2) ? 3 : 2;
+  endfunction
+
+  function automatic int first_slot(input logic [15:0] slots);
+    for (int s = 0; s < 16; s++) if (slots[s]) return s;
+    return -1;
+  endfunction
+
+  task automatic model_frame(input int car);
+    int slots;
+    int f;
+    int mfas;
+    logic [LANE_BITS-1:0] oh[4];
+    logic [WORD_BITS-1:0] pw;
+    int lane;
+    int w;
+    slots = (desc[gmx_tx_bank][car].kind == ODU3) ? 16 : 4;
+    for (int r = 0; r < ROWS; r++) oh[r] = car_lanes[car][r*ODU_WORDS];
+    if (oh[0][63:40] != FAS_PATTERN) fail_check($sformatf("carrier %0d: no FAS", car));
+    if (oh[0][31:8] != 24'h0 || oh[1][63:8] != 56'h0 || oh[2][63:8] != 56'h0
+        || oh[3][63:8] != 56'h0) begin
+      fail_check($sformatf("carrier %0d: overhead not zero", car));
+    end
+    mfas = int'(oh[0][39:32]);
+    if (car_frames[car] > 0 && mfas != ((car_last_mfas[car] + 1) % 256)) begin
+      fail_check($sformatf("carrier %0d: MFAS %0d after %0d", car, mfas, car_last_mfas[car]));
+    end
+    car_last_mfas[car] = mfas;
+    f = mfas % slots;
+    if (int'(oh[3][6:0]) != f) fail_check($sformatf("carrier %0d: index %0d in frame %0d", car,
+                                                     oh[3][6:0], f));
+    if (oh[0][7:0] != oh[1][7:0] || oh[0][7:0] != oh[2][7:0] || oh[0][7:2] != 0
+        || oh[0][1:0] == JC_UNUSED) begin
+      fail_check($sformatf("carrier %0d: JC bytes %h %h %h", car, oh[0][7:0], oh[1][7:0],
+                           oh[2][7:0]));
+    end
+
+    // A new multiframe takes the bank announced in the last one
+    if (f == 0) begin
+      car_bank[car] = car_announce[car];
+      car_jc_prev[car] = car_jc_cur[car];
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (!(desc[0][c].sub && desc[0][c].parent == car)
+            && !(desc[1][c].sub && desc[1][c].parent == car)) begin
+          continue;
+        end
+        if (car_bank[car] >= 0 && desc[car_bank[car]][c].enable && desc[car_bank[car]][c].sub
+            && desc[car_bank[car]][c].parent == car) begin
+          sub_mf_words[c].push_back(sub_data_words[c]);
+        end
+        sub_pos[c] = 0;
+        sub_data_words[c] = 0;
+      end
+    end else if (car_announce[car] != int'(oh[3][7]) && car_announce[car] >= 0) begin
+      fail_check($sformatf("carrier %0d: announce changed inside a multiframe", car));
+    end
+    car_announce[car] = int'(oh[3][7]);
+    car_jc_cur[car][f] = int'(oh[0][1:0]);
+
+    // Payload words, lanes in order past the four overhead lanes
+    lane = 0;
+    for (w = 0; w < PAYLOAD_WORDS; w++) begin
+      int slot;
+      int owner;
+      for (int q = 0; q < LANES; q++) begin
+        if (lane % ODU_WORDS == 0) lane++;
+        pw[WORD_BITS-1-LANE_BITS*q-:LANE_BITS] = car_lanes[car][lane];
+        lane++;
+      end
+      if (car_bank[car] < 0) continue;
+      slot = (PAYLOAD_WORDS * f + w) % slots;
+      owner = -1;
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (desc[car_bank[car]][c].enable && desc[car_bank[car]][c].sub
+            && desc[car_bank[car]][c].parent == car && desc[car_bank[car]][c].slots[slot]) begin
+          owner = c;
+        end
+      end
+      if (owner < 0) begin
+        if (pw != '0) fail_check($sformatf("carrier %0d: unused slot %0d not zero", car, slot));
+      end else begin
+        int fixed;
+        int jc;
+        bit data;
+        fixed = fixed_stuff(car, owner, car_bank[car]);
+        jc = car_jc_prev[car][first_slot(desc[car_bank[car]][owner].slots)];
+        data = (sub_pos[owner] >= fixed + 2) || (sub_pos[owner] == fixed && jc == 1)
+            || (sub_pos[owner] == fixed + 1 && jc != 3);
+        if (data) begin
+          sub_data_words[owner]++;
+          check_stream(0, owner, pw, -1);
+        end else if (pw != '0) begin
+          fail_check($sformatf("carrier %0d: stuff of ctx %0d not zero", car, owner));
+        end
+        sub_pos[owner]++;
+      end
+    end
+    jc_count[car][car_jc_cur[car][f]]++;
+    car_frames[car]++;
+  endtask
+
+  // Carrier words: the line model, the latency of direct reads, and both demux ports
+  int loss_port1 = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      gdm_amp_valid <= '0;
+      if (amp_gmx_rd_valid) begin
+        int ctx;
+        ctx = request_ctx.pop_front();
+        if (int'(amp_gmx_rd_word.ctx) != ctx) fail_check("returned word for another context");
+        if (ctx == direct_ctx) begin
+          check_stream(0, ctx, amp_gmx_rd_word.data, amp_gmx_rd_word.sof);
+          direct_checked++;
+        end else begin
+          carrier_words++;
+          if (amp_gmx_rd_word.sof != (car_k[ctx] == 0)) begin
+            fail_check($sformatf("carrier %0d: frame start flag at word %0d", ctx, car_k[ctx]));
+          end
+          for (int q = 0; q < LANES; q++) begin
+            car_lanes[ctx][car_k[ctx]*LANES+q] = amp_gmx_rd_word.data[WORD_BITS-1-LANE_BITS*q-:LANE_BITS];
+          end
+          car_k[ctx]++;
+          if (car_k[ctx] == ODU_WORDS) begin
+            car_k[ctx] = 0;
+            model_frame(ctx);
+          end
+          gdm_amp_valid <= {1'b1, 1'b1};
+          gdm_amp_word[0] <= amp_gmx_rd_word;
+          gdm_amp_word[1] <= amp_gmx_rd_word;
+        end
+      end
+    end
+  end
+
+  // Egress of both demux ports
+  longint cm_reported[PORTS][CONTEXTS];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < PORTS; p++) begin
+        if (amp_egr_valid[p]) begin
+          check_stream(1 + p, int'(amp_egr_word[p].ctx), amp_egr_word[p].data,
+                       int'(amp_egr_word[p].sof));
+        end
+        if (amp_pace_cm_valid[p]) begin
+          cm_reported[p][amp_pace_cm[p].ctx] += longint'(amp_pace_cm[p].cm);
+        end
+      end
+    end
+  end
+
+  // Pacer ticks and Cm bursts of the demapper
+  always @(posedge clk) begin
+    if (rst_n) begin
+      gdm_amp_mf_tick <= (cycle % 20000 == 0) ? 2'b11 : 2'b00;
+      gdm_amp_cm_busy <= {2{(cycle % 20000) > 10 && (cycle % 20000) < 40}};
+    end
+  end
+
+  // TABLE WRITES
+  task automatic write_ctx(input int bank, input int ctx);
+    @(posedge clk);
+    csr_tbl_wr_valid <= 1'b1;
+    csr_tbl_wr <= '0;
+    csr_tbl_wr.bank <= 1'(bank);
+    csr_tbl_wr.is_ctx <= 1'b1;
+    csr_tbl_wr.index <= CTX_W'(ctx);
+    csr_tbl_wr.cfg.enable <= desc[bank][ctx].enable;
+    csr_tbl_wr.cfg.kind <= desc[bank][ctx].kind;
+    csr_tbl_wr.cfg.sub <= desc[bank][ctx].sub;
+    csr_tbl_wr.cfg.parent <= CTX_W'(desc[bank][ctx].parent);
+    csr_tbl_wr.cfg.carrier_slots <= desc[bank][ctx].slots;
+    csr_tbl_wr.cfg.slot_count <= SLOT_W'($countones(desc[bank][ctx].slots));
+    csr_tbl_wr.cfg.first_slot <= SLOT_W'(first_slot(desc[bank][ctx].slots));
+    @(posedge clk);
+    csr_tbl_wr_valid <= 1'b0;
+  endtask
+
+  task automatic set_carrier(input int bank, input int ctx, input am_odu_kind_e kind);
+    desc[bank][ctx] = '{enable: 1, sub: 0, kind: kind, parent: 0, slots: 0};
+  endtask
+
+  task automatic set_sub(input int bank, input int ctx, input int parent, input am_odu_kind_e kind,
+                         input logic [15:0] slots);
+    desc[bank][ctx] = '{enable: 1, sub: 1, kind: kind, parent: parent, slots: slots};
+  endtask
+
+  // Client rate from the words it needs per carrier multiframe at the carrier's request rate
+  task automatic start_client(input int ctx, input int parent, input real need, input real ppm);
+    int slots;
+    slots = (desc[gmx_tx_bank][parent].kind == ODU3) ? 16 : 4;
+    client_rate[ctx] = carrier_rate[parent] * need / real'(ODU_WORDS * slots) * (1.0 + ppm * 1e-6);
+    client_on[ctx] = 1'b1;
+  endtask
+
+  task automatic load_both_banks();
+    for (int b = 0; b < 2; b++) begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (desc[b][c].enable) write_ctx(b, c);
+      end
+    end
+  endtask
+
+  task automatic run_frames(input int car, input int frames);
+    int target;
+    target = car_frames[car] + frames;
+    while (car_frames[car] < target) @(posedge clk);
+  endtask
+
+  // SCENARIOS
+  real ppm_spread;
+
+  task automatic setup_odu3_odu1(input bit with_odu2_carrier);
+    set_carrier(0, 0, ODU3);
+    for (int s = 0; s < 16; s++) begin
+      set_sub(0, 1 + s, 0, ODU1, 16'(1) << s);
+    end
+    if (with_odu2_carrier) begin
+      set_carrier(0, 20, ODU2);
+      for (int s = 0; s < 4; s++) set_sub(0, 21 + s, 20, ODU1, 16'(1) << s);
+    end
+    desc[1] = desc[0];
+    load_both_banks();
+    repeat (200) @(posedge clk);
+    carrier_rate[0] = 0.6;
+    if (with_odu2_carrier) carrier_rate[20] = 0.6 * 3662.65 / 14712.68;
+    for (int s = 0; s < 16; s++) begin
+      start_client(1 + s, 0, 473.98, -ppm_spread + 2.0 * ppm_spread * real'(s) / 15.0);
+    end
+    if (with_odu2_carrier) begin
+      for (int s = 0; s < 4; s++) begin
+        start_client(21 + s, 20, 475.99, ppm_spread - 2.0 * ppm_spread * real'(s) / 3.0);
+      end
+    end
+  endtask
+
+  task automatic setup_odu3_mixed();
+    set_carrier(0, 0, ODU3);
+    set_sub(0, 1, 0, ODU2, 16'h00F0);
+    for (int s = 0; s < 12; s++) begin
+      int slot;
+      slot = (s < 4) ? s : s + 4;
+      set_sub(0, 2 + s, 0, ODU1, 16'(1) << slot);
+    end
+    desc[1] = desc[0];
+    load_both_banks();
+    repeat (200) @(posedge clk);
+    carrier_rate[0] = 0.7;
+    start_client(1, 0, 1903.93, ppm_spread);
+    for (int s = 0; s < 12; s++) begin
+      start_client(2 + s, 0, 473.98, -ppm_spread + 2.0 * ppm_spread * real'(s) / 11.0);
+    end
+  endtask
+
+  // RESULTS
+  task automatic report_and_finish();
+    int total;
+    int line_words;
+    int egress_words;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (!desc[0][c].sub && !desc[1][c].sub) continue;
+      if (!client_on[c]) continue;
+      $display("RESULT ctx %0d: line %0d words, egress %0d and %0d, errors %0d %0d %0d, fill max %0d",
+               c, words_seen[0][c], words_seen[1][c], words_seen[2][c], stream_errors[0][c],
+               stream_errors[1][c], stream_errors[2][c], fill_max[c]);
+      if (words_seen[1][c] == 0 && !touched[c]) fail_check($sformatf("ctx %0d never delivered", c));
+    end
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (car_frames[c] > 0) begin
+        $display("RESULT carrier %0d: %0d frames, JC 00 %0d, 01 %0d, 11 %0d", c, car_frames[c],
+                 jc_count[c][0], jc_count[c][1], jc_count[c][3]);
+      end
+    end
+    if (direct_ctx >= 0) $display("RESULT direct reads checked %0d", direct_checked);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED with %0d errors", errors);
+    end
+    $finish;
+  endtask
+
+  // Words of each sub-tributary per multiframe stay within the AMP range
+  task automatic check_mf_words();
+    for (int c = 0; c < CONTEXTS; c++) begin
+      int low;
+      int high;
+      if (!desc[0][c].sub || touched[c]) continue;
+      high = (desc[0][desc[0][c].parent].kind == ODU2) ? 477 : ((desc[0][c].kind == ODU2) ? 1905 : 475);
+      low = high - 2;
+      // The first multiframes carry AIS until the fill target is reached
+      for (int i = 3; i < sub_mf_words[c].size(); i++) begin
+        if (sub_mf_words[c][i] < low || sub_mf_words[c][i] > high) begin
+          fail_check($sformatf("ctx %0d: %0d words in multiframe %0d", c, sub_mf_words[c][i], i));
+        end
+      end
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "odu3_odu1";
+    for (int c = 0; c < CONTEXTS; c++) begin
+      // A new carrier entry starts in the transmit bank in force
+      car_bank[c] = -1;
+      car_announce[c] = 0;
+      for (int b = 0; b < 2; b++) desc[b][c] = '{enable: 0, sub: 0, kind: ODU0, parent: 0, slots: 0};
+    end
+    desc[0][direct_ctx] = '{enable: 1, sub: 0, kind: ODU0, parent: 0, slots: 0};
+    desc[1][direct_ctx] = desc[0][direct_ctx];
+    client_rate[direct_ctx] = direct_rate * 1.001;
+    client_on[direct_ctx] = 1'b0;
+    ppm_spread = 100.0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+
+    case (test_name)
+      "odu3_odu1": begin
+        setup_odu3_odu1(1'b1);
+      end
+      "odu3_mixed": begin
+        setup_odu3_mixed();
+      end
+      "stress": begin
+        ppm_spread = 1500.0;
+        setup_odu3_odu1(1'b1);
+      end
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+    client_on[direct_ctx] = 1'b1;
+    repeat (200) @(posedge clk);
+    carrier_rate[direct_ctx] = direct_rate;
+
+    run_frames(0, 16 * 30);
+    check_mf_words();
+    report_and_finish();
+  end
+
+  initial begin
+    #20ms;
+    $fatal(1, "watchdog");
+  end
+
+endmodule

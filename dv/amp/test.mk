@@ -1,0 +1,9 @@
+TESTS += test-amp-odu3-odu1 test-amp-odu3-mixed test-amp-stress
+
+.PHONY: test-amp-odu3-odu1 test-amp-odu3-mixed test-amp-stress
+test-amp-odu3-odu1:
+	@VSIM_SHARED=amp scripts/vsim amp-odu3-odu1 tb_amp -f dv/amp/tb_amp.f -- +test=odu3_odu1
+test-amp-odu3-mixed:
+	@VSIM_SHARED=amp scripts/vsim amp-odu3-mixed tb_amp -f dv/amp/tb_amp.f -- +test=odu3_mixed
+test-amp-stress:
+	@VSIM_SHARED=amp scripts/vsim amp-stress tb_amp -f dv/amp/tb_amp.f -- +test=stress

@@ -1,0 +1,700 @@
+// Receive AMP demux of one port, from carrier words to sub-tributary words.
+module am_amp_dmx
+  import am_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // TABLES
+    input am_amp_ctx_t [             1:0][ CONTEXTS-1:0] tbl_ctx,
+    input logic        [    CONTEXTS-1:0][AMP_CAR_W-1:0] ctx_entry,
+    input logic        [AMP_CARRIERS-1:0][    CTX_W-1:0] entry_ctx,
+    input logic        [AMP_CARRIERS-1:0]                entry_used,
+    input logic                                          alloc_valid,
+    input logic        [   AMP_CAR_W-1:0]                alloc_entry,
+
+    // CARRIER WORDS FROM THE DEMAPPER
+    input logic                        gdm_amp_valid,
+    input am_ctx_word_t                gdm_amp_word,
+    input logic         [CONTEXTS-1:0] gdm_amp_sf,
+    input logic                        gdm_amp_mf_tick,  // end of an ODU4 multiframe
+    input logic                        gdm_amp_cm_busy,  // the demapper reports a Cm
+
+    // SUB-TRIBUTARIES
+    output logic                        dmx_valid,
+    output am_ctx_word_t                dmx_word,
+    output logic                        dmx_cm_valid,
+    output am_cm_evt_t                  dmx_cm,
+    output logic         [CONTEXTS-1:0] dmx_ctx_sf,
+
+    // STATUS
+    output am_amp_rx_status_t [AMP_CARRIERS-1:0]      dmx_status,
+    output logic              [    CONTEXTS-1:0][1:0] dmx_jc,
+    output logic                                      dmx_evt
+);
+
+  localparam logic [WORD_W-1:0] LAST_WORD = WORD_W'(ODU_WORDS - 1);
+  localparam logic [WORD_W-1:0] ROW2_WORD = ODU_ROW_WORD[1];
+  localparam logic [WORD_W-1:0] ROW3_WORD = ODU_ROW_WORD[2];
+  localparam logic [WORD_W-1:0] ROW4_WORD = ODU_ROW_WORD[3];
+  localparam logic [CTX_W-1:0] LAST_CTX = CTX_W'(CONTEXTS - 1);
+  localparam logic [2:0] MISS_LIMIT = 3'd5;
+  localparam logic [1:0] MF_HITS = 2'd2;
+  localparam logic [1:0] AGREE_FRAMES = 2'd3;
+
+  typedef struct packed {
+    logic [WORD_W-1:0] k;
+    logic [7:0] mfas;
+    logic [AMP_SLOT_W-1:0] f;
+    logic [1:0] hits;
+    logic [2:0] misses;
+    logic in_mf;
+    logic bank;  // bank in force
+    logic locked;  // an accepted bank is in force
+    logic accepted;
+    logic accepted_bank;
+    logic cand;
+    logic [1:0] agree;
+    logic [1:0] jc1;
+    logic [1:0] jc2;
+  } car_state_t;
+
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    logic [AMP_CAR_W-1:0] entry;
+    logic odu3;
+    logic has_word;  // a payload word completes here
+    logic [WORD_BITS-1:0] word;
+    logic [AMP_SLOT_W-1:0] slot;
+    logic [AMP_SLOT_W-1:0] f;
+    logic bank;
+    logic bank_next;
+    logic deliver;
+    logic mf_start;
+    logic jc_valid;
+    logic [1:0] jc;
+  } car_t;
+
+  typedef struct packed {
+    logic [WORD_W-1:0] pos;
+    logic [2:0] miss;
+    logic locked;
+    logic cand;
+    logic ais;
+  } lo_state_t;
+
+  function automatic logic [AMP_POS_W-1:0] sub_fixed(input logic odu3, input am_odu_kind_e kind);
+    if (!odu3) begin
+      return '0;
+    end
+    return (kind == ODU2) ? AMP_POS_W'(3) : AMP_POS_W'(2);
+  endfunction
+
+  // STAGE X1 CARRIER STATE
+  logic x1_valid_q;
+  am_ctx_word_t x1_q;
+  logic [AMP_CAR_W-1:0] x1_entry_q;
+  logic x1_fail_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      x1_valid_q <= 1'b0;
+      x1_q <= '0;
+      x1_entry_q <= '0;
+      x1_fail_q <= 1'b0;
+    end else begin
+      x1_valid_q <= gdm_amp_valid;
+      if (gdm_amp_valid) begin
+        x1_q <= gdm_amp_word;
+        x1_entry_q <= ctx_entry[gdm_amp_word.ctx];
+        x1_fail_q <= gdm_amp_sf[gdm_amp_word.ctx];
+      end
+    end
+  end
+
+  car_state_t [AMP_CARRIERS-1:0] car_q;
+  logic [AMP_CARRIERS-1:0][WORD_BITS-LANE_BITS-1:0] prev_q;
+  car_state_t st;
+  car_state_t st_new;
+  logic [WORD_BITS-LANE_BITS-1:0] prev;
+  logic [WORD_BITS-LANE_BITS-1:0] prev_new;
+  logic [WORD_BITS-1:0] data;
+  logic [LANE_BITS-1:0] oh_lane;
+  logic [AMP_SLOT_W-1:0] mask;
+  logic [WORD_W-1:0] k;
+  logic [WORD_W-1:0] payload_index;
+  logic [7:0] expected_mfas;
+  logic [7:0] rx_mfas;
+  logic [7:0] mf_byte;
+  logic [2:0] pm_stat;
+  logic good_frame;
+  logic [1:0] jc3;
+  logic [1:0] jc_vote;
+  logic jc_differ;
+  car_t x1_car;
+
+  assign st = car_q[x1_entry_q];
+  assign prev = prev_q[x1_entry_q];
+  assign data = x1_q.data;
+
+  always_comb begin
+    x1_car = '0;
+    x1_car.ctx = x1_q.ctx;
+    x1_car.entry = x1_entry_q;
+    x1_car.odu3 = (tbl_ctx[st.bank][x1_q.ctx].kind == ODU3);
+    mask = x1_car.odu3 ? 4'hF : 4'h3;
+    k = x1_q.sof ? '0 : ((st.k == LAST_WORD) ? '0 : st.k + 1'b1);
+    st_new = st;
+    st_new.k = k;
+    prev_new = prev;
+    x1_car.word = '0;
+    oh_lane = '0;
+    jc3 = '0;
+    jc_vote = '0;
+    jc_differ = 1'b0;
+    good_frame = 1'b0;
+
+    // Lane shift back around the four overhead lanes
+    if (k == '0) begin
+      oh_lane = data[255:192];
+      prev_new = data[191:0];
+    end else if (k < ROW2_WORD) begin
+      x1_car.word = {prev[191:0], data[255:192]};
+      prev_new = data[191:0];
+    end else if (k == ROW2_WORD) begin
+      x1_car.word = {prev[191:0], data[255:192]};
+      oh_lane = data[127:64];
+      prev_new = {64'h0, data[191:128], data[63:0]};
+    end else if (k < ROW3_WORD) begin
+      x1_car.word = {prev[127:0], data[255:128]};
+      prev_new = {64'h0, data[127:0]};
+    end else if (k == ROW3_WORD) begin
+      x1_car.word = {prev[127:0], data[191:64]};
+      oh_lane = data[255:192];
+      prev_new = {128'h0, data[63:0]};
+    end else if (k < ROW4_WORD) begin
+      x1_car.word = {prev[63:0], data[255:64]};
+      prev_new = {128'h0, data[63:0]};
+    end else if (k == ROW4_WORD) begin
+      x1_car.word = {prev[63:0], data[255:128], data[63:0]};
+      oh_lane = data[127:64];
+    end else begin
+      x1_car.word = data;
+    end
+
+    rx_mfas = oh_lane[39:32];
+    mf_byte = oh_lane[7:0];
+    pm_stat = oh_lane[58:56];
+    expected_mfas = st.mfas + 1'b1;
+
+    // Multiframe alignment at each frame start
+    if (k == '0) begin
+      if (st.in_mf) begin
+        st_new.mfas = expected_mfas;
+        if (rx_mfas == expected_mfas) begin
+          st_new.misses = '0;
+        end else if (st.misses == MISS_LIMIT - 1'b1) begin
+          st_new.in_mf = 1'b0;
+          st_new.hits = '0;
+          st_new.misses = '0;
+        end else begin
+          st_new.misses = st.misses + 1'b1;
+        end
+      end else begin
+        st_new.mfas = rx_mfas;
+        if (rx_mfas == expected_mfas) begin
+          st_new.hits = st.hits + 1'b1;
+          if (st.hits == MF_HITS - 1'b1) begin
+            st_new.in_mf = 1'b1;
+            st_new.hits = '0;
+            st_new.misses = '0;
+          end
+        end else begin
+          st_new.hits = '0;
+        end
+      end
+      st_new.f = st_new.mfas[AMP_SLOT_W-1:0] & mask;
+      st_new.jc1 = oh_lane[1:0];
+      x1_car.mf_start = (st_new.f == '0);
+      if (x1_car.mf_start && st.accepted) begin
+        st_new.bank = st.accepted_bank;
+        st_new.locked = 1'b1;
+      end
+    end
+
+    if (k == ROW2_WORD) begin
+      st_new.jc2 = oh_lane[1:0];
+    end
+
+    // JC by bitwise majority, 10 read as 00
+    if (k == ROW3_WORD) begin
+      jc3 = oh_lane[1:0];
+      jc_vote = (st.jc1 & st.jc2) | (st.jc1 & jc3) | (st.jc2 & jc3);
+      if (jc_vote == JC_UNUSED) begin
+        jc_vote = JC_NOMINAL;
+      end
+      jc_differ = (st.jc1 != st.jc2) || (st.jc1 != jc3);
+      x1_car.jc_valid = st.in_mf && !x1_fail_q;
+    end
+
+    // Bank announce from good frames only
+    if (k == ROW4_WORD) begin
+      good_frame = !x1_fail_q && st.in_mf && (mf_byte[6:0] == {3'b000, st.f})
+          && (pm_stat != STAT_AIS) && (pm_stat != STAT_OCI) && (pm_stat != STAT_LCK);
+      if (!good_frame) begin
+        st_new.agree = '0;
+      end else if ((st.agree != '0) && (mf_byte[7] == st.cand)) begin
+        st_new.agree = (st.agree == AGREE_FRAMES) ? AGREE_FRAMES : st.agree + 1'b1;
+      end else begin
+        st_new.cand  = mf_byte[7];
+        st_new.agree = 2'd1;
+      end
+      if (st_new.agree == AGREE_FRAMES) begin
+        st_new.accepted = 1'b1;
+        st_new.accepted_bank = st_new.cand;
+      end
+    end
+
+    if (x1_fail_q) begin
+      st_new.in_mf = 1'b0;
+      st_new.hits = '0;
+      st_new.misses = '0;
+      st_new.agree = '0;
+      st_new.accepted = 1'b0;
+      st_new.locked = 1'b0;
+    end
+
+    payload_index = k - 1'b1;
+    x1_car.has_word = (k != '0);
+    x1_car.f = st_new.f;
+    x1_car.slot = (payload_index[AMP_SLOT_W-1:0] + {st_new.f[0], 3'b000}
+        + {st_new.f[1:0], 2'b00} + st_new.f) & mask;
+    x1_car.bank = st_new.bank;
+    x1_car.bank_next = st_new.accepted ? st_new.accepted_bank : st_new.bank;
+    x1_car.deliver = st_new.locked && !x1_fail_q;
+    x1_car.jc = jc_vote;
+  end
+
+  // Carrier state, cleared while its carrier has failed
+  logic [AMP_CARRIERS-1:0] car_fail;
+
+  for (genvar e = 0; e < AMP_CARRIERS; e++) begin : g_carrier
+    localparam logic [AMP_CAR_W-1:0] ENTRY = AMP_CAR_W'(e);
+
+    assign car_fail[e] = entry_used[e] && gdm_amp_sf[entry_ctx[e]];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        car_q[e]  <= '0;
+        prev_q[e] <= '0;
+      end else if (alloc_valid && (alloc_entry == ENTRY)) begin
+        car_q[e]  <= '0;
+        prev_q[e] <= '0;
+      end else if (x1_valid_q && (x1_entry_q == ENTRY)) begin
+        car_q[e]  <= st_new;
+        prev_q[e] <= prev_new;
+      end else if (car_fail[e]) begin
+        car_q[e].in_mf <= 1'b0;
+        car_q[e].hits <= '0;
+        car_q[e].misses <= '0;
+        car_q[e].agree <= '0;
+        car_q[e].accepted <= 1'b0;
+        car_q[e].locked <= 1'b0;
+      end
+    end
+
+    assign dmx_status[e].bank = car_q[e].bank;
+    assign dmx_status[e].locked = car_q[e].locked;
+    assign dmx_status[e].in_mf = car_q[e].in_mf;
+    assign dmx_status[e].fail = car_fail[e] || !car_q[e].in_mf;
+  end
+
+  // STAGE X2 SLOT OWNER SEARCH
+  logic x2_valid_q;
+  car_t x2_q;
+  logic [CONTEXTS-1:0] x2_slot_hit;
+  logic [CONTEXTS-1:0] x2_jc_hit;
+  logic jc_differ_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      x2_valid_q <= 1'b0;
+      x2_q <= '0;
+      jc_differ_q <= 1'b0;
+    end else begin
+      x2_valid_q <= x1_valid_q;
+      jc_differ_q <= x1_valid_q && x1_car.jc_valid && jc_differ;
+      if (x1_valid_q) begin
+        x2_q <= x1_car;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_search
+    am_amp_ctx_t slot_entry;
+    am_amp_ctx_t jc_entry;
+
+    assign slot_entry = tbl_ctx[x2_q.bank][c];
+    assign jc_entry = tbl_ctx[x2_q.bank_next][c];
+    assign x2_slot_hit[c] = x2_q.has_word && slot_entry.enable && slot_entry.sub
+        && (slot_entry.parent == x2_q.ctx) && slot_entry.carrier_slots[x2_q.slot];
+    assign x2_jc_hit[c] = x2_q.jc_valid && jc_entry.enable && jc_entry.sub
+        && (jc_entry.parent == x2_q.ctx) && (jc_entry.first_slot == x2_q.f);
+  end
+
+  // STAGE X3 SUB-TRIBUTARY STATE READ
+  logic x3_valid_q;
+  car_t x3_q;
+  logic [CONTEXTS-1:0] x3_slot_hit_q;
+  logic [CONTEXTS-1:0] x3_jc_hit_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      x3_valid_q <= 1'b0;
+      x3_q <= '0;
+      x3_slot_hit_q <= '0;
+      x3_jc_hit_q <= '0;
+    end else begin
+      x3_valid_q <= x2_valid_q;
+      if (x2_valid_q) begin
+        x3_q <= x2_q;
+        x3_slot_hit_q <= x2_slot_hit;
+        x3_jc_hit_q <= x2_jc_hit;
+      end
+    end
+  end
+
+  logic x3_sub_hit;
+  logic [CTX_W-1:0] x3_sub;
+  logic x3_jc_any;
+  logic [CTX_W-1:0] x3_jc_sub;
+
+  always_comb begin
+    x3_sub = '0;
+    x3_jc_sub = '0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      x3_sub = x3_sub | (x3_slot_hit_q[c] ? CTX_W'(c) : '0);
+      x3_jc_sub = x3_jc_sub | (x3_jc_hit_q[c] ? CTX_W'(c) : '0);
+    end
+    x3_sub_hit = |x3_slot_hit_q;
+    x3_jc_any  = |x3_jc_hit_q;
+  end
+
+  // Per sub-tributary state
+  logic [CONTEXTS-1:0][AMP_POS_W-1:0] pos_q;
+  logic [CONTEXTS-1:0] stale_q;
+  logic [CONTEXTS-1:0][1:0] jc_cur_q;
+  logic [CONTEXTS-1:0][1:0] jc_next_q;
+  lo_state_t [CONTEXTS-1:0] lo_q;
+
+  logic x4_valid_q;
+  car_t x4_q;
+  logic x4_sub_hit_q;
+  logic [CTX_W-1:0] x4_sub_q;
+  logic x4_write;
+  logic [AMP_POS_W-1:0] pos_new;
+  lo_state_t lo_new;
+
+  logic forward;
+  logic x4_mf_same;
+  logic [AMP_POS_W-1:0] pos_op;
+  logic [1:0] jc_op;
+  lo_state_t lo_op;
+
+  assign forward = x4_write && (x4_sub_q == x3_sub);
+
+  // A multiframe start one stage ahead has not yet marked this carrier's positions stale
+  assign x4_mf_same = x4_valid_q && x4_q.mf_start && (x4_q.ctx == x3_q.ctx);
+
+  always_comb begin
+    if (forward) begin
+      pos_op = pos_new;
+    end else if (x4_mf_same || stale_q[x3_sub]) begin
+      pos_op = '0;
+    end else begin
+      pos_op = pos_q[x3_sub];
+    end
+    jc_op = x4_mf_same ? jc_next_q[x3_sub] : jc_cur_q[x3_sub];
+    lo_op = forward ? lo_new : lo_q[x3_sub];
+  end
+
+  // STAGE X4 POSITION AND LO FRAME
+  logic [AMP_POS_W-1:0] x4_pos_q;
+  logic [1:0] x4_jc_q;
+  lo_state_t x4_lo_q;
+  logic [AMP_POS_W-1:0] x4_fixed_q;
+  logic x4_jc_any_q;
+  logic [CTX_W-1:0] x4_jc_sub_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      x4_valid_q <= 1'b0;
+      x4_q <= '0;
+      x4_sub_hit_q <= 1'b0;
+      x4_sub_q <= '0;
+      x4_pos_q <= '0;
+      x4_jc_q <= '0;
+      x4_lo_q <= '0;
+      x4_fixed_q <= '0;
+      x4_jc_any_q <= 1'b0;
+      x4_jc_sub_q <= '0;
+    end else begin
+      x4_valid_q <= x3_valid_q;
+      if (x3_valid_q) begin
+        x4_q <= x3_q;
+        x4_sub_hit_q <= x3_sub_hit;
+        x4_sub_q <= x3_sub;
+        x4_pos_q <= pos_op;
+        x4_jc_q <= jc_op;
+        x4_lo_q <= lo_op;
+        x4_fixed_q <= sub_fixed(x3_q.odu3, tbl_ctx[x3_q.bank][x3_sub].kind);
+        x4_jc_any_q <= x3_jc_any;
+        x4_jc_sub_q <= x3_jc_sub;
+      end
+    end
+  end
+
+  logic data_position;
+  logic fas;
+  logic ais_start;
+  logic ais_word;
+  logic sof;
+
+  assign x4_write = x4_valid_q && x4_sub_hit_q;
+  assign pos_new = x4_pos_q + 1'b1;
+
+  always_comb begin
+    data_position = x4_sub_hit_q;
+    if (x4_pos_q < x4_fixed_q) begin
+      data_position = 1'b0;
+    end else if (x4_pos_q == x4_fixed_q) begin
+      data_position = x4_sub_hit_q && (x4_jc_q == JC_NJO_DATA);
+    end else if (x4_pos_q == x4_fixed_q + 1'b1) begin
+      data_position = x4_sub_hit_q && (x4_jc_q != JC_PJO_STUFF);
+    end
+  end
+
+  assign fas = (x4_q.word[WORD_BITS-1-:FAS_BITS] == FAS_PATTERN);
+  assign ais_start = (x4_q.word[WORD_BITS-LANE_BITS-1:0] == '1);
+  assign ais_word = (x4_q.word == '1);
+
+  // LO frame of the sub-tributary: 2 hits to lock, 5 misses to lose, and a FAS inside a frame
+  // that has been all AIS restarts the frame there
+  always_comb begin
+    lo_new = x4_lo_q;
+    sof = 1'b0;
+    if (!x4_q.deliver) begin
+      lo_new = '0;
+    end else if (data_position) begin
+      lo_new.pos = (x4_lo_q.pos == LAST_WORD) ? '0 : x4_lo_q.pos + 1'b1;
+      lo_new.ais = (x4_lo_q.pos != '0) && x4_lo_q.ais && ais_word;
+      if (x4_lo_q.locked) begin
+        if (x4_lo_q.pos == '0) begin
+          if (fas) begin
+            sof = 1'b1;
+            lo_new.miss = '0;
+            lo_new.ais = ais_start;
+          end else if (x4_lo_q.miss == MISS_LIMIT - 1'b1) begin
+            lo_new.locked = 1'b0;
+            lo_new.cand   = 1'b0;
+            lo_new.miss   = '0;
+          end else begin
+            lo_new.miss = x4_lo_q.miss + 1'b1;
+          end
+        end else if (fas && x4_lo_q.ais) begin
+          sof = 1'b1;
+          lo_new.pos = WORD_W'(1);
+          lo_new.miss = '0;
+          lo_new.ais = ais_start;
+        end
+      end else if (x4_lo_q.cand && (x4_lo_q.pos == '0)) begin
+        if (fas) begin
+          sof = 1'b1;
+          lo_new.locked = 1'b1;
+          lo_new.miss = '0;
+          lo_new.ais = ais_start;
+        end else begin
+          lo_new.cand = 1'b0;
+        end
+      end else if (fas) begin
+        sof = 1'b1;
+        lo_new.cand = 1'b1;
+        lo_new.pos = WORD_W'(1);
+        lo_new.ais = ais_start;
+      end
+    end
+  end
+
+  logic emit;
+  logic x4_mf_event;
+  logic x4_jc_write;
+
+  assign emit = x4_write && data_position && x4_q.deliver;
+  assign x4_mf_event = x4_valid_q && x4_q.mf_start;
+  assign x4_jc_write = x4_valid_q && x4_q.jc_valid && x4_jc_any_q;
+
+  // Sub-tributary state write
+  logic [CONTEXTS-1:0] live_q;
+  logic [CONTEXTS-1:0][AMP_CAR_W-1:0] parent_entry_q;
+
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_state
+    localparam logic [CTX_W-1:0] CTX = CTX_W'(c);
+    logic state_wr_en;
+    logic mf_here;
+
+    assign state_wr_en = x4_write && (x4_sub_q == CTX);
+    assign mf_here = x4_mf_event && tbl_ctx[x4_q.bank][c].sub
+        && (tbl_ctx[x4_q.bank][c].parent == x4_q.ctx);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pos_q[c] <= '0;
+        lo_q[c] <= '0;
+        live_q[c] <= 1'b0;
+        parent_entry_q[c] <= '0;
+      end else if (state_wr_en) begin
+        pos_q[c] <= pos_new;
+        lo_q[c] <= lo_new;
+        live_q[c] <= 1'b1;
+        parent_entry_q[c] <= x4_q.entry;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        stale_q[c] <= 1'b1;
+      end else if (state_wr_en) begin
+        stale_q[c] <= 1'b0;
+      end else if (mf_here) begin
+        stale_q[c] <= 1'b1;
+      end
+    end
+
+    // A sub-tributary that got no JC in the last multiframe runs nominal
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        jc_cur_q[c]  <= JC_NOMINAL;
+        jc_next_q[c] <= JC_NOMINAL;
+      end else if (x4_jc_write && (x4_jc_sub_q == CTX)) begin
+        jc_next_q[c] <= x4_q.jc;
+      end else if (mf_here) begin
+        jc_cur_q[c]  <= jc_next_q[c];
+        jc_next_q[c] <= JC_NOMINAL;
+      end
+    end
+  end
+
+  assign dmx_jc = jc_cur_q;
+
+  // SUB-TRIBUTARY FAILURE
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_sf
+    logic listed;
+    logic [AMP_CAR_W-1:0] entry;
+
+    assign listed = (tbl_ctx[0][c].enable && tbl_ctx[0][c].sub)
+        || (tbl_ctx[1][c].enable && tbl_ctx[1][c].sub);
+    assign entry = parent_entry_q[c];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        dmx_ctx_sf[c] <= 1'b0;
+      end else begin
+        dmx_ctx_sf[c] <= listed && live_q[c]
+            && (dmx_status[entry].fail || !car_q[entry].locked || !lo_q[c].locked);
+      end
+    end
+  end
+
+  // OUTPUT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dmx_valid <= 1'b0;
+      dmx_word  <= '0;
+    end else begin
+      dmx_valid <= emit;
+      if (emit) begin
+        dmx_word.ctx  <= x4_sub_q;
+        dmx_word.sof  <= sof;
+        dmx_word.data <= x4_q.word;
+      end
+    end
+  end
+
+  // WORD COUNTS FOR THE PACER
+  // Each count is read once per ODU4 multiframe at the same offset from the tick, so the
+  // spacing of the reports stays exact.
+  logic [CONTEXTS-1:0][CM_W-1:0] count_q;
+  logic sweep_q;
+  logic [CTX_W-1:0] sweep_ctx_q;
+  logic sweep_step;
+  logic sweep_report;
+
+  assign sweep_step = sweep_q && !gdm_amp_cm_busy;
+  assign sweep_report = sweep_step && live_q[sweep_ctx_q]
+      && ((tbl_ctx[0][sweep_ctx_q].enable && tbl_ctx[0][sweep_ctx_q].sub)
+      || (tbl_ctx[1][sweep_ctx_q].enable && tbl_ctx[1][sweep_ctx_q].sub));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_q <= 1'b0;
+      sweep_ctx_q <= '0;
+    end else if (gdm_amp_mf_tick) begin
+      sweep_q <= 1'b1;
+      sweep_ctx_q <= '0;
+    end else if (sweep_step) begin
+      sweep_q <= (sweep_ctx_q != LAST_CTX);
+      sweep_ctx_q <= sweep_ctx_q + 1'b1;
+    end
+  end
+
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_count
+    localparam logic [CTX_W-1:0] CTX = CTX_W'(c);
+    logic word_here;
+    logic read_here;
+
+    assign word_here = emit && (x4_sub_q == CTX);
+    assign read_here = sweep_step && (sweep_ctx_q == CTX);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        count_q[c] <= '0;
+      end else if (read_here) begin
+        count_q[c] <= CM_W'(word_here);
+      end else if (word_here) begin
+        count_q[c] <= count_q[c] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dmx_cm_valid <= 1'b0;
+      dmx_cm <= '0;
+    end else begin
+      dmx_cm_valid <= sweep_report;
+      if (sweep_report) begin
+        dmx_cm.ctx <= sweep_ctx_q;
+        dmx_cm.cm  <= count_q[sweep_ctx_q];
+      end
+    end
+  end
+
+  // EVENTS
+  logic [AMP_CARRIERS-1:0] fail_now;
+  logic [AMP_CARRIERS-1:0] fail_q;
+
+  for (genvar e = 0; e < AMP_CARRIERS; e++) begin : g_fail
+    assign fail_now[e] = entry_used[e] && dmx_status[e].fail;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fail_q  <= '0;
+      dmx_evt <= 1'b0;
+    end else begin
+      fail_q  <= fail_now;
+      dmx_evt <= jc_differ_q || (fail_q != fail_now);
+    end
+  end
+
+endmodule

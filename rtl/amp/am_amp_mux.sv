@@ -1,0 +1,774 @@
+// Transmit AMP mux, building carrier words on the mapper's buffer reads.
+module am_amp_mux
+  import am_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // TABLES
+    input am_amp_ctx_t [         1:0][ CONTEXTS-1:0] tbl_ctx,
+    input logic        [CONTEXTS-1:0][AMP_CAR_W-1:0] ctx_entry,
+    input logic                                      alloc_valid,
+    input logic        [AMP_CAR_W-1:0]               alloc_entry,
+    input logic                                      gmx_tx_bank,
+
+    // MAPPER READS
+    input  logic                                 gmx_amp_rd_valid,
+    input  am_amp_rd_t                           gmx_amp_rd,
+    input  logic         [CONTEXTS-1:0]          gmx_amp_idle,
+    output logic                                 amp_gmx_rd_valid,
+    output am_ctx_word_t                         amp_gmx_rd_word,
+
+    // INGRESS BUFFER
+    output logic                                    amp_tbuf_rd_valid,
+    output logic         [   CTX_W-1:0]             amp_tbuf_rd_ctx,
+    input  logic                                    tbuf_amp_rd_valid,
+    input  am_ctx_word_t                            tbuf_amp_rd_word,
+    input  logic         [CONTEXTS-1:0][FILL_W-1:0] tbuf_amp_fill,
+
+    // TRANSMIT INNER TAP
+    output logic                         amp_looh_tap_valid,
+    output am_ctx_word_t                 amp_looh_tap_word,
+    output logic         [    CTX_W-1:0] amp_looh_tap_carrier,
+    input  logic                         looh_amp_tap_valid,
+    input  logic         [WORD_BITS-1:0] looh_amp_tap_data,
+
+    // STATUS
+    output logic [AMP_CARRIERS-1:0]      mux_bank,
+    output logic [AMP_CARRIERS-1:0]      mux_announce,
+    output logic [    CONTEXTS-1:0][1:0] mux_jc
+);
+
+  localparam logic [WORD_W-1:0] LAST_WORD = WORD_W'(ODU_WORDS - 1);
+  localparam logic [WORD_W-1:0] ROW2_WORD = ODU_ROW_WORD[1];
+  localparam logic [WORD_W-1:0] ROW3_WORD = ODU_ROW_WORD[2];
+  localparam logic [WORD_W-1:0] ROW4_WORD = ODU_ROW_WORD[3];
+  localparam int unsigned DELAY = TBUF_RD_LATENCY;
+  localparam int unsigned FILL_LAG = 4;  // reads that the fill may not show yet
+  localparam logic [FILL_W-1:0] MARGIN = FILL_W'(2);
+
+  typedef enum logic [1:0] {
+    MODE_DATA  = 2'd0,
+    MODE_AIS   = 2'd1,
+    MODE_PROBE = 2'd2
+  } mode_e;
+
+  typedef enum logic [2:0] {
+    KIND_STUFF = 3'd0,
+    KIND_DATA  = 3'd1,
+    KIND_FILL  = 3'd2,
+    KIND_AIS   = 3'd3,
+    KIND_PROBE = 3'd4
+  } kind_e;
+
+  typedef struct packed {
+    logic carrier;
+    logic [CTX_W-1:0] ctx;
+    logic [AMP_CAR_W-1:0] entry;
+    logic odu3;
+    logic [WORD_W-1:0] k;
+    logic [7:0] mfas;
+    logic [AMP_SLOT_W-1:0] f;
+    logic bank;
+    logic announce;
+    logic consume;
+    logic [AMP_SLOT_W-1:0] slot;
+    logic word0;
+    logic mf_start;
+  } car_t;
+
+  typedef struct packed {
+    logic valid;
+    logic valid_read;  // a sub-tributary read, counted against its fill
+    logic carrier;
+    logic [CTX_W-1:0] ctx;
+    logic [AMP_CAR_W-1:0] entry;
+    logic [WORD_W-1:0] k;
+    logic [7:0] mfas;
+    logic [AMP_SLOT_W-1:0] f;
+    logic announce;
+    logic consume;
+    kind_e kind;
+    logic read;
+    logic [CTX_W-1:0] sub;
+    logic [WORD_W-1:0] lo_word;
+    logic [7:0] lo_mfas;
+  } late_t;
+
+  // Target fill, half the page share, and fixed stuff per multiframe
+  function automatic logic [FILL_W-1:0] sub_target(input logic odu3, input am_odu_kind_e kind);
+    if (!odu3) begin
+      return FILL_W'(20);
+    end
+    return (kind == ODU2) ? FILL_W'(76) : FILL_W'(18);
+  endfunction
+
+  function automatic logic [AMP_POS_W-1:0] sub_fixed(input logic odu3, input am_odu_kind_e kind);
+    if (!odu3) begin
+      return '0;
+    end
+    return (kind == ODU2) ? AMP_POS_W'(3) : AMP_POS_W'(2);
+  endfunction
+
+  // STAGE A CARRIER COUNTERS
+  logic a_valid_q;
+  am_amp_rd_t a_rd_q;
+  logic [AMP_CAR_W-1:0] a_entry_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a_valid_q <= 1'b0;
+      a_rd_q <= '0;
+      a_entry_q <= '0;
+    end else begin
+      a_valid_q <= gmx_amp_rd_valid;
+      if (gmx_amp_rd_valid) begin
+        a_rd_q <= gmx_amp_rd;
+        a_entry_q <= ctx_entry[gmx_amp_rd.ctx];
+      end
+    end
+  end
+
+  logic [AMP_CARRIERS-1:0][WORD_W-1:0] k_q;
+  logic [AMP_CARRIERS-1:0][7:0] mfas_q;
+  logic [AMP_CARRIERS-1:0] bank_q;
+  logic [AMP_CARRIERS-1:0] announce_q;
+  car_t a_car;
+  logic [AMP_SLOT_W-1:0] a_mask;
+  logic [WORD_W-1:0] a_payload_word;
+
+  always_comb begin
+    a_car.carrier = a_rd_q.carrier;
+    a_car.ctx = a_rd_q.ctx;
+    a_car.entry = a_entry_q;
+    a_car.odu3 = (tbl_ctx[bank_q[a_entry_q]][a_rd_q.ctx].kind == ODU3);
+    a_mask = a_car.odu3 ? 4'hF : 4'h3;
+    a_car.k = k_q[a_entry_q];
+    a_car.mfas = mfas_q[a_entry_q];
+    a_car.f = a_car.mfas[AMP_SLOT_W-1:0] & a_mask;
+    a_car.word0 = (a_car.k == '0);
+    a_car.mf_start = a_car.word0 && (a_car.f == '0);
+    a_car.bank = a_car.mf_start ? announce_q[a_entry_q] : bank_q[a_entry_q];
+    a_car.announce = a_car.mf_start ? gmx_tx_bank : announce_q[a_entry_q];
+    a_car.consume = (a_car.k != ROW4_WORD);
+    a_payload_word = (a_car.k > ROW4_WORD) ? a_car.k - 1'b1 : a_car.k;
+
+    // Payload word w of frame f sits in carrier slot (477 f + w) mod S, and 477 is 13 mod 16
+    a_car.slot = (a_payload_word[AMP_SLOT_W-1:0] + {a_car.f[0], 3'b000} + {a_car.f[1:0], 2'b00}
+        + a_car.f) & a_mask;
+  end
+
+  for (genvar e = 0; e < AMP_CARRIERS; e++) begin : g_carrier
+    localparam logic [AMP_CAR_W-1:0] ENTRY = AMP_CAR_W'(e);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        k_q[e] <= '0;
+        mfas_q[e] <= '0;
+        bank_q[e] <= 1'b0;
+        announce_q[e] <= 1'b0;
+      end else if (alloc_valid && (alloc_entry == ENTRY)) begin
+        k_q[e] <= '0;
+        mfas_q[e] <= '0;
+        bank_q[e] <= gmx_tx_bank;
+        announce_q[e] <= gmx_tx_bank;
+      end else if (a_valid_q && a_rd_q.carrier && (a_entry_q == ENTRY)) begin
+        k_q[e] <= (a_car.k == LAST_WORD) ? '0 : a_car.k + 1'b1;
+        if (a_car.k == LAST_WORD) begin
+          mfas_q[e] <= a_car.mfas + 1'b1;
+        end
+        bank_q[e] <= a_car.bank;
+        announce_q[e] <= a_car.announce;
+      end
+    end
+  end
+
+  assign mux_bank = bank_q;
+  assign mux_announce = announce_q;
+
+  // STAGE B SLOT OWNER SEARCH
+  logic b_valid_q;
+  car_t b_q;
+  logic [CONTEXTS-1:0] b_slot_hit;
+  logic [CONTEXTS-1:0] b_jc_hit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_valid_q <= 1'b0;
+      b_q <= '0;
+    end else begin
+      b_valid_q <= a_valid_q;
+      if (a_valid_q) begin
+        b_q <= a_car;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_search
+    am_amp_ctx_t slot_entry;
+    am_amp_ctx_t jc_entry;
+
+    assign slot_entry = tbl_ctx[b_q.bank][c];
+    assign jc_entry = tbl_ctx[b_q.announce][c];
+    assign b_slot_hit[c] = b_q.carrier && b_q.consume && slot_entry.enable && slot_entry.sub
+        && (slot_entry.parent == b_q.ctx) && slot_entry.carrier_slots[b_q.slot];
+    assign b_jc_hit[c] = b_q.carrier && b_q.word0 && jc_entry.enable && jc_entry.sub
+        && (jc_entry.parent == b_q.ctx) && (jc_entry.first_slot == b_q.f);
+  end
+
+  // STAGE C SUB-TRIBUTARY STATE READ
+  logic c_valid_q;
+  car_t c_q;
+  logic [CONTEXTS-1:0] c_slot_hit_q;
+  logic [CONTEXTS-1:0] c_jc_hit_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c_valid_q <= 1'b0;
+      c_q <= '0;
+      c_slot_hit_q <= '0;
+      c_jc_hit_q <= '0;
+    end else begin
+      c_valid_q <= b_valid_q;
+      if (b_valid_q) begin
+        c_q <= b_q;
+        c_slot_hit_q <= b_slot_hit;
+        c_jc_hit_q <= b_jc_hit;
+      end
+    end
+  end
+
+  logic c_sub_hit;
+  logic [CTX_W-1:0] c_sub;
+  logic c_jc_any;
+  logic [CTX_W-1:0] c_jc_sub;
+
+  always_comb begin
+    c_sub = '0;
+    c_jc_sub = '0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      c_sub = c_sub | (c_slot_hit_q[c] ? CTX_W'(c) : '0);
+      c_jc_sub = c_jc_sub | (c_jc_hit_q[c] ? CTX_W'(c) : '0);
+    end
+    c_sub_hit = |c_slot_hit_q;
+    c_jc_any = |c_jc_hit_q;
+  end
+
+  // Per sub-tributary state
+  logic [CONTEXTS-1:0][AMP_POS_W-1:0] pos_q;
+  logic [CONTEXTS-1:0] stale_q;
+  logic [CONTEXTS-1:0][1:0] jc_cur_q;
+  logic [CONTEXTS-1:0][1:0] jc_next_q;
+  mode_e [CONTEXTS-1:0] mode_q;
+  logic [CONTEXTS-1:0][WORD_W-1:0] lo_word_q;
+  logic [CONTEXTS-1:0][7:0] lo_mfas_q;
+  logic [CONTEXTS-1:0] found_q;
+
+  // Stage D results, forwarded to stage C
+  logic d_valid_q;
+  car_t d_q;
+  logic d_sub_hit_q;
+  logic [CTX_W-1:0] d_sub_q;
+  logic d_write;
+  logic [AMP_POS_W-1:0] pos_new;
+  mode_e mode_new;
+  logic [WORD_W-1:0] lo_word_new;
+  logic [7:0] lo_mfas_new;
+  logic found_clear;
+  logic found_set;
+  logic [CTX_W-1:0] found_set_ctx;
+
+  logic forward;
+  logic d_mf_same;
+  logic [AMP_POS_W-1:0] pos_op;
+  logic [1:0] jc_op;
+  mode_e mode_op;
+  logic [WORD_W-1:0] lo_word_op;
+  logic [7:0] lo_mfas_op;
+  logic found_op;
+
+  assign forward = d_write && (d_sub_q == c_sub);
+
+  // A multiframe start one stage ahead has not yet marked this carrier's positions stale
+  assign d_mf_same = d_valid_q && d_q.carrier && d_q.mf_start && (d_q.ctx == c_q.ctx);
+
+  always_comb begin
+    if (c_q.mf_start) begin
+      pos_op = '0;
+    end else if (forward) begin
+      pos_op = pos_new;
+    end else if (d_mf_same || stale_q[c_sub]) begin
+      pos_op = '0;
+    end else begin
+      pos_op = pos_q[c_sub];
+    end
+    jc_op = (c_q.mf_start || d_mf_same) ? jc_next_q[c_sub] : jc_cur_q[c_sub];
+    mode_op = forward ? mode_new : mode_q[c_sub];
+    lo_word_op = forward ? lo_word_new : lo_word_q[c_sub];
+    lo_mfas_op = forward ? lo_mfas_new : lo_mfas_q[c_sub];
+    found_op = (found_q[c_sub] && !(forward && found_clear))
+        || (found_set && (found_set_ctx == c_sub));
+  end
+
+  // STAGE D POSITION AND JUSTIFICATION
+  logic [AMP_POS_W-1:0] d_pos_q;
+  logic [1:0] d_jc_q;
+  mode_e d_mode_q;
+  logic [WORD_W-1:0] d_lo_word_q;
+  logic [7:0] d_lo_mfas_q;
+  logic d_found_q;
+  logic d_ais_req_q;
+  logic [FILL_W-1:0] d_fill_q;
+  logic [FILL_W-1:0] d_target_q;
+  logic [AMP_POS_W-1:0] d_fixed_q;
+  logic d_jc_any_q;
+  logic [CTX_W-1:0] d_jc_sub_q;
+  logic d_jc_ais_q;
+  logic [FILL_W-1:0] d_jc_fill_q;
+  logic [FILL_W-1:0] d_jc_target_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      d_valid_q <= 1'b0;
+      d_q <= '0;
+      d_sub_hit_q <= 1'b0;
+      d_sub_q <= '0;
+      d_pos_q <= '0;
+      d_jc_q <= '0;
+      d_mode_q <= MODE_AIS;
+      d_lo_word_q <= '0;
+      d_lo_mfas_q <= '0;
+      d_found_q <= 1'b0;
+      d_ais_req_q <= 1'b0;
+      d_fill_q <= '0;
+      d_target_q <= '0;
+      d_fixed_q <= '0;
+      d_jc_any_q <= 1'b0;
+      d_jc_sub_q <= '0;
+      d_jc_ais_q <= 1'b0;
+      d_jc_fill_q <= '0;
+      d_jc_target_q <= '0;
+    end else begin
+      d_valid_q <= c_valid_q;
+      if (c_valid_q) begin
+        d_q <= c_q;
+        d_sub_hit_q <= c_sub_hit;
+        d_sub_q <= c_sub;
+        d_pos_q <= pos_op;
+        d_jc_q <= jc_op;
+        d_mode_q <= mode_op;
+        d_lo_word_q <= lo_word_op;
+        d_lo_mfas_q <= lo_mfas_op;
+        d_found_q <= found_op;
+        d_ais_req_q <= gmx_amp_idle[c_sub];
+        d_fill_q <= tbuf_amp_fill[c_sub];
+        d_target_q <= sub_target(c_q.odu3, tbl_ctx[c_q.bank][c_sub].kind);
+        d_fixed_q <= sub_fixed(c_q.odu3, tbl_ctx[c_q.bank][c_sub].kind);
+        d_jc_any_q <= c_jc_any;
+        d_jc_sub_q <= c_jc_sub;
+        d_jc_ais_q <= (mode_q[c_jc_sub] == MODE_AIS);
+        d_jc_fill_q <= tbuf_amp_fill[c_jc_sub];
+        d_jc_target_q <= sub_target(c_q.odu3, tbl_ctx[c_q.announce][c_jc_sub].kind);
+      end
+    end
+  end
+
+  late_t [DELAY:0] late_q;
+  logic data_position;
+  logic [2:0] in_flight;
+  logic available;
+  logic surplus;
+  kind_e kind;
+  logic read;
+  logic [WORD_W-1:0] lo_word_use;
+
+  assign d_write = d_valid_q && d_sub_hit_q;
+
+  // Positions 0 to F-1 are fixed stuff, F is NJO and F+1 is PJO
+  always_comb begin
+    data_position = d_sub_hit_q;
+    if (d_pos_q < d_fixed_q) begin
+      data_position = 1'b0;
+    end else if (d_pos_q == d_fixed_q) begin
+      data_position = d_sub_hit_q && (d_jc_q == JC_NJO_DATA);
+    end else if (d_pos_q == d_fixed_q + 1'b1) begin
+      data_position = d_sub_hit_q && (d_jc_q != JC_PJO_STUFF);
+    end
+  end
+
+  assign pos_new = d_pos_q + 1'b1;
+
+  always_comb begin
+    in_flight = '0;
+    for (int unsigned k = 0; k < FILL_LAG; k++) begin
+      if (late_q[k].valid_read && (late_q[k].sub == d_sub_q)) begin
+        in_flight = in_flight + 1'b1;
+      end
+    end
+  end
+
+  assign available = (d_fill_q > FILL_W'(in_flight));
+  assign surplus   = (d_fill_q > d_target_q + FILL_W'(in_flight));
+
+  always_comb begin
+    mode_new = d_mode_q;
+    kind = KIND_STUFF;
+    read = 1'b0;
+    found_clear = 1'b0;
+    lo_word_use = d_lo_word_q;
+    if (data_position) begin
+      case (d_mode_q)
+        MODE_DATA: begin
+          if (d_ais_req_q) begin
+            mode_new = MODE_AIS;
+            kind = KIND_AIS;
+            lo_word_use = '0;
+          end else if (available) begin
+            kind = KIND_DATA;
+            read = 1'b1;
+          end else begin
+            kind = KIND_FILL;
+          end
+        end
+        MODE_PROBE: begin
+          if (d_found_q) begin
+            mode_new = MODE_DATA;
+            kind = available ? KIND_DATA : KIND_FILL;
+            read = available;
+          end else if (d_ais_req_q) begin
+            mode_new = MODE_AIS;
+            kind = KIND_AIS;
+          end else begin
+            kind = available ? KIND_PROBE : KIND_AIS;
+            read = available;
+          end
+        end
+        MODE_AIS: begin
+          if (!d_ais_req_q && (d_fill_q >= d_target_q)) begin
+            mode_new = MODE_PROBE;
+            found_clear = 1'b1;
+            kind = available ? KIND_PROBE : KIND_AIS;
+            read = available;
+          end else begin
+            kind = KIND_AIS;
+          end
+        end
+        default: begin
+          mode_new = MODE_AIS;
+          kind = KIND_AIS;
+        end
+      endcase
+    end
+
+    // An idle sub-tributary drains its surplus at any of its positions
+    if (d_sub_hit_q && (d_mode_q == MODE_AIS) && !read && surplus) begin
+      read = 1'b1;
+    end
+  end
+
+  always_comb begin
+    lo_word_new = d_lo_word_q;
+    lo_mfas_new = d_lo_mfas_q;
+    if (kind == KIND_AIS || kind == KIND_PROBE) begin
+      lo_word_new = (lo_word_use == LAST_WORD) ? '0 : lo_word_use + 1'b1;
+      if (lo_word_use == LAST_WORD) begin
+        lo_mfas_new = d_lo_mfas_q + 1'b1;
+      end
+    end
+  end
+
+  // JC for the next multiframe, nominal while the sub-tributary is in AIS
+  logic [1:0] jc_decided;
+
+  always_comb begin
+    jc_decided = JC_NOMINAL;
+    if (d_jc_any_q && !d_jc_ais_q) begin
+      if (d_jc_fill_q >= d_jc_target_q + MARGIN) begin
+        jc_decided = JC_NJO_DATA;
+      end else if (d_jc_fill_q + MARGIN <= d_jc_target_q) begin
+        jc_decided = JC_PJO_STUFF;
+      end
+    end
+  end
+
+  logic d_jc_write;
+  logic d_mf_event;
+
+  assign d_jc_write = d_valid_q && d_q.carrier && d_q.word0 && d_jc_any_q;
+  assign d_mf_event = d_valid_q && d_q.carrier && d_q.mf_start;
+
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_state
+    localparam logic [CTX_W-1:0] CTX = CTX_W'(c);
+    logic state_wr_en;
+    logic mf_here;
+
+    assign state_wr_en = d_write && (d_sub_q == CTX);
+    assign mf_here = d_mf_event && tbl_ctx[d_q.bank][c].sub && (tbl_ctx[d_q.bank][c].parent == d_q.ctx);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pos_q[c] <= '0;
+        mode_q[c] <= MODE_AIS;
+        lo_word_q[c] <= '0;
+        lo_mfas_q[c] <= '0;
+      end else if (state_wr_en) begin
+        pos_q[c] <= pos_new;
+        mode_q[c] <= mode_new;
+        lo_word_q[c] <= lo_word_new;
+        lo_mfas_q[c] <= lo_mfas_new;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        stale_q[c] <= 1'b1;
+      end else if (state_wr_en) begin
+        stale_q[c] <= 1'b0;
+      end else if (mf_here) begin
+        stale_q[c] <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        jc_cur_q[c] <= JC_NOMINAL;
+      end else if (mf_here) begin
+        jc_cur_q[c] <= jc_next_q[c];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        jc_next_q[c] <= JC_NOMINAL;
+      end else if (d_jc_write && (d_jc_sub_q == CTX)) begin
+        jc_next_q[c] <= jc_decided;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        found_q[c] <= 1'b0;
+      end else if (state_wr_en && found_clear) begin
+        found_q[c] <= 1'b0;
+      end else if (found_set && (found_set_ctx == CTX)) begin
+        found_q[c] <= 1'b1;
+      end
+    end
+  end
+
+  assign mux_jc = jc_cur_q;
+
+  // JC of each carrier's current frame
+  logic [AMP_CARRIERS-1:0][1:0] jc_frame_q;
+
+  for (genvar e = 0; e < AMP_CARRIERS; e++) begin : g_jc_frame
+    localparam logic [AMP_CAR_W-1:0] ENTRY = AMP_CAR_W'(e);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        jc_frame_q[e] <= JC_NOMINAL;
+      end else if (d_valid_q && d_q.carrier && d_q.word0 && (d_q.entry == ENTRY)) begin
+        jc_frame_q[e] <= d_jc_any_q ? jc_decided : JC_NOMINAL;
+      end
+    end
+  end
+
+  // STAGES E TO I BUFFER READ
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_q <= '0;
+      amp_tbuf_rd_valid <= 1'b0;
+      amp_tbuf_rd_ctx <= '0;
+    end else begin
+      late_q[0].valid <= d_valid_q;
+      late_q[0].valid_read <= d_valid_q && d_q.carrier && read;
+      if (d_valid_q) begin
+        late_q[0].carrier <= d_q.carrier;
+        late_q[0].ctx <= d_q.ctx;
+        late_q[0].entry <= d_q.entry;
+        late_q[0].k <= d_q.k;
+        late_q[0].mfas <= d_q.mfas;
+        late_q[0].f <= d_q.f;
+        late_q[0].announce <= d_q.announce;
+        late_q[0].consume <= d_q.consume;
+        late_q[0].kind <= kind;
+        late_q[0].read <= read;
+        late_q[0].sub <= d_sub_q;
+        late_q[0].lo_word <= lo_word_use;
+        late_q[0].lo_mfas <= d_lo_mfas_q;
+      end
+      for (int unsigned k = 1; k <= DELAY; k++) begin
+        late_q[k].valid <= late_q[k-1].valid;
+        late_q[k].valid_read <= late_q[k-1].valid_read;
+        if (late_q[k-1].valid) begin
+          late_q[k] <= late_q[k-1];
+        end
+      end
+      amp_tbuf_rd_valid <= d_valid_q && (!d_q.carrier || read);
+      amp_tbuf_rd_ctx <= d_q.carrier ? d_sub_q : d_q.ctx;
+    end
+  end
+
+  // STAGE T TAP
+  late_t t_q;
+  logic t_found_q;
+  logic [WORD_BITS-1:0] rd_data_q;
+  logic rd_sof_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      t_q <= '0;
+      t_found_q <= 1'b0;
+      rd_data_q <= '0;
+      rd_sof_q <= 1'b0;
+    end else begin
+      t_q.valid <= late_q[DELAY].valid;
+      t_q.valid_read <= late_q[DELAY].valid_read;
+      if (late_q[DELAY].valid) begin
+        t_q <= late_q[DELAY];
+        t_found_q <= found_q[late_q[DELAY].sub]
+            || (found_set && (found_set_ctx == late_q[DELAY].sub));
+      end
+      if (tbuf_amp_rd_valid) begin
+        rd_data_q <= tbuf_amp_rd_word.data;
+        rd_sof_q  <= tbuf_amp_rd_word.sof;
+      end
+    end
+  end
+
+  // A probe turns into data at the first frame start read back
+  logic probe_hit;
+  logic sub_data;
+  logic [WORD_BITS-1:0] ais_word;
+  logic [WORD_BITS-1:0] payload;
+
+  assign probe_hit = t_q.carrier && t_q.read && (t_q.kind == KIND_PROBE) && (rd_sof_q || t_found_q);
+  assign found_set = t_q.valid && probe_hit;
+  assign found_set_ctx = t_q.sub;
+  assign sub_data = t_q.carrier && ((t_q.kind == KIND_DATA) || probe_hit);
+
+  always_comb begin
+    ais_word = '1;
+    if (t_q.lo_word == '0) begin
+      ais_word[WORD_BITS-1-:LANE_BITS] = {FAS_PATTERN, t_q.lo_mfas, 24'h000000, AIS_BYTE};
+    end
+  end
+
+  always_comb begin
+    if (!t_q.carrier) begin
+      payload = rd_data_q;
+    end else begin
+      case (t_q.kind)
+        KIND_STUFF: payload = '0;
+        KIND_DATA: payload = rd_data_q;
+        KIND_FILL: payload = '1;
+        KIND_AIS: payload = ais_word;
+        KIND_PROBE: payload = probe_hit ? rd_data_q : ais_word;
+        default: payload = '0;
+      endcase
+    end
+  end
+
+  // STAGE R REWRITE AND ASSEMBLY
+  late_t r_q;
+  logic [WORD_BITS-1:0] r_payload_q;
+  logic r_sof_q;
+  logic r_tap_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_q <= '0;
+      r_payload_q <= '0;
+      r_sof_q <= 1'b0;
+      r_tap_q <= 1'b0;
+      amp_looh_tap_valid <= 1'b0;
+      amp_looh_tap_word <= '0;
+      amp_looh_tap_carrier <= '0;
+    end else begin
+      r_q.valid <= t_q.valid;
+      r_tap_q <= t_q.valid && sub_data;
+      amp_looh_tap_valid <= t_q.valid && sub_data;
+      if (t_q.valid) begin
+        r_q <= t_q;
+        r_payload_q <= payload;
+        r_sof_q <= rd_sof_q;
+        amp_looh_tap_word.ctx <= t_q.sub;
+        amp_looh_tap_word.sof <= rd_sof_q;
+        amp_looh_tap_word.data <= rd_data_q;
+        amp_looh_tap_carrier <= t_q.ctx;
+      end
+    end
+  end
+
+  logic [WORD_BITS-1:0] placed;
+  logic [AMP_CARRIERS-1:0][WORD_BITS-LANE_BITS-1:0] prev_q;  // last three lanes of each carrier
+  logic [WORD_BITS-LANE_BITS-1:0] prev;
+  logic [LANE_BITS-1:0] oh_lane;
+  logic [WORD_BITS-1:0] line_data;
+  logic [WORD_W-1:0] idx;
+  logic [1:0] jc_frame;
+
+  assign placed = (r_tap_q && looh_amp_tap_valid) ? looh_amp_tap_data : r_payload_q;
+  assign prev = prev_q[r_q.entry];
+  assign idx = r_q.k;
+  assign jc_frame = jc_frame_q[r_q.entry];
+
+  // Carrier overhead lane: PM and TCM stay zero for the outer tap
+  always_comb begin
+    oh_lane = '0;
+    if (idx == '0) begin
+      oh_lane = {FAS_PATTERN, r_q.mfas, 24'h000000, 6'b000000, jc_frame};
+    end else if ((idx == ROW2_WORD) || (idx == ROW3_WORD)) begin
+      oh_lane[1:0] = jc_frame;
+    end else begin
+      oh_lane[7:0] = {r_q.announce, 3'b000, r_q.f};
+    end
+  end
+
+  always_comb begin
+    if (idx == '0) begin
+      line_data = {oh_lane, placed[255:64]};
+    end else if (idx < ROW2_WORD) begin
+      line_data = {prev[63:0], placed[255:64]};
+    end else if (idx == ROW2_WORD) begin
+      line_data = {prev[63:0], placed[255:192], oh_lane, placed[191:128]};
+    end else if (idx < ROW3_WORD) begin
+      line_data = {prev[127:0], placed[255:128]};
+    end else if (idx == ROW3_WORD) begin
+      line_data = {oh_lane, prev[127:0], placed[255:192]};
+    end else if (idx < ROW4_WORD) begin
+      line_data = {prev[191:0], placed[255:192]};
+    end else if (idx == ROW4_WORD) begin
+      line_data = {prev[191:64], oh_lane, prev[63:0]};
+    end else begin
+      line_data = placed;
+    end
+  end
+
+  for (genvar e = 0; e < AMP_CARRIERS; e++) begin : g_prev
+    localparam logic [AMP_CAR_W-1:0] ENTRY = AMP_CAR_W'(e);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        prev_q[e] <= '0;
+      end else if (r_q.valid && r_q.carrier && r_q.consume && (r_q.entry == ENTRY)) begin
+        prev_q[e] <= placed[WORD_BITS-LANE_BITS-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      amp_gmx_rd_valid <= 1'b0;
+      amp_gmx_rd_word  <= '0;
+    end else begin
+      amp_gmx_rd_valid <= r_q.valid;
+      if (r_q.valid) begin
+        amp_gmx_rd_word.ctx  <= r_q.ctx;
+        amp_gmx_rd_word.sof  <= r_q.carrier ? (idx == '0) : r_sof_q;
+        amp_gmx_rd_word.data <= r_q.carrier ? line_data : r_payload_q;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,191 @@
+// Context table copy of the AMP unit, with carrier detection and carrier state entries.
+module am_amp_tbl
+  import am_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic       csr_tbl_wr_valid,
+    input am_tbl_wr_t csr_tbl_wr,
+
+    output am_amp_ctx_t [1:0][CONTEXTS-1:0] tbl_ctx,
+    output logic [1:0][CONTEXTS-1:0] tbl_carrier,  // carrier in that bank, with a state entry
+    output logic [CONTEXTS-1:0] ctx_has_entry,
+    output logic [CONTEXTS-1:0][AMP_CAR_W-1:0] ctx_entry,
+    output logic [AMP_CARRIERS-1:0][CTX_W-1:0] entry_ctx,
+    output logic [AMP_CARRIERS-1:0] entry_used,
+    output logic alloc_valid,  // an entry is taken in this cycle
+    output logic [AMP_CAR_W-1:0] alloc_entry,
+    output am_amp_status_t tbl_status,
+    output logic tbl_full_rise
+);
+
+  localparam int unsigned COUNT_W = 5;
+  localparam logic [CTX_W-1:0] LAST_CTX = CTX_W'(CONTEXTS - 1);
+
+  // CONTEXT TABLE
+  logic ctx_wr;
+  am_amp_ctx_t old_entry;
+  am_amp_ctx_t new_entry;
+  logic old_counts;
+  logic new_counts;
+
+  assign ctx_wr = csr_tbl_wr_valid && csr_tbl_wr.is_ctx && (32'(csr_tbl_wr.index) < CONTEXTS);
+  assign old_entry = tbl_ctx[csr_tbl_wr.bank][csr_tbl_wr.index];
+  assign old_counts = old_entry.enable && old_entry.sub;
+  assign new_counts = csr_tbl_wr.cfg.enable && csr_tbl_wr.cfg.sub;
+
+  always_comb begin
+    new_entry.enable = csr_tbl_wr.cfg.enable;
+    new_entry.sub = csr_tbl_wr.cfg.sub;
+    new_entry.kind = csr_tbl_wr.cfg.kind;
+    new_entry.parent = csr_tbl_wr.cfg.parent;
+    new_entry.first_slot = csr_tbl_wr.cfg.first_slot[AMP_SLOT_W-1:0];
+    new_entry.carrier_slots = csr_tbl_wr.cfg.carrier_slots;
+  end
+
+  // Sub-tributaries that name each context as parent, per bank
+  logic [1:0][CONTEXTS-1:0][COUNT_W-1:0] subs_q;
+
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    localparam logic BANK = 1'(b);
+
+    for (genvar c = 0; c < CONTEXTS; c++) begin : g_ctx
+      localparam logic [CTX_W-1:0] CTX = CTX_W'(c);
+      logic wr_here;
+      logic leave;
+      logic join_here;
+
+      assign wr_here = ctx_wr && (csr_tbl_wr.bank == BANK);
+      assign leave = wr_here && old_counts && (old_entry.parent == CTX);
+      assign join_here = wr_here && new_counts && (new_entry.parent == CTX);
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          tbl_ctx[b][c] <= '0;
+        end else if (wr_here && (csr_tbl_wr.index == CTX)) begin
+          tbl_ctx[b][c] <= new_entry;
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          subs_q[b][c] <= '0;
+        end else if (join_here && !leave) begin
+          subs_q[b][c] <= subs_q[b][c] + 1'b1;
+        end else if (leave && !join_here) begin
+          subs_q[b][c] <= subs_q[b][c] - 1'b1;
+        end
+      end
+
+      assign tbl_carrier[b][c] = (subs_q[b][c] != '0) && ctx_has_entry[c];
+    end
+  end
+
+  // CARRIER ENTRIES
+  // A sweep visits one context per cycle and takes or frees its entry. Tables change only in
+  // the idle bank, and a switch needs a whole multiframe, so the 80-cycle sweep is always done
+  // before a new carrier is used.
+  logic [CTX_W-1:0] sweep_q;
+  logic sweep_need;
+  logic free_found;
+  logic [AMP_CAR_W-1:0] free_entry;
+  logic take;
+  logic release_entry;
+  logic full_q;
+
+  assign sweep_need = (subs_q[0][sweep_q] != '0) || (subs_q[1][sweep_q] != '0);
+
+  always_comb begin
+    free_found = 1'b0;
+    free_entry = '0;
+    for (int e = AMP_CARRIERS - 1; e >= 0; e--) begin
+      if (!entry_used[e]) begin
+        free_found = 1'b1;
+        free_entry = AMP_CAR_W'(e);
+      end
+    end
+  end
+
+  assign take = sweep_need && !ctx_has_entry[sweep_q] && free_found;
+  assign release_entry = !sweep_need && ctx_has_entry[sweep_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_q <= '0;
+    end else begin
+      sweep_q <= (sweep_q == LAST_CTX) ? '0 : sweep_q + 1'b1;
+    end
+  end
+
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_map
+    localparam logic [CTX_W-1:0] CTX = CTX_W'(c);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ctx_has_entry[c] <= 1'b0;
+        ctx_entry[c] <= '0;
+      end else if (sweep_q == CTX) begin
+        if (take) begin
+          ctx_has_entry[c] <= 1'b1;
+          ctx_entry[c] <= free_entry;
+        end else if (release_entry) begin
+          ctx_has_entry[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar e = 0; e < AMP_CARRIERS; e++) begin : g_entry
+    localparam logic [AMP_CAR_W-1:0] ENTRY = AMP_CAR_W'(e);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        entry_used[e] <= 1'b0;
+        entry_ctx[e] <= '0;
+      end else if (take && (free_entry == ENTRY)) begin
+        entry_used[e] <= 1'b1;
+        entry_ctx[e] <= sweep_q;
+      end else if (release_entry && (ctx_entry[sweep_q] == ENTRY)) begin
+        entry_used[e] <= 1'b0;
+      end
+    end
+  end
+
+  // Full is judged over a whole sweep
+  logic starved;
+  logic starved_seen_q;
+
+  assign starved = sweep_need && !ctx_has_entry[sweep_q] && !free_found;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_valid <= 1'b0;
+      alloc_entry <= '0;
+      starved_seen_q <= 1'b0;
+      full_q <= 1'b0;
+      tbl_full_rise <= 1'b0;
+    end else begin
+      alloc_valid <= take;
+      alloc_entry <= free_entry;
+      tbl_full_rise <= 1'b0;
+      if (sweep_q == LAST_CTX) begin
+        starved_seen_q <= 1'b0;
+        full_q <= starved_seen_q || starved;
+        tbl_full_rise <= !full_q && (starved_seen_q || starved);
+      end else if (starved) begin
+        starved_seen_q <= 1'b1;
+      end
+    end
+  end
+
+  // STATUS
+  always_comb begin
+    tbl_status.used = '0;
+    for (int e = 0; e < AMP_CARRIERS; e++) begin
+      tbl_status.used = tbl_status.used + AMP_CAR_W'(entry_used[e]);
+    end
+    tbl_status.full = full_q;
+  end
+
+endmodule
