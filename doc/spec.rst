@@ -261,11 +261,14 @@ Receive demux (one per port):
 * A carrier failure or loss of multiframe withdraws the accepted bank. The
   demux then delivers no words of that carrier until 3 good frames have
   accepted a bank and that bank is in force.
+* A carrier whose PM STAT shows AIS, OCI or LCK has failed on that port. Its
+  accepted bank is withdrawn as on any other failure, because the transmitter
+  may switch tables while the signal lasts.
 * JC is the bitwise majority of the three copies, with 10 read as 00. It is
-  taken only from frames of a carrier in multiframe and applies to the
-  sub-tributary whose FIRST_SLOT equals f in the bank that governs the next
-  multiframe. A sub-tributary for which no JC arrived uses 00. A JC whose
-  three copies differ sets the AMP event bit.
+  taken only from good frames and applies to the sub-tributary whose
+  FIRST_SLOT equals f in the bank that governs the next multiframe. A
+  sub-tributary for which no good JC arrived delivers no words in the next
+  multiframe. A JC whose three copies differ sets the AMP event bit.
 * A word is emitted for a sub-tributary only when its PARENT, in that port's
   bank for this carrier, is this carrier and the bank is in force.
 * Each sub-tributary is delineated by its own FAS like a direct context

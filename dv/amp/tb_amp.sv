@@ -146,18 +146,33 @@ module tb_amp;
     return seq;
   endfunction
 
-  // STREAM CHECKERS: 0 line model, 1 and 2 egress of ports 0 and 1
-  int next_seq[3][CONTEXTS];
-  bit started[3][CONTEXTS];
-  bit resync[3][CONTEXTS];  // a gap is expected, so start again at the next frame
-  int stream_errors[3][CONTEXTS];
-  longint words_seen[3][CONTEXTS];
+  // STREAM CHECKERS: 0 line model, 1 and 2 egress of ports 0 and 1, 3 transmit inner tap
+  localparam int unsigned POINTS = 4;
+  int next_seq[POINTS][CONTEXTS];
+  bit started[POINTS][CONTEXTS];
+  bit resync[POINTS][CONTEXTS];  // a gap is expected, so start again at the next frame
+  bit tolerant[POINTS][CONTEXTS];  // words may be damaged while a maintenance signal is injected
+  int stream_errors[POINTS][CONTEXTS];
+  int tolerated[POINTS][CONTEXTS];
+  longint words_seen[POINTS][CONTEXTS];
   bit touched[CONTEXTS];  // reconfigured on purpose in this test
+  int tap_ctx = -1;  // words of this context are rewritten through the tap
+  localparam logic [WORD_BITS-1:0] TAP_MASK = {4{64'h0000_0000_A5A5_0F0F}};
 
   task automatic check_stream(input int point, input int ctx, input logic [WORD_BITS-1:0] w,
                               input int sof);
     int seq;
+    if (ctx == tap_ctx && point != 3 && classify(ctx, w) != -1) w = w ^ TAP_MASK;
     seq = classify(ctx, w);
+    if (tolerant[point][ctx] && (seq == -2 || resync[point][ctx])) begin
+      tolerated[point][ctx]++;
+      if (seq >= 0 && seq % ODU_WORDS == 0) begin
+        resync[point][ctx] = 1'b0;
+        started[point][ctx] = 1'b1;
+        next_seq[point][ctx] = seq + 1;
+      end
+      return;
+    end
     if (seq == -2) begin
       stream_errors[point][ctx]++;
       fail_check($sformatf("point %0d ctx %0d: foreign word %h", point, ctx, w[255:192]));
@@ -396,7 +411,27 @@ module tb_amp;
   endtask
 
   // Carrier words: the line model, the latency of direct reads, and both demux ports
-  int loss_port1 = 0;
+  typedef enum int {
+    FAULT_NONE,
+    FAULT_LOSS,
+    FAULT_LCK
+  } fault_e;
+  fault_e fault_mode = FAULT_NONE;
+  int fault_ctx = -1;
+
+  always @(posedge clk) begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      gdm_amp_sf[1][c] <= (c == fault_ctx) && (fault_mode == FAULT_LOSS);
+    end
+  end
+
+  // LCK keeps row 1 columns 1 to 7 and puts 0x55 everywhere else
+  function automatic logic [WORD_BITS-1:0] lck_word(input logic [WORD_BITS-1:0] w, input bit first);
+    logic [WORD_BITS-1:0] result;
+    result = {WORD_BYTES{LCK_BYTE}};
+    if (first) result[255:200] = w[255:200];
+    return result;
+  endfunction
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -421,9 +456,31 @@ module tb_amp;
             car_k[ctx] = 0;
             model_frame(ctx);
           end
-          gdm_amp_valid <= {1'b1, 1'b1};
+          gdm_amp_valid[0] <= 1'b1;
           gdm_amp_word[0] <= amp_gmx_rd_word;
+          gdm_amp_valid[1] <= !(ctx == fault_ctx && fault_mode == FAULT_LOSS);
           gdm_amp_word[1] <= amp_gmx_rd_word;
+          if (ctx == fault_ctx && fault_mode == FAULT_LCK) begin
+            gdm_amp_word[1].data <= lck_word(amp_gmx_rd_word.data, car_k[ctx] == 1);
+          end
+        end
+      end
+    end
+  end
+
+  // Transmit inner tap, rewritten in the next cycle for one context
+  always @(posedge clk) begin
+    if (rst_n) begin
+      looh_amp_tap_valid <= 1'b0;
+      if (amp_looh_tap_valid) begin
+        check_stream(3, int'(amp_looh_tap_word.ctx), amp_looh_tap_word.data,
+                     int'(amp_looh_tap_word.sof));
+        if (!desc[gmx_tx_bank][amp_looh_tap_carrier].enable) begin
+          fail_check("tap word for a carrier that is not enabled");
+        end
+        if (int'(amp_looh_tap_word.ctx) == tap_ctx) begin
+          looh_amp_tap_valid <= 1'b1;
+          looh_amp_tap_data  <= amp_looh_tap_word.data ^ TAP_MASK;
         end
       end
     end
@@ -431,11 +488,13 @@ module tb_amp;
 
   // Egress of both demux ports
   longint cm_reported[PORTS][CONTEXTS];
+  longint words_delivered[PORTS][CONTEXTS];
 
   always @(posedge clk) begin
     if (rst_n) begin
       for (int p = 0; p < PORTS; p++) begin
         if (amp_egr_valid[p]) begin
+          words_delivered[p][amp_egr_word[p].ctx]++;
           check_stream(1 + p, int'(amp_egr_word[p].ctx), amp_egr_word[p].data,
                        int'(amp_egr_word[p].sof));
         end
@@ -507,9 +566,9 @@ module tb_amp;
   // SCENARIOS
   real ppm_spread;
 
-  task automatic setup_odu3_odu1(input bit with_odu2_carrier);
+  task automatic setup_odu3_odu1(input bit with_odu2_carrier, input int subs);
     set_carrier(0, 0, ODU3);
-    for (int s = 0; s < 16; s++) begin
+    for (int s = 0; s < subs; s++) begin
       set_sub(0, 1 + s, 0, ODU1, 16'(1) << s);
     end
     if (with_odu2_carrier) begin
@@ -521,7 +580,7 @@ module tb_amp;
     repeat (200) @(posedge clk);
     carrier_rate[0] = 0.6;
     if (with_odu2_carrier) carrier_rate[20] = 0.6 * 3662.65 / 14712.68;
-    for (int s = 0; s < 16; s++) begin
+    for (int s = 0; s < subs; s++) begin
       start_client(1 + s, 0, 473.98, -ppm_spread + 2.0 * ppm_spread * real'(s) / 15.0);
     end
     if (with_odu2_carrier) begin
@@ -549,6 +608,81 @@ module tb_amp;
     end
   endtask
 
+  // Remove ctx 5, move ctx 6 from carrier slot 5 to 15 and add ctx 17 on slot 4
+  task automatic reslot();
+    int idle;
+    idle = 1 - int'(gmx_tx_bank);
+    desc[idle][5].enable = 1'b0;
+    desc[idle][6].slots = 16'h8000;
+    set_sub(idle, 17, 0, ODU1, 16'h0010);
+    write_ctx(idle, 5);
+    write_ctx(idle, 6);
+    write_ctx(idle, 17);
+    touched[5] = 1'b1;
+    repeat (200) @(posedge clk);
+    gmx_tx_bank <= 1'(idle);
+    @(posedge clk);
+    wait (car_bank[0] == idle);
+    start_client(17, 0, 473.98, 50.0);
+    client_on[5] = 1'b0;
+  endtask
+
+  // A fault on carrier 0 at port 1 only, optionally with a table switch inside it
+  task automatic port1_fault(input fault_e mode, input bit with_switch);
+    for (int c = 1; c <= 16; c++) begin
+      resync[2][c] = 1'b1;
+      tolerant[2][c] = 1'b1;
+    end
+    fault_ctx = 0;
+    fault_mode = mode;
+    run_frames(0, 6);
+    for (int c = 0; c < CONTEXTS; c++) begin
+      bit expect_fail;
+      expect_fail = desc[gmx_tx_bank][c].enable && desc[gmx_tx_bank][c].sub
+          && desc[gmx_tx_bank][c].parent == 0;
+      if (amp_ctx_sf[1][c] != expect_fail) begin
+        fail_check($sformatf("port 1 ctx %0d failure %0d during the fault", c, amp_ctx_sf[1][c]));
+      end
+      if (amp_ctx_sf[0][c]) fail_check($sformatf("port 0 ctx %0d failed", c));
+    end
+    if (with_switch) reslot();
+    run_frames(0, 16 * 2);
+    fault_mode = FAULT_NONE;
+    repeat (20) @(posedge clk);
+    for (int c = 1; c <= 17; c++) tolerant[2][c] = 1'b0;
+    run_frames(0, 16 * 3);
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (amp_ctx_sf[1][c] && !touched[c]) begin
+        fail_check($sformatf("port 1 ctx %0d still failed after recovery", c));
+      end
+    end
+    run_frames(0, 16 * 4);
+    for (int c = 1; c <= 17; c++) begin
+      if (client_on[c] && !touched[c] && !started[2][c]) begin
+        fail_check($sformatf("port 1 ctx %0d never resumed", c));
+      end
+    end
+  endtask
+
+  // The demux reports at most the words it delivered
+  task automatic check_cm_reports();
+    for (int p = 0; p < PORTS; p++) begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (!desc[0][c].sub || !client_on[c] || touched[c]) continue;
+        if (cm_reported[p][c] == 0 || cm_reported[p][c] > words_delivered[p][c]) begin
+          fail_check($sformatf("port %0d ctx %0d: %0d words reported, %0d delivered", p, c,
+                               cm_reported[p][c], words_delivered[p][c]));
+        end
+      end
+    end
+  endtask
+
+  // Words of the sub-tributary's own pages
+  function automatic int page_share(input int c);
+    if (desc[0][desc[0][c].parent].kind == ODU2) return 40;
+    return (desc[0][c].kind == ODU2) ? 152 : 36;
+  endfunction
+
   // RESULTS
   task automatic report_and_finish();
     int total;
@@ -557,10 +691,15 @@ module tb_amp;
     for (int c = 0; c < CONTEXTS; c++) begin
       if (!desc[0][c].sub && !desc[1][c].sub) continue;
       if (!client_on[c]) continue;
-      $display("RESULT ctx %0d: line %0d words, egress %0d and %0d, errors %0d %0d %0d, fill max %0d",
-               c, words_seen[0][c], words_seen[1][c], words_seen[2][c], stream_errors[0][c],
-               stream_errors[1][c], stream_errors[2][c], fill_max[c]);
+      $write("RESULT ctx %0d: line %0d words, egress %0d and %0d, tap %0d,", c, words_seen[0][c],
+             words_seen[1][c], words_seen[2][c], words_seen[3][c]);
+      $display(" errors %0d %0d %0d %0d, tolerated on port 1 %0d, fill max %0d", stream_errors[0][c],
+               stream_errors[1][c], stream_errors[2][c], stream_errors[3][c], tolerated[2][c],
+               fill_max[c]);
       if (words_seen[1][c] == 0 && !touched[c]) fail_check($sformatf("ctx %0d never delivered", c));
+      if (fill_max[c] > page_share(c) + 64) begin
+        fail_check($sformatf("ctx %0d: fill %0d beyond its pages and pool cap", c, fill_max[c]));
+      end
     end
     for (int c = 0; c < CONTEXTS; c++) begin
       if (car_frames[c] > 0) begin
@@ -613,14 +752,17 @@ module tb_amp;
 
     case (test_name)
       "odu3_odu1": begin
-        setup_odu3_odu1(1'b1);
+        setup_odu3_odu1(1'b1, 16);
       end
       "odu3_mixed": begin
         setup_odu3_mixed();
       end
       "stress": begin
         ppm_spread = 1500.0;
-        setup_odu3_odu1(1'b1);
+        setup_odu3_odu1(1'b1, 16);
+      end
+      "reslot", "loss", "lck", "tap": begin
+        setup_odu3_odu1(1'b1, 15);
       end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
@@ -628,8 +770,24 @@ module tb_amp;
     repeat (200) @(posedge clk);
     carrier_rate[direct_ctx] = direct_rate;
 
-    run_frames(0, 16 * 30);
+    case (test_name)
+      "reslot": begin
+        run_frames(0, 16 * 6);
+        reslot();
+        run_frames(0, 16 * 12);
+      end
+      "loss", "lck": begin
+        run_frames(0, 16 * 6);
+        port1_fault(test_name == "loss" ? FAULT_LOSS : FAULT_LCK, test_name == "lck");
+      end
+      "tap": begin
+        tap_ctx = 7;
+        run_frames(0, 16 * 10);
+      end
+      default: run_frames(0, 16 * 30);
+    endcase
     check_mf_words();
+    check_cm_reports();
     report_and_finish();
   end
 

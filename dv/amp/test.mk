@@ -7,3 +7,15 @@ test-amp-odu3-mixed:
 	@VSIM_SHARED=amp scripts/vsim amp-odu3-mixed tb_amp -f dv/amp/tb_amp.f -- +test=odu3_mixed
 test-amp-stress:
 	@VSIM_SHARED=amp scripts/vsim amp-stress tb_amp -f dv/amp/tb_amp.f -- +test=stress
+
+TESTS += test-amp-reslot test-amp-loss test-amp-lck test-amp-tap
+
+.PHONY: test-amp-reslot test-amp-loss test-amp-lck test-amp-tap
+test-amp-reslot:
+	@VSIM_SHARED=amp scripts/vsim amp-reslot tb_amp -f dv/amp/tb_amp.f -- +test=reslot
+test-amp-loss:
+	@VSIM_SHARED=amp scripts/vsim amp-loss tb_amp -f dv/amp/tb_amp.f -- +test=loss
+test-amp-lck:
+	@VSIM_SHARED=amp scripts/vsim amp-lck tb_amp -f dv/amp/tb_amp.f -- +test=lck
+test-amp-tap:
+	@VSIM_SHARED=amp scripts/vsim amp-tap tb_amp -f dv/amp/tb_amp.f -- +test=tap

@@ -49,6 +49,7 @@ module am_amp_dmx
     logic [1:0] hits;
     logic [2:0] misses;
     logic in_mf;
+    logic maint;  // AIS, OCI or LCK in the carrier's PM STAT
     logic bank;  // bank in force
     logic locked;  // an accepted bank is in force
     logic accepted;
@@ -57,6 +58,8 @@ module am_amp_dmx
     logic [1:0] agree;
     logic [1:0] jc1;
     logic [1:0] jc2;
+    logic [1:0] jc;  // voted in row 3, used in row 4
+    logic jc_differ;
   } car_state_t;
 
   typedef struct packed {
@@ -233,14 +236,18 @@ module am_amp_dmx
       if (jc_vote == JC_UNUSED) begin
         jc_vote = JC_NOMINAL;
       end
-      jc_differ = (st.jc1 != st.jc2) || (st.jc1 != jc3);
-      x1_car.jc_valid = st.in_mf && !x1_fail_q;
+      st_new.jc = jc_vote;
+      st_new.jc_differ = (st.jc1 != st.jc2) || (st.jc1 != jc3);
     end
 
     // Bank announce from good frames only
     if (k == ROW4_WORD) begin
-      good_frame = !x1_fail_q && st.in_mf && (mf_byte[6:0] == {3'b000, st.f})
-          && (pm_stat != STAT_AIS) && (pm_stat != STAT_OCI) && (pm_stat != STAT_LCK);
+      st_new.maint = (pm_stat == STAT_AIS) || (pm_stat == STAT_OCI) || (pm_stat == STAT_LCK);
+      good_frame = !x1_fail_q && st.in_mf && (mf_byte[6:0] == {3'b000, st.f}) && !st_new.maint;
+
+      // The JC of this frame counts only once row 4 shows no maintenance signal
+      x1_car.jc_valid = good_frame;
+      jc_differ = good_frame && st.jc_differ;
       if (!good_frame) begin
         st_new.agree = '0;
       end else if ((st.agree != '0) && (mf_byte[7] == st.cand)) begin
@@ -259,6 +266,10 @@ module am_amp_dmx
       st_new.in_mf = 1'b0;
       st_new.hits = '0;
       st_new.misses = '0;
+    end
+
+    // A maintenance signal withdraws the bank too, because the transmitter may switch meanwhile
+    if (x1_fail_q || st_new.maint) begin
       st_new.agree = '0;
       st_new.accepted = 1'b0;
       st_new.locked = 1'b0;
@@ -271,8 +282,8 @@ module am_amp_dmx
         + {st_new.f[1:0], 2'b00} + st_new.f) & mask;
     x1_car.bank = st_new.bank;
     x1_car.bank_next = st_new.accepted ? st_new.accepted_bank : st_new.bank;
-    x1_car.deliver = st_new.locked && !x1_fail_q;
-    x1_car.jc = jc_vote;
+    x1_car.deliver = st_new.locked && !st_new.maint && !x1_fail_q;
+    x1_car.jc = st.jc;
   end
 
   // Carrier state, cleared while its carrier has failed
@@ -306,7 +317,7 @@ module am_amp_dmx
     assign dmx_status[e].bank = car_q[e].bank;
     assign dmx_status[e].locked = car_q[e].locked;
     assign dmx_status[e].in_mf = car_q[e].in_mf;
-    assign dmx_status[e].fail = car_fail[e] || !car_q[e].in_mf;
+    assign dmx_status[e].fail = car_fail[e] || !car_q[e].in_mf || car_q[e].maint;
   end
 
   // STAGE X2 SLOT OWNER SEARCH
@@ -323,7 +334,7 @@ module am_amp_dmx
       jc_differ_q <= 1'b0;
     end else begin
       x2_valid_q <= x1_valid_q;
-      jc_differ_q <= x1_valid_q && x1_car.jc_valid && jc_differ;
+      jc_differ_q <= x1_valid_q && jc_differ;
       if (x1_valid_q) begin
         x2_q <= x1_car;
       end
@@ -383,8 +394,9 @@ module am_amp_dmx
   // Per sub-tributary state
   logic [CONTEXTS-1:0][AMP_POS_W-1:0] pos_q;
   logic [CONTEXTS-1:0] stale_q;
-  logic [CONTEXTS-1:0][1:0] jc_cur_q;
-  logic [CONTEXTS-1:0][1:0] jc_next_q;
+  // JC with a valid bit on top, so a sub-tributary whose JC was lost is held back
+  logic [CONTEXTS-1:0][2:0] jc_cur_q;
+  logic [CONTEXTS-1:0][2:0] jc_next_q;
   lo_state_t [CONTEXTS-1:0] lo_q;
 
   logic x4_valid_q;
@@ -398,7 +410,7 @@ module am_amp_dmx
   logic forward;
   logic x4_mf_same;
   logic [AMP_POS_W-1:0] pos_op;
-  logic [1:0] jc_op;
+  logic [2:0] jc_op;
   lo_state_t lo_op;
 
   assign forward = x4_write && (x4_sub_q == x3_sub);
@@ -420,7 +432,7 @@ module am_amp_dmx
 
   // STAGE X4 POSITION AND LO FRAME
   logic [AMP_POS_W-1:0] x4_pos_q;
-  logic [1:0] x4_jc_q;
+  logic [2:0] x4_jc_q;
   lo_state_t x4_lo_q;
   logic [AMP_POS_W-1:0] x4_fixed_q;
   logic x4_jc_any_q;
@@ -468,9 +480,9 @@ module am_amp_dmx
     if (x4_pos_q < x4_fixed_q) begin
       data_position = 1'b0;
     end else if (x4_pos_q == x4_fixed_q) begin
-      data_position = x4_sub_hit_q && (x4_jc_q == JC_NJO_DATA);
+      data_position = x4_sub_hit_q && (x4_jc_q[1:0] == JC_NJO_DATA);
     end else if (x4_pos_q == x4_fixed_q + 1'b1) begin
-      data_position = x4_sub_hit_q && (x4_jc_q != JC_PJO_STUFF);
+      data_position = x4_sub_hit_q && (x4_jc_q[1:0] != JC_PJO_STUFF);
     end
   end
 
@@ -529,7 +541,7 @@ module am_amp_dmx
   logic x4_mf_event;
   logic x4_jc_write;
 
-  assign emit = x4_write && data_position && x4_q.deliver;
+  assign emit = x4_write && data_position && x4_q.deliver && x4_jc_q[2];
   assign x4_mf_event = x4_valid_q && x4_q.mf_start;
   assign x4_jc_write = x4_valid_q && x4_q.jc_valid && x4_jc_any_q;
 
@@ -570,21 +582,20 @@ module am_amp_dmx
       end
     end
 
-    // A sub-tributary that got no JC in the last multiframe runs nominal
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        jc_cur_q[c]  <= JC_NOMINAL;
-        jc_next_q[c] <= JC_NOMINAL;
+        jc_cur_q[c]  <= '0;
+        jc_next_q[c] <= '0;
       end else if (x4_jc_write && (x4_jc_sub_q == CTX)) begin
-        jc_next_q[c] <= x4_q.jc;
+        jc_next_q[c] <= {1'b1, x4_q.jc};
       end else if (mf_here) begin
         jc_cur_q[c]  <= jc_next_q[c];
-        jc_next_q[c] <= JC_NOMINAL;
+        jc_next_q[c] <= '0;
       end
     end
-  end
 
-  assign dmx_jc = jc_cur_q;
+    assign dmx_jc[c] = jc_cur_q[c][1:0];
+  end
 
   // SUB-TRIBUTARY FAILURE
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_sf

@@ -669,7 +669,7 @@ module am_amp_mux
     end
   end
 
-  // STAGE R REWRITE AND ASSEMBLY
+  // STAGE R TAP OUT
   late_t r_q;
   logic [WORD_BITS-1:0] r_payload_q;
   logic r_sof_q;
@@ -700,6 +700,29 @@ module am_amp_mux
     end
   end
 
+  // STAGE S ASSEMBLY, one cycle after the tap word so the engine can answer
+  late_t s_q;
+  logic [WORD_BITS-1:0] s_payload_q;
+  logic s_sof_q;
+  logic s_tap_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s_q <= '0;
+      s_payload_q <= '0;
+      s_sof_q <= 1'b0;
+      s_tap_q <= 1'b0;
+    end else begin
+      s_q.valid <= r_q.valid;
+      s_tap_q <= r_q.valid && r_tap_q;
+      if (r_q.valid) begin
+        s_q <= r_q;
+        s_payload_q <= r_payload_q;
+        s_sof_q <= r_sof_q;
+      end
+    end
+  end
+
   logic [WORD_BITS-1:0] placed;
   logic [AMP_CARRIERS-1:0][WORD_BITS-LANE_BITS-1:0] prev_q;  // last three lanes of each carrier
   logic [WORD_BITS-LANE_BITS-1:0] prev;
@@ -708,20 +731,20 @@ module am_amp_mux
   logic [WORD_W-1:0] idx;
   logic [1:0] jc_frame;
 
-  assign placed = (r_tap_q && looh_amp_tap_valid) ? looh_amp_tap_data : r_payload_q;
-  assign prev = prev_q[r_q.entry];
-  assign idx = r_q.k;
-  assign jc_frame = jc_frame_q[r_q.entry];
+  assign placed = (s_tap_q && looh_amp_tap_valid) ? looh_amp_tap_data : s_payload_q;
+  assign prev = prev_q[s_q.entry];
+  assign idx = s_q.k;
+  assign jc_frame = jc_frame_q[s_q.entry];
 
   // Carrier overhead lane: PM and TCM stay zero for the outer tap
   always_comb begin
     oh_lane = '0;
     if (idx == '0) begin
-      oh_lane = {FAS_PATTERN, r_q.mfas, 24'h000000, 6'b000000, jc_frame};
+      oh_lane = {FAS_PATTERN, s_q.mfas, 24'h000000, 6'b000000, jc_frame};
     end else if ((idx == ROW2_WORD) || (idx == ROW3_WORD)) begin
       oh_lane[1:0] = jc_frame;
     end else begin
-      oh_lane[7:0] = {r_q.announce, 3'b000, r_q.f};
+      oh_lane[7:0] = {s_q.announce, 3'b000, s_q.f};
     end
   end
 
@@ -751,7 +774,7 @@ module am_amp_mux
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         prev_q[e] <= '0;
-      end else if (r_q.valid && r_q.carrier && r_q.consume && (r_q.entry == ENTRY)) begin
+      end else if (s_q.valid && s_q.carrier && s_q.consume && (s_q.entry == ENTRY)) begin
         prev_q[e] <= placed[WORD_BITS-LANE_BITS-1:0];
       end
     end
@@ -762,11 +785,11 @@ module am_amp_mux
       amp_gmx_rd_valid <= 1'b0;
       amp_gmx_rd_word  <= '0;
     end else begin
-      amp_gmx_rd_valid <= r_q.valid;
-      if (r_q.valid) begin
-        amp_gmx_rd_word.ctx  <= r_q.ctx;
-        amp_gmx_rd_word.sof  <= r_q.carrier ? (idx == '0) : r_sof_q;
-        amp_gmx_rd_word.data <= r_q.carrier ? line_data : r_payload_q;
+      amp_gmx_rd_valid <= s_q.valid;
+      if (s_q.valid) begin
+        amp_gmx_rd_word.ctx  <= s_q.ctx;
+        amp_gmx_rd_word.sof  <= s_q.carrier ? (idx == '0) : s_sof_q;
+        amp_gmx_rd_word.data <= s_q.carrier ? line_data : s_payload_q;
       end
     end
   end
