@@ -256,8 +256,11 @@ module tb_amp;
     end
   end
 
-  // MAPPER MODEL: carrier and direct requests at their rates, one per cycle
+  // MAPPER MODEL: carrier and direct requests at their rates, one per cycle. In burst mode a
+  // context is served only with 31 words pending and then back to back, like 31 adjacent slots.
   int rr = 0;
+  bit burst = 1'b0;
+  int burst_ctx = -1;
   int direct_sent = 0;
   int direct_checked = 0;
   int request_ctx[$];
@@ -275,10 +278,16 @@ module tb_amp;
         end
       end
       pick = -1;
-      for (int i = 0; i < CONTEXTS; i++) begin
-        int c;
-        c = (rr + i) % CONTEXTS;
-        if (pick < 0 && carrier_pending[c] > 0) pick = c;
+      if (burst && burst_ctx >= 0 && carrier_pending[burst_ctx] > 0) begin
+        pick = burst_ctx;
+      end else begin
+        burst_ctx = -1;
+        for (int i = 0; i < CONTEXTS; i++) begin
+          int c;
+          c = (rr + i) % CONTEXTS;
+          if (pick < 0 && carrier_pending[c] > (burst ? 30 : 0)) pick = c;
+        end
+        if (burst) burst_ctx = pick;
       end
       gmx_amp_rd_valid <= 1'b0;
       if (pick >= 0) begin
@@ -484,6 +493,11 @@ module tb_amp;
         end
       end
     end
+  end
+
+  // Every carrier word is decided before the mapper takes it
+  always @(posedge clk) begin
+    if (rst_n && u_dut.mux_empty) fail_check("carrier word taken before it was decided");
   end
 
   // Egress of both demux ports
@@ -759,6 +773,7 @@ module tb_amp;
       end
       "stress": begin
         ppm_spread = 1500.0;
+        burst = 1'b1;
         setup_odu3_odu1(1'b1, 16);
       end
       "reslot", "loss", "lck", "tap": begin

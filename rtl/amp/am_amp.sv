@@ -82,12 +82,15 @@ module am_amp
   logic [AMP_CARRIERS-1:0] mux_bank;
   logic [AMP_CARRIERS-1:0] mux_announce;
   logic [CONTEXTS-1:0][1:0] mux_jc;
+  logic mux_empty;
 
   am_amp_mux u_mux (
       .clk                 (clk),
       .rst_n               (rst_n),
       .tbl_ctx             (tbl_ctx),
       .ctx_entry           (ctx_entry),
+      .entry_ctx           (entry_ctx),
+      .entry_used          (entry_used),
       .alloc_valid         (alloc_valid),
       .alloc_entry         (alloc_entry),
       .gmx_tx_bank         (gmx_tx_bank),
@@ -108,7 +111,8 @@ module am_amp
       .looh_amp_tap_data   (looh_amp_tap_data),
       .mux_bank            (mux_bank),
       .mux_announce        (mux_announce),
-      .mux_jc              (mux_jc)
+      .mux_jc              (mux_jc),
+      .mux_empty           (mux_empty)
   );
 
   // RECEIVE DEMUX PER PORT
@@ -170,7 +174,7 @@ module am_amp
     if (!rst_n) begin
       amp_csr_evt <= 1'b0;
     end else begin
-      amp_csr_evt <= full_rise || (|dmx_evt);
+      amp_csr_evt <= full_rise || mux_empty || (|dmx_evt);
     end
   end
 

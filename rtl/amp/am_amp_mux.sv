@@ -8,6 +8,8 @@ module am_amp_mux
     // TABLES
     input am_amp_ctx_t [         1:0][ CONTEXTS-1:0] tbl_ctx,
     input logic        [CONTEXTS-1:0][AMP_CAR_W-1:0] ctx_entry,
+    input logic        [AMP_CARRIERS-1:0][CTX_W-1:0] entry_ctx,
+    input logic        [AMP_CARRIERS-1:0]            entry_used,
     input logic                                      alloc_valid,
     input logic        [AMP_CAR_W-1:0]               alloc_entry,
     input logic                                      gmx_tx_bank,
@@ -36,7 +38,8 @@ module am_amp_mux
     // STATUS
     output logic [AMP_CARRIERS-1:0]      mux_bank,
     output logic [AMP_CARRIERS-1:0]      mux_announce,
-    output logic [    CONTEXTS-1:0][1:0] mux_jc
+    output logic [    CONTEXTS-1:0][1:0] mux_jc,
+    output logic                         mux_empty  // a carrier word was taken before it was decided
 );
 
   localparam logic [WORD_W-1:0] LAST_WORD = WORD_W'(ODU_WORDS - 1);
@@ -45,6 +48,9 @@ module am_amp_mux
   localparam logic [WORD_W-1:0] ROW4_WORD = ODU_ROW_WORD[3];
   localparam int unsigned DELAY = TBUF_RD_LATENCY;
   localparam int unsigned FILL_LAG = 4;  // reads that the fill may not show yet
+  localparam int unsigned QUEUE = 8;  // decided carrier words kept per entry
+  localparam int unsigned QUEUE_W = 3;
+  localparam int unsigned QUEUE_LIMIT = 6;  // queued plus in generation
   localparam logic [FILL_W-1:0] MARGIN = FILL_W'(2);
 
   typedef enum logic [1:0] {
@@ -77,9 +83,19 @@ module am_amp_mux
     logic mf_start;
   } car_t;
 
+  // One decided carrier word, waiting for the mapper to take it
+  typedef struct packed {
+    kind_e kind;
+    logic read;
+    logic [CTX_W-1:0] sub;
+    logic [WORD_W-1:0] lo_word;
+    logic [7:0] lo_mfas;
+    logic announce;
+    logic odu3;
+  } desc_t;
+
   typedef struct packed {
     logic valid;
-    logic valid_read;  // a sub-tributary read, counted against its fill
     logic carrier;
     logic [CTX_W-1:0] ctx;
     logic [AMP_CAR_W-1:0] entry;
@@ -111,20 +127,55 @@ module am_amp_mux
   endfunction
 
   // STAGE A CARRIER COUNTERS
+  // Each carrier entry decides its words a few positions ahead of the mapper and queues them,
+  // so a carrier word costs the mapper no more time than a buffer read. The entry with room
+  // is picked round robin, one per cycle.
   logic a_valid_q;
-  am_amp_rd_t a_rd_q;
   logic [AMP_CAR_W-1:0] a_entry_q;
+  logic b_valid_q;
+  logic c_valid_q;
+  logic d_valid_q;
+  logic [AMP_CARRIERS-1:0][QUEUE_W:0] count_q;
+  logic [AMP_CAR_W-1:0] rr_q;
+  logic [AMP_CARRIERS-1:0] room;
+  logic pick_valid;
+  logic [AMP_CAR_W-1:0] pick;
+  logic [AMP_CAR_W-1:0] b_entry;
+  logic [AMP_CAR_W-1:0] c_entry;
+  logic [AMP_CAR_W-1:0] d_entry;
+
+  for (genvar e = 0; e < AMP_CARRIERS; e++) begin : g_room
+    localparam logic [AMP_CAR_W-1:0] ENTRY = AMP_CAR_W'(e);
+    logic [2:0] deciding;
+
+    assign deciding = 3'(a_valid_q && (a_entry_q == ENTRY)) + 3'(b_valid_q && (b_entry == ENTRY))
+        + 3'(c_valid_q && (c_entry == ENTRY)) + 3'(d_valid_q && (d_entry == ENTRY));
+    assign room[e] = entry_used[e] && (32'(count_q[e]) + 32'(deciding) < QUEUE_LIMIT);
+  end
+
+  always_comb begin
+    pick_valid = 1'b0;
+    pick = '0;
+    for (int i = AMP_CARRIERS - 1; i >= 0; i--) begin
+      int e;
+      e = (int'(rr_q) + i) % AMP_CARRIERS;
+      if (room[e]) begin
+        pick_valid = 1'b1;
+        pick = AMP_CAR_W'(e);
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       a_valid_q <= 1'b0;
-      a_rd_q <= '0;
       a_entry_q <= '0;
+      rr_q <= '0;
     end else begin
-      a_valid_q <= gmx_amp_rd_valid;
-      if (gmx_amp_rd_valid) begin
-        a_rd_q <= gmx_amp_rd;
-        a_entry_q <= ctx_entry[gmx_amp_rd.ctx];
+      a_valid_q <= pick_valid;
+      if (pick_valid) begin
+        a_entry_q <= pick;
+        rr_q <= (pick == AMP_CAR_W'(AMP_CARRIERS - 1)) ? '0 : pick + 1'b1;
       end
     end
   end
@@ -138,10 +189,10 @@ module am_amp_mux
   logic [WORD_W-1:0] a_payload_word;
 
   always_comb begin
-    a_car.carrier = a_rd_q.carrier;
-    a_car.ctx = a_rd_q.ctx;
+    a_car.carrier = 1'b1;
+    a_car.ctx = entry_ctx[a_entry_q];
     a_car.entry = a_entry_q;
-    a_car.odu3 = (tbl_ctx[bank_q[a_entry_q]][a_rd_q.ctx].kind == ODU3);
+    a_car.odu3 = (tbl_ctx[bank_q[a_entry_q]][a_car.ctx].kind == ODU3);
     a_mask = a_car.odu3 ? 4'hF : 4'h3;
     a_car.k = k_q[a_entry_q];
     a_car.mfas = mfas_q[a_entry_q];
@@ -172,7 +223,7 @@ module am_amp_mux
         mfas_q[e] <= '0;
         bank_q[e] <= gmx_tx_bank;
         announce_q[e] <= gmx_tx_bank;
-      end else if (a_valid_q && a_rd_q.carrier && (a_entry_q == ENTRY)) begin
+      end else if (a_valid_q && (a_entry_q == ENTRY)) begin
         k_q[e] <= (a_car.k == LAST_WORD) ? '0 : a_car.k + 1'b1;
         if (a_car.k == LAST_WORD) begin
           mfas_q[e] <= a_car.mfas + 1'b1;
@@ -187,7 +238,6 @@ module am_amp_mux
   assign mux_announce = announce_q;
 
   // STAGE B SLOT OWNER SEARCH
-  logic b_valid_q;
   car_t b_q;
   logic [CONTEXTS-1:0] b_slot_hit;
   logic [CONTEXTS-1:0] b_jc_hit;
@@ -216,8 +266,9 @@ module am_amp_mux
         && (jc_entry.parent == b_q.ctx) && (jc_entry.first_slot == b_q.f);
   end
 
+  assign b_entry = b_q.entry;
+
   // STAGE C SUB-TRIBUTARY STATE READ
-  logic c_valid_q;
   car_t c_q;
   logic [CONTEXTS-1:0] c_slot_hit_q;
   logic [CONTEXTS-1:0] c_jc_hit_q;
@@ -264,8 +315,10 @@ module am_amp_mux
   logic [CONTEXTS-1:0][7:0] lo_mfas_q;
   logic [CONTEXTS-1:0] found_q;
 
+  assign c_entry = c_q.entry;
+  assign d_entry = d_q.entry;
+
   // Stage D results, forwarded to stage C
-  logic d_valid_q;
   car_t d_q;
   logic d_sub_hit_q;
   logic [CTX_W-1:0] d_sub_q;
@@ -310,7 +363,27 @@ module am_amp_mux
         || (found_set && (found_set_ctx == c_sub));
   end
 
+  // Reads already decided for the same sub-tributary, queued or in stage D
+  desc_t [AMP_CARRIERS-1:0][QUEUE-1:0] desc_q;
+  logic [AMP_CARRIERS-1:0][QUEUE-1:0] desc_valid_q;
+  logic d_push;
+  logic [3:0] c_queued;
+
+  always_comb begin
+    c_queued = '0;
+    for (int q = 0; q < QUEUE; q++) begin
+      if (desc_valid_q[c_q.entry][q] && desc_q[c_q.entry][q].read
+          && (desc_q[c_q.entry][q].sub == c_sub)) begin
+        c_queued = c_queued + 1'b1;
+      end
+    end
+    if (d_push && read && (d_sub_q == c_sub)) begin
+      c_queued = c_queued + 1'b1;
+    end
+  end
+
   // STAGE D POSITION AND JUSTIFICATION
+  logic [3:0] d_queued_q;
   logic [AMP_POS_W-1:0] d_pos_q;
   logic [1:0] d_jc_q;
   mode_e d_mode_q;
@@ -331,6 +404,7 @@ module am_amp_mux
     if (!rst_n) begin
       d_valid_q <= 1'b0;
       d_q <= '0;
+      d_queued_q <= '0;
       d_sub_hit_q <= 1'b0;
       d_sub_q <= '0;
       d_pos_q <= '0;
@@ -352,6 +426,7 @@ module am_amp_mux
       d_valid_q <= c_valid_q;
       if (c_valid_q) begin
         d_q <= c_q;
+        d_queued_q <= c_queued;
         d_sub_hit_q <= c_sub_hit;
         d_sub_q <= c_sub;
         d_pos_q <= pos_op;
@@ -373,9 +448,11 @@ module am_amp_mux
     end
   end
 
-  late_t [DELAY:0] late_q;
+  late_t [DELAY-1:0] late_q;
+  logic [FILL_LAG-1:0] issued_valid_q;
+  logic [FILL_LAG-1:0][CTX_W-1:0] issued_sub_q;
   logic data_position;
-  logic [2:0] in_flight;
+  logic [3:0] in_flight;
   logic available;
   logic surplus;
   kind_e kind;
@@ -383,6 +460,7 @@ module am_amp_mux
   logic [WORD_W-1:0] lo_word_use;
 
   assign d_write = d_valid_q && d_sub_hit_q;
+  assign d_push = d_valid_q;
 
   // Positions 0 to F-1 are fixed stuff, F is NJO and F+1 is PJO
   always_comb begin
@@ -399,9 +477,9 @@ module am_amp_mux
   assign pos_new = d_pos_q + 1'b1;
 
   always_comb begin
-    in_flight = '0;
+    in_flight = d_queued_q;
     for (int unsigned k = 0; k < FILL_LAG; k++) begin
-      if (late_q[k].valid_read && (late_q[k].sub == d_sub_q)) begin
+      if (issued_valid_q[k] && (issued_sub_q[k] == d_sub_q)) begin
         in_flight = in_flight + 1'b1;
       end
     end
@@ -556,7 +634,9 @@ module am_amp_mux
     end
   end
 
-  assign mux_jc = jc_cur_q;
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_jc_out
+    assign mux_jc[c] = jc_cur_q[c];
+  end
 
   // JC of each carrier's current frame
   logic [AMP_CARRIERS-1:0][1:0] jc_frame_q;
@@ -573,97 +653,168 @@ module am_amp_mux
     end
   end
 
-  // STAGES E TO I BUFFER READ
+  // DESCRIPTOR QUEUES
+  logic pop;
+  logic [AMP_CAR_W-1:0] pop_entry;
+  logic [AMP_CARRIERS-1:0][QUEUE_W-1:0] rd_ptr_q;
+  logic [AMP_CARRIERS-1:0][QUEUE_W-1:0] wr_ptr_q;
+  desc_t head;
+  logic head_valid;
+
+  assign pop = gmx_amp_rd_valid && gmx_amp_rd.carrier;
+  assign pop_entry = ctx_entry[gmx_amp_rd.ctx];
+  assign head = desc_q[pop_entry][rd_ptr_q[pop_entry]];
+  assign head_valid = desc_valid_q[pop_entry][rd_ptr_q[pop_entry]];
+
+  for (genvar e = 0; e < AMP_CARRIERS; e++) begin : g_queue
+    localparam logic [AMP_CAR_W-1:0] ENTRY = AMP_CAR_W'(e);
+    logic push_here;
+    logic pop_here;
+
+    assign push_here = d_push && (d_q.entry == ENTRY);
+    assign pop_here = pop && head_valid && (pop_entry == ENTRY);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rd_ptr_q[e] <= '0;
+        wr_ptr_q[e] <= '0;
+        count_q[e] <= '0;
+        desc_valid_q[e] <= '0;
+      end else if (alloc_valid && (alloc_entry == ENTRY)) begin
+        rd_ptr_q[e] <= '0;
+        wr_ptr_q[e] <= '0;
+        count_q[e] <= '0;
+        desc_valid_q[e] <= '0;
+      end else begin
+        if (push_here) begin
+          wr_ptr_q[e] <= wr_ptr_q[e] + 1'b1;
+          desc_valid_q[e][wr_ptr_q[e]] <= 1'b1;
+        end
+        if (pop_here) begin
+          rd_ptr_q[e] <= rd_ptr_q[e] + 1'b1;
+          desc_valid_q[e][rd_ptr_q[e]] <= 1'b0;
+        end
+        count_q[e] <= count_q[e] + (QUEUE_W + 1)'(push_here) - (QUEUE_W + 1)'(pop_here);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (push_here) begin
+        desc_q[e][wr_ptr_q[e]] <= '{
+            kind: kind,
+            read: read,
+            sub: d_sub_q,
+            lo_word: lo_word_use,
+            lo_mfas: d_lo_mfas_q,
+            announce: d_q.announce,
+            odu3: d_q.odu3
+        };
+      end
+    end
+  end
+
+  assign mux_empty = pop && !head_valid;
+
+  // BUFFER READ
+  // The mapper's read goes to the buffer in the cycle it arrives, for a carrier on behalf of the
+  // sub-tributary that owns the word, so both kinds of word return after the same delay.
+  assign amp_tbuf_rd_valid = gmx_amp_rd_valid && (!gmx_amp_rd.carrier || (head_valid && head.read));
+  assign amp_tbuf_rd_ctx = gmx_amp_rd.carrier ? head.sub : gmx_amp_rd.ctx;
+
+  // Carrier word counters on the mapper's side
+  logic [AMP_CARRIERS-1:0][WORD_W-1:0] taken_k_q;
+  logic [AMP_CARRIERS-1:0][7:0] taken_mfas_q;
+  logic [WORD_W-1:0] pop_k;
+  logic [7:0] pop_mfas;
+
+  assign pop_k = taken_k_q[pop_entry];
+  assign pop_mfas = taken_mfas_q[pop_entry];
+
+  for (genvar e = 0; e < AMP_CARRIERS; e++) begin : g_taken
+    localparam logic [AMP_CAR_W-1:0] ENTRY = AMP_CAR_W'(e);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        taken_k_q[e] <= '0;
+        taken_mfas_q[e] <= '0;
+      end else if (alloc_valid && (alloc_entry == ENTRY)) begin
+        taken_k_q[e] <= '0;
+        taken_mfas_q[e] <= '0;
+      end else if (pop && head_valid && (pop_entry == ENTRY)) begin
+        taken_k_q[e] <= (pop_k == LAST_WORD) ? '0 : pop_k + 1'b1;
+        if (pop_k == LAST_WORD) begin
+          taken_mfas_q[e] <= pop_mfas + 1'b1;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       late_q <= '0;
-      amp_tbuf_rd_valid <= 1'b0;
-      amp_tbuf_rd_ctx <= '0;
+      issued_valid_q <= '0;
+      issued_sub_q <= '0;
     end else begin
-      late_q[0].valid <= d_valid_q;
-      late_q[0].valid_read <= d_valid_q && d_q.carrier && read;
-      if (d_valid_q) begin
-        late_q[0].carrier <= d_q.carrier;
-        late_q[0].ctx <= d_q.ctx;
-        late_q[0].entry <= d_q.entry;
-        late_q[0].k <= d_q.k;
-        late_q[0].mfas <= d_q.mfas;
-        late_q[0].f <= d_q.f;
-        late_q[0].announce <= d_q.announce;
-        late_q[0].consume <= d_q.consume;
-        late_q[0].kind <= kind;
-        late_q[0].read <= read;
-        late_q[0].sub <= d_sub_q;
-        late_q[0].lo_word <= lo_word_use;
-        late_q[0].lo_mfas <= d_lo_mfas_q;
+      late_q[0].valid <= gmx_amp_rd_valid;
+      if (gmx_amp_rd_valid) begin
+        late_q[0].carrier <= gmx_amp_rd.carrier;
+        late_q[0].ctx <= gmx_amp_rd.ctx;
+        late_q[0].entry <= pop_entry;
+        late_q[0].k <= pop_k;
+        late_q[0].mfas <= pop_mfas;
+        late_q[0].f <= pop_mfas[AMP_SLOT_W-1:0] & (head.odu3 ? 4'hF : 4'h3);
+        late_q[0].announce <= head.announce;
+        late_q[0].consume <= (pop_k != ROW4_WORD);
+        late_q[0].kind <= head_valid ? head.kind : KIND_STUFF;
+        late_q[0].read <= head_valid && head.read;
+        late_q[0].sub <= head.sub;
+        late_q[0].lo_word <= head.lo_word;
+        late_q[0].lo_mfas <= head.lo_mfas;
       end
-      for (int unsigned k = 1; k <= DELAY; k++) begin
+      for (int unsigned k = 1; k < DELAY; k++) begin
         late_q[k].valid <= late_q[k-1].valid;
-        late_q[k].valid_read <= late_q[k-1].valid_read;
         if (late_q[k-1].valid) begin
           late_q[k] <= late_q[k-1];
         end
       end
-      amp_tbuf_rd_valid <= d_valid_q && (!d_q.carrier || read);
-      amp_tbuf_rd_ctx <= d_q.carrier ? d_sub_q : d_q.ctx;
+      issued_valid_q <= {issued_valid_q[FILL_LAG-2:0], pop && head_valid && head.read};
+      issued_sub_q <= {issued_sub_q[FILL_LAG-2:0], head.sub};
     end
   end
 
-  // STAGE T TAP
-  late_t t_q;
-  logic t_found_q;
-  logic [WORD_BITS-1:0] rd_data_q;
-  logic rd_sof_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      t_q <= '0;
-      t_found_q <= 1'b0;
-      rd_data_q <= '0;
-      rd_sof_q <= 1'b0;
-    end else begin
-      t_q.valid <= late_q[DELAY].valid;
-      t_q.valid_read <= late_q[DELAY].valid_read;
-      if (late_q[DELAY].valid) begin
-        t_q <= late_q[DELAY];
-        t_found_q <= found_q[late_q[DELAY].sub]
-            || (found_set && (found_set_ctx == late_q[DELAY].sub));
-      end
-      if (tbuf_amp_rd_valid) begin
-        rd_data_q <= tbuf_amp_rd_word.data;
-        rd_sof_q  <= tbuf_amp_rd_word.sof;
-      end
-    end
-  end
-
-  // A probe turns into data at the first frame start read back
+  // DATA RETURN AND TAP
+  late_t back;
   logic probe_hit;
   logic sub_data;
   logic [WORD_BITS-1:0] ais_word;
   logic [WORD_BITS-1:0] payload;
 
-  assign probe_hit = t_q.carrier && t_q.read && (t_q.kind == KIND_PROBE) && (rd_sof_q || t_found_q);
-  assign found_set = t_q.valid && probe_hit;
-  assign found_set_ctx = t_q.sub;
-  assign sub_data = t_q.carrier && ((t_q.kind == KIND_DATA) || probe_hit);
+  assign back = late_q[DELAY-1];
+
+  // A probe turns into data at the first frame start read back
+  assign probe_hit = back.carrier && back.read && (back.kind == KIND_PROBE)
+      && (tbuf_amp_rd_word.sof || found_q[back.sub]);
+  assign found_set = back.valid && probe_hit;
+  assign found_set_ctx = back.sub;
+  assign sub_data = back.carrier && ((back.kind == KIND_DATA) || probe_hit);
 
   always_comb begin
     ais_word = '1;
-    if (t_q.lo_word == '0) begin
-      ais_word[WORD_BITS-1-:LANE_BITS] = {FAS_PATTERN, t_q.lo_mfas, 24'h000000, AIS_BYTE};
+    if (back.lo_word == '0) begin
+      ais_word[WORD_BITS-1-:LANE_BITS] = {FAS_PATTERN, back.lo_mfas, 24'h000000, AIS_BYTE};
     end
   end
 
   always_comb begin
-    if (!t_q.carrier) begin
-      payload = rd_data_q;
+    if (!back.carrier) begin
+      payload = tbuf_amp_rd_word.data;
     end else begin
-      case (t_q.kind)
+      case (back.kind)
         KIND_STUFF: payload = '0;
-        KIND_DATA: payload = rd_data_q;
+        KIND_DATA: payload = tbuf_amp_rd_word.data;
         KIND_FILL: payload = '1;
         KIND_AIS: payload = ais_word;
-        KIND_PROBE: payload = probe_hit ? rd_data_q : ais_word;
+        KIND_PROBE: payload = probe_hit ? tbuf_amp_rd_word.data : ais_word;
         default: payload = '0;
       endcase
     end
@@ -685,17 +836,17 @@ module am_amp_mux
       amp_looh_tap_word <= '0;
       amp_looh_tap_carrier <= '0;
     end else begin
-      r_q.valid <= t_q.valid;
-      r_tap_q <= t_q.valid && sub_data;
-      amp_looh_tap_valid <= t_q.valid && sub_data;
-      if (t_q.valid) begin
-        r_q <= t_q;
+      r_q.valid <= back.valid;
+      r_tap_q <= back.valid && sub_data;
+      amp_looh_tap_valid <= back.valid && sub_data;
+      if (back.valid) begin
+        r_q <= back;
         r_payload_q <= payload;
-        r_sof_q <= rd_sof_q;
-        amp_looh_tap_word.ctx <= t_q.sub;
-        amp_looh_tap_word.sof <= rd_sof_q;
-        amp_looh_tap_word.data <= rd_data_q;
-        amp_looh_tap_carrier <= t_q.ctx;
+        r_sof_q <= tbuf_amp_rd_word.sof;
+        amp_looh_tap_word.ctx <= back.sub;
+        amp_looh_tap_word.sof <= tbuf_amp_rd_word.sof;
+        amp_looh_tap_word.data <= tbuf_amp_rd_word.data;
+        amp_looh_tap_carrier <= back.ctx;
       end
     end
   end
@@ -780,18 +931,10 @@ module am_amp_mux
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      amp_gmx_rd_valid <= 1'b0;
-      amp_gmx_rd_word  <= '0;
-    end else begin
-      amp_gmx_rd_valid <= s_q.valid;
-      if (s_q.valid) begin
-        amp_gmx_rd_word.ctx  <= s_q.ctx;
-        amp_gmx_rd_word.sof  <= s_q.carrier ? (idx == '0) : s_sof_q;
-        amp_gmx_rd_word.data <= s_q.carrier ? line_data : s_payload_q;
-      end
-    end
-  end
+  // The word goes to the mapper's own capture register without a stage of its own here
+  assign amp_gmx_rd_valid = s_q.valid;
+  assign amp_gmx_rd_word.ctx = s_q.ctx;
+  assign amp_gmx_rd_word.sof = s_q.carrier ? (idx == '0) : s_sof_q;
+  assign amp_gmx_rd_word.data = s_q.carrier ? line_data : s_payload_q;
 
 endmodule

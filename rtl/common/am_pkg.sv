@@ -397,7 +397,7 @@ package am_pkg;
   } am_amp_rd_t;
 
   // Cycles from a mapper read request to the word the AMP mux returns
-  localparam int unsigned AMP_MUX_LATENCY = TBUF_RD_LATENCY + 9;
+  localparam int unsigned AMP_MUX_LATENCY = TBUF_RD_LATENCY + 2;
   // Cycles from a carrier word into the demux to the sub-tributary word it gives
   localparam int unsigned AMP_DMX_LATENCY = 5;
   // END am_amp
