@@ -37,4 +37,8 @@ rtl/gmx/am_gmx_cm.sv
 rtl/gmx/am_gmx.sv
 rtl/gdm/am_gdm_dec.sv
 rtl/gdm/am_gdm.sv
+rtl/amp/am_amp_tbl.sv
+rtl/amp/am_amp_mux.sv
+rtl/amp/am_amp_dmx.sv
+rtl/amp/am_amp.sv
 rtl/am_top.sv

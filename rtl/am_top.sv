@@ -148,6 +148,33 @@ module am_top
   logic [PORTS-1:0] gdm_pace_cm_valid;
   am_cm_evt_t [PORTS-1:0] gdm_pace_cm;
 
+  // AMP SECOND STAGE
+  logic [1:0][CONTEXTS-1:0] amp_carrier;
+  logic gmx_amp_rd_carrier;
+  logic [CONTEXTS-1:0] gmx_amp_idle;
+  logic amp_tbuf_rd_valid;
+  logic [CTX_W-1:0] amp_tbuf_rd_ctx;
+  logic tbuf_amp_rd_valid;
+  am_ctx_word_t tbuf_amp_rd_word;
+  logic [PORTS-1:0] gdm_amp_valid;
+  am_ctx_word_t [PORTS-1:0] gdm_amp_word;
+  logic [PORTS-1:0][CONTEXTS-1:0] gdm_amp_sf;
+  logic [PORTS-1:0] gdm_amp_mf_tick;
+  logic [PORTS-1:0] amp_egr_valid;
+  am_ctx_word_t [PORTS-1:0] amp_egr_word;
+  logic [PORTS-1:0] amp_pace_cm_valid;
+  am_cm_evt_t [PORTS-1:0] amp_pace_cm;
+  logic [PORTS-1:0][CONTEXTS-1:0] amp_ctx_sf;
+  am_amp_car_status_t [CONTEXTS-1:0] amp_csr_carrier;
+  logic [CONTEXTS-1:0][5:0] amp_csr_jc;
+  am_amp_status_t amp_csr_status;
+  logic amp_csr_evt;
+  am_amp_rd_t gmx_amp_rd;
+  logic [PORTS-1:0] egr_wr_valid;
+  am_ctx_word_t [PORTS-1:0] egr_wr_word;
+  logic [PORTS-1:0] pace_cm_valid;
+  am_cm_evt_t [PORTS-1:0] pace_cm;
+
   // BUFFERS AND PACER
   logic [PORTS-1:0] ing_tbuf_wr_valid;
   am_ctx_word_t [PORTS-1:0] ing_tbuf_wr_word;
@@ -167,7 +194,8 @@ module am_top
   logic [CONTEXTS-1:0] sel_ctx_sf;
 
   // SELECTED COPY STATUS
-  assign sel_ctx_sf = (csr_sel_port & gdm_ctx_sf_1) | (~csr_sel_port & gdm_ctx_sf_0);
+  assign sel_ctx_sf = (csr_sel_port & (gdm_ctx_sf_1 | amp_ctx_sf[1]))
+      | (~csr_sel_port & (gdm_ctx_sf_0 | amp_ctx_sf[0]));
 
   am_csr u_csr (
       .clk                   (clk),
@@ -239,7 +267,11 @@ module am_top
       .tbuf_egr_csr_evt      (tbuf_egr_csr_evt),
       .pace_csr_evt_valid    (pace_csr_evt_valid),
       .pace_csr_evt          (pace_csr_evt),
-      .snc_csr_ctx_sf        (sel_ctx_sf)
+      .snc_csr_ctx_sf        (sel_ctx_sf),
+      .amp_csr_carrier       (amp_csr_carrier),
+      .amp_csr_jc            (amp_csr_jc),
+      .amp_csr_status        (amp_csr_status),
+      .amp_csr_evt           (amp_csr_evt)
   );
 
   // PORT 0
@@ -433,9 +465,12 @@ module am_top
       .gmx_tx_switch(gmx_tx_switch),
       .gmx_tbuf_rd_valid(gmx_tbuf_rd_valid),
       .gmx_tbuf_rd_ctx(gmx_tbuf_rd_ctx),
+      .gmx_amp_rd_carrier(gmx_amp_rd_carrier),
       .tbuf_gmx_rd_valid(tbuf_gmx_rd_valid),
       .tbuf_gmx_rd_word(tbuf_gmx_rd_word),
       .tbuf_gmx_fill(tbuf_gmx_fill),
+      .amp_gmx_carrier(amp_carrier),
+      .gmx_amp_idle(gmx_amp_idle),
       .ltx_gmx_pull(ltx_gmx_pull),
       .ltx_gmx_sync(ltx_gmx_sync),
       .gmx_ltx_valid(gmx_ltx_valid),
@@ -456,11 +491,11 @@ module am_top
       .src_tbuf_wr_valid(ing_tbuf_wr_valid),
       .src_tbuf_wr_word(ing_tbuf_wr_word),
       .tbuf_src_wr_ready(tbuf_ing_wr_ready),
-      .dst_tbuf_rd_valid(gmx_tbuf_rd_valid),
-      .dst_tbuf_rd_ctx(gmx_tbuf_rd_ctx),
+      .dst_tbuf_rd_valid(amp_tbuf_rd_valid),
+      .dst_tbuf_rd_ctx(amp_tbuf_rd_ctx),
       .tbuf_dst_rd_ready(),
-      .tbuf_dst_rd_valid(tbuf_gmx_rd_valid),
-      .tbuf_dst_rd_word(tbuf_gmx_rd_word),
+      .tbuf_dst_rd_valid(tbuf_amp_rd_valid),
+      .tbuf_dst_rd_word(tbuf_amp_rd_word),
       .tbuf_dst_fill(tbuf_gmx_fill),
       .csr_tbl_wr_valid(csr_tbl_wr_valid),
       .csr_tbl_wr(csr_tbl_wr),
@@ -473,14 +508,101 @@ module am_top
       .tbuf_csr_evt(tbuf_ing_csr_evt)
   );
 
+  // AMP MUX AND DEMUX
+  // Carrier words leave each demapper for the demux, and the other words wait as long as the
+  // demux takes, so the demux output and the delayed words never meet in one cycle.
+  logic [PORTS-1:0][AMP_DMX_LATENCY-1:0] direct_valid_q;
+  am_ctx_word_t [PORTS-1:0][AMP_DMX_LATENCY-1:0] direct_word_q;
+  logic [PORTS-1:0][MF_W-1:0] gdm_mf_q;
+  am_gdm_status_t [PORTS-1:0] gdm_status;
+  logic [PORTS-1:0][CONTEXTS-1:0] gdm_ctx_sf;
+
+  assign gdm_status = {gdm_csr_status_1, gdm_csr_status_0};
+  assign gdm_ctx_sf = {gdm_ctx_sf_1, gdm_ctx_sf_0};
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_amp_port
+    logic carrier_word;
+
+    assign carrier_word = amp_carrier[gdm_status[p].bank][gdm_tbuf_word[p].ctx];
+    assign gdm_amp_valid[p] = gdm_tbuf_valid[p] && carrier_word;
+    assign gdm_amp_word[p] = gdm_tbuf_word[p];
+    assign gdm_amp_sf[p] = gdm_ctx_sf[p];
+    assign gdm_amp_mf_tick[p] = (gdm_status[p].mf_index == '0) && (gdm_mf_q[p] != '0);
+
+    always_ff @(posedge clk or negedge rst_core_n) begin
+      if (!rst_core_n) begin
+        direct_valid_q[p] <= '0;
+        gdm_mf_q[p] <= '0;
+      end else begin
+        direct_valid_q[p] <= {direct_valid_q[p][AMP_DMX_LATENCY-2:0],
+                              gdm_tbuf_valid[p] && !carrier_word};
+        gdm_mf_q[p] <= gdm_status[p].mf_index;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      direct_word_q[p][0] <= gdm_tbuf_word[p];
+      for (int unsigned k = 1; k < AMP_DMX_LATENCY; k++) begin
+        direct_word_q[p][k] <= direct_word_q[p][k-1];
+      end
+    end
+
+    assign egr_wr_valid[p] = direct_valid_q[p][AMP_DMX_LATENCY-1] || amp_egr_valid[p];
+    assign egr_wr_word[p] = amp_egr_valid[p] ? amp_egr_word[p]
+        : direct_word_q[p][AMP_DMX_LATENCY-1];
+    assign pace_cm_valid[p] = gdm_pace_cm_valid[p] || amp_pace_cm_valid[p];
+    assign pace_cm[p] = amp_pace_cm_valid[p] ? amp_pace_cm[p] : gdm_pace_cm[p];
+  end
+
+  assign gmx_amp_rd.carrier = gmx_amp_rd_carrier;
+  assign gmx_amp_rd.ctx = gmx_tbuf_rd_ctx;
+
+  am_amp u_amp (
+      .clk(clk),
+      .rst_n(rst_core_n),
+      .csr_tbl_wr_valid(csr_tbl_wr_valid),
+      .csr_tbl_wr(csr_tbl_wr),
+      .gmx_tx_bank(gmx_tx_bank),
+      .amp_carrier(amp_carrier),
+      .gmx_amp_rd_valid(gmx_tbuf_rd_valid),
+      .gmx_amp_rd(gmx_amp_rd),
+      .gmx_amp_idle(gmx_amp_idle),
+      .amp_gmx_rd_valid(tbuf_gmx_rd_valid),
+      .amp_gmx_rd_word(tbuf_gmx_rd_word),
+      .amp_tbuf_rd_valid(amp_tbuf_rd_valid),
+      .amp_tbuf_rd_ctx(amp_tbuf_rd_ctx),
+      .tbuf_amp_rd_valid(tbuf_amp_rd_valid),
+      .tbuf_amp_rd_word(tbuf_amp_rd_word),
+      .tbuf_amp_fill(tbuf_gmx_fill),
+      .amp_looh_tap_valid(),
+      .amp_looh_tap_word(),
+      .amp_looh_tap_carrier(),
+      .looh_amp_tap_valid(1'b0),
+      .looh_amp_tap_data('0),
+      .gdm_amp_valid(gdm_amp_valid),
+      .gdm_amp_word(gdm_amp_word),
+      .gdm_amp_sf(gdm_amp_sf),
+      .gdm_amp_mf_tick(gdm_amp_mf_tick),
+      .gdm_amp_cm_busy(gdm_pace_cm_valid),
+      .amp_egr_valid(amp_egr_valid),
+      .amp_egr_word(amp_egr_word),
+      .amp_pace_cm_valid(amp_pace_cm_valid),
+      .amp_pace_cm(amp_pace_cm),
+      .amp_ctx_sf(amp_ctx_sf),
+      .amp_csr_carrier(amp_csr_carrier),
+      .amp_csr_jc(amp_csr_jc),
+      .amp_csr_status(amp_csr_status),
+      .amp_csr_evt(amp_csr_evt)
+  );
+
   // EGRESS BUFFER
   am_tbuf #(
       .EGRESS(1'b1)
   ) u_tbuf_egr (
       .clk(clk),
       .rst_n(rst_core_n),
-      .src_tbuf_wr_valid(gdm_tbuf_valid),
-      .src_tbuf_wr_word(gdm_tbuf_word),
+      .src_tbuf_wr_valid(egr_wr_valid),
+      .src_tbuf_wr_word(egr_wr_word),
       .tbuf_src_wr_ready(),
       .dst_tbuf_rd_valid(pace_tbuf_rd_valid),
       .dst_tbuf_rd_ctx(pace_tbuf_rd_ctx),
@@ -506,10 +628,11 @@ module am_top
       .csr_tbl_wr_valid(csr_tbl_wr_valid),
       .csr_tbl_wr(csr_tbl_wr),
       .gmx_pace_bank(gmx_tx_bank),
-      .gdm_pace_cm_valid(gdm_pace_cm_valid),
-      .gdm_pace_cm(gdm_pace_cm),
+      .gdm_pace_cm_valid(pace_cm_valid),
+      .gdm_pace_cm(pace_cm),
       .sel_pace_port(csr_sel_port),
       .sf_pace_ctx(sel_ctx_sf),
+      .amp_pace_carrier(amp_carrier),
       .tbuf_pace_fill(tbuf_pace_fill),
       .pace_tbuf_rd_valid(pace_tbuf_rd_valid),
       .pace_tbuf_rd_ctx(pace_tbuf_rd_ctx),

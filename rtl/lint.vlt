@@ -35,5 +35,16 @@ lint_off -rule UNUSEDSIGNAL -file "*/pace/am_pace.sv" -match "*csr_tbl_wr*"
 lint_off -rule UNUSEDSIGNAL -file "*/pace/am_pace_rate.sv" -match "*product_sum*"
 lint_off -rule UNUSEDSIGNAL -file "*/pace/am_pace_rate.sv" -match "*period_average*"
 lint_off -rule UNUSEDSIGNAL -file "*/pace/am_pace_rate.sv" -match "*div_remainder*"
+// am_amp keeps only the context fields that AMP needs, so the rest of a table write is not read.
+lint_off -rule UNUSEDSIGNAL -file "*/amp/am_amp_tbl.sv" -match "*csr_tbl_wr*"
+lint_off -rule UNUSEDSIGNAL -file "*/amp/am_amp_tbl.sv" -match "*old_entry*"
+// AMP read data returns at a fixed delay, so only the bound checker looks at its valid and context.
+lint_off -rule UNUSEDSIGNAL -file "*/amp/am_amp_mux.sv" -match "*tbuf_amp_rd_*"
+// AMP pipeline records travel whole, and each stage reads the fields it needs.
+lint_off -rule UNUSEDSIGNAL -file "*/amp/am_amp_mux.sv" -match "*'d_q'*"
+lint_off -rule UNUSEDSIGNAL -file "*/amp/am_amp_mux.sv" -match "*'s_q'*"
+lint_off -rule UNUSEDSIGNAL -file "*/amp/am_amp_dmx.sv" -match "*'x4_q'*"
+// The demux reads MFAS, JC, PM STAT and the multiframe byte from a carrier's overhead lane.
+lint_off -rule UNUSEDSIGNAL -file "*/amp/am_amp_dmx.sv" -match "*oh_lane*"
 // The context of returned read data is checked by the bound checker only.
 lint_off -rule UNUSEDSIGNAL -file "*/pace/am_pace_sched.sv" -match "*tbuf_pace_rd_word*"

@@ -125,7 +125,11 @@ module tb_csr;
       .tbuf_egr_csr_evt      (tbuf_egr_evt),
       .pace_csr_evt_valid    (pace_evt_valid),
       .pace_csr_evt          (pace_evt),
-      .snc_csr_ctx_sf        (ctx_sf)
+      .snc_csr_ctx_sf        (ctx_sf),
+      .amp_csr_carrier       ('0),
+      .amp_csr_jc            ('0),
+      .amp_csr_status        ('0),
+      .amp_csr_evt           (1'b0)
   );
 
   bind am_csr am_csr_chk u_chk (.*);

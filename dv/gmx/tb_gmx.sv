@@ -72,9 +72,12 @@ module tb_gmx;
       .gmx_tx_switch     (gmx_tx_switch),
       .gmx_tbuf_rd_valid (gmx_tbuf_rd_valid),
       .gmx_tbuf_rd_ctx   (gmx_tbuf_rd_ctx),
+      .gmx_amp_rd_carrier(),
       .tbuf_gmx_rd_valid (tbuf_gmx_rd_valid),
       .tbuf_gmx_rd_word  (tbuf_gmx_rd_word),
       .tbuf_gmx_fill     (tbuf_gmx_fill),
+      .amp_gmx_carrier   ('0),
+      .gmx_amp_idle      (),
       .ltx_gmx_pull      (ltx_gmx_pull),
       .ltx_gmx_sync      (ltx_gmx_sync),
       .gmx_ltx_valid     (gmx_ltx_valid),
@@ -237,7 +240,7 @@ module tb_gmx;
       rd_pipe.delete();
       tbuf_gmx_rd_valid <= 1'b0;
     end else begin
-      // Data returns TBUF_RD_LATENCY cycles after the request
+      // Data returns AMP_MUX_LATENCY cycles after the request, as through the AMP mux
       r.valid = gmx_tbuf_rd_valid;
       r.word = '0;
       r.word.ctx = gmx_tbuf_rd_ctx;
@@ -250,7 +253,7 @@ module tb_gmx;
         end
       end
       rd_pipe.push_back(r);
-      if (rd_pipe.size() >= TBUF_RD_LATENCY) begin
+      if (rd_pipe.size() >= AMP_MUX_LATENCY) begin
         r = rd_pipe.pop_front();
         tbuf_gmx_rd_valid <= r.valid;
         tbuf_gmx_rd_word  <= r.word;

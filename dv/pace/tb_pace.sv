@@ -35,6 +35,7 @@ module tb_pace;
   logic egr_tready;
   logic pace_csr_evt_valid;
   am_pace_evt_t pace_csr_evt;
+  logic [1:0][CONTEXTS-1:0] amp_pace_carrier = '0;
 
   am_pace u_dut (.*);
 

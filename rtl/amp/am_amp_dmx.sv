@@ -86,11 +86,12 @@ module am_amp_dmx
     logic ais;
   } lo_state_t;
 
-  function automatic logic [AMP_POS_W-1:0] sub_fixed(input logic odu3, input am_odu_kind_e kind);
+  function automatic logic [AMP_POS_W-1:0] sub_fixed(input logic odu3,
+                                                     input am_odu_kind_e sub_kind);
     if (!odu3) begin
       return '0;
     end
-    return (kind == ODU2) ? AMP_POS_W'(3) : AMP_POS_W'(2);
+    return (sub_kind == ODU2) ? AMP_POS_W'(32'd3) : AMP_POS_W'(32'd2);
   endfunction
 
   // STAGE X1 CARRIER STATE
@@ -125,7 +126,7 @@ module am_amp_dmx
   logic [LANE_BITS-1:0] oh_lane;
   logic [AMP_SLOT_W-1:0] mask;
   logic [WORD_W-1:0] k;
-  logic [WORD_W-1:0] payload_index;
+  logic [AMP_SLOT_W-1:0] payload_index;  // low bits of the payload word index
   logic [7:0] expected_mfas;
   logic [7:0] rx_mfas;
   logic [7:0] mf_byte;
@@ -275,10 +276,10 @@ module am_amp_dmx
       st_new.locked = 1'b0;
     end
 
-    payload_index = k - 1'b1;
+    payload_index = k[AMP_SLOT_W-1:0] - 1'b1;
     x1_car.has_word = (k != '0);
     x1_car.f = st_new.f;
-    x1_car.slot = (payload_index[AMP_SLOT_W-1:0] + {st_new.f[0], 3'b000}
+    x1_car.slot = (payload_index + {st_new.f[0], 3'b000}
         + {st_new.f[1:0], 2'b00} + st_new.f) & mask;
     x1_car.bank = st_new.bank;
     x1_car.bank_next = st_new.accepted ? st_new.accepted_bank : st_new.bank;
@@ -342,15 +343,12 @@ module am_amp_dmx
   end
 
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_search
-    am_amp_ctx_t slot_entry;
-    am_amp_ctx_t jc_entry;
-
-    assign slot_entry = tbl_ctx[x2_q.bank][c];
-    assign jc_entry = tbl_ctx[x2_q.bank_next][c];
-    assign x2_slot_hit[c] = x2_q.has_word && slot_entry.enable && slot_entry.sub
-        && (slot_entry.parent == x2_q.ctx) && slot_entry.carrier_slots[x2_q.slot];
-    assign x2_jc_hit[c] = x2_q.jc_valid && jc_entry.enable && jc_entry.sub
-        && (jc_entry.parent == x2_q.ctx) && (jc_entry.first_slot == x2_q.f);
+    assign x2_slot_hit[c] = x2_q.has_word && tbl_ctx[x2_q.bank][c].enable
+        && tbl_ctx[x2_q.bank][c].sub && (tbl_ctx[x2_q.bank][c].parent == x2_q.ctx)
+        && tbl_ctx[x2_q.bank][c].carrier_slots[x2_q.slot];
+    assign x2_jc_hit[c] = x2_q.jc_valid && tbl_ctx[x2_q.bank_next][c].enable
+        && tbl_ctx[x2_q.bank_next][c].sub && (tbl_ctx[x2_q.bank_next][c].parent == x2_q.ctx)
+        && (tbl_ctx[x2_q.bank_next][c].first_slot == x2_q.f);
   end
 
   // STAGE X3 SUB-TRIBUTARY STATE READ
@@ -383,7 +381,7 @@ module am_amp_dmx
   always_comb begin
     x3_sub = '0;
     x3_jc_sub = '0;
-    for (int c = 0; c < CONTEXTS; c++) begin
+    for (int unsigned c = 0; c < CONTEXTS; c++) begin
       x3_sub = x3_sub | (x3_slot_hit_q[c] ? CTX_W'(c) : '0);
       x3_jc_sub = x3_jc_sub | (x3_jc_hit_q[c] ? CTX_W'(c) : '0);
     end
@@ -677,18 +675,10 @@ module am_amp_dmx
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dmx_cm_valid <= 1'b0;
-      dmx_cm <= '0;
-    end else begin
-      dmx_cm_valid <= sweep_report;
-      if (sweep_report) begin
-        dmx_cm.ctx <= sweep_ctx_q;
-        dmx_cm.cm  <= count_q[sweep_ctx_q];
-      end
-    end
-  end
+  // Reported in the cycle the demapper leaves free, so the two reports share the pacer's input
+  assign dmx_cm_valid = sweep_report;
+  assign dmx_cm.ctx = sweep_ctx_q;
+  assign dmx_cm.cm = count_q[sweep_ctx_q];
 
   // EVENTS
   logic [AMP_CARRIERS-1:0] fail_now;

@@ -112,18 +112,19 @@ module am_amp_mux
   } late_t;
 
   // Target fill, half the page share, and fixed stuff per multiframe
-  function automatic logic [FILL_W-1:0] sub_target(input logic odu3, input am_odu_kind_e kind);
+  function automatic logic [FILL_W-1:0] sub_target(input logic odu3, input am_odu_kind_e sub_kind);
     if (!odu3) begin
-      return FILL_W'(20);
+      return FILL_W'(32'd20);
     end
-    return (kind == ODU2) ? FILL_W'(76) : FILL_W'(18);
+    return (sub_kind == ODU2) ? FILL_W'(32'd76) : FILL_W'(32'd18);
   endfunction
 
-  function automatic logic [AMP_POS_W-1:0] sub_fixed(input logic odu3, input am_odu_kind_e kind);
+  function automatic logic [AMP_POS_W-1:0] sub_fixed(input logic odu3,
+                                                     input am_odu_kind_e sub_kind);
     if (!odu3) begin
       return '0;
     end
-    return (kind == ODU2) ? AMP_POS_W'(3) : AMP_POS_W'(2);
+    return (sub_kind == ODU2) ? AMP_POS_W'(32'd3) : AMP_POS_W'(32'd2);
   endfunction
 
   // STAGE A CARRIER COUNTERS
@@ -156,12 +157,15 @@ module am_amp_mux
   always_comb begin
     pick_valid = 1'b0;
     pick = '0;
-    for (int i = AMP_CARRIERS - 1; i >= 0; i--) begin
-      int e;
-      e = (int'(rr_q) + i) % AMP_CARRIERS;
-      if (room[e]) begin
+    for (int unsigned i = AMP_CARRIERS; i > 0; i--) begin
+      logic [AMP_CAR_W:0] e;
+      e = {1'b0, rr_q} + (AMP_CAR_W + 1)'(i - 1);
+      if (e >= (AMP_CAR_W + 1)'(AMP_CARRIERS)) begin
+        e = e - (AMP_CAR_W + 1)'(AMP_CARRIERS);
+      end
+      if (room[e[AMP_CAR_W-1:0]]) begin
         pick_valid = 1'b1;
-        pick = AMP_CAR_W'(e);
+        pick = e[AMP_CAR_W-1:0];
       end
     end
   end
@@ -186,7 +190,7 @@ module am_amp_mux
   logic [AMP_CARRIERS-1:0] announce_q;
   car_t a_car;
   logic [AMP_SLOT_W-1:0] a_mask;
-  logic [WORD_W-1:0] a_payload_word;
+  logic [AMP_SLOT_W-1:0] a_payload_word;  // low bits of the payload word index
 
   always_comb begin
     a_car.carrier = 1'b1;
@@ -202,11 +206,12 @@ module am_amp_mux
     a_car.bank = a_car.mf_start ? announce_q[a_entry_q] : bank_q[a_entry_q];
     a_car.announce = a_car.mf_start ? gmx_tx_bank : announce_q[a_entry_q];
     a_car.consume = (a_car.k != ROW4_WORD);
-    a_payload_word = (a_car.k > ROW4_WORD) ? a_car.k - 1'b1 : a_car.k;
+    a_payload_word = (a_car.k > ROW4_WORD) ? a_car.k[AMP_SLOT_W-1:0] - 1'b1
+        : a_car.k[AMP_SLOT_W-1:0];
 
     // Payload word w of frame f sits in carrier slot (477 f + w) mod S, and 477 is 13 mod 16
-    a_car.slot = (a_payload_word[AMP_SLOT_W-1:0] + {a_car.f[0], 3'b000} + {a_car.f[1:0], 2'b00}
-        + a_car.f) & a_mask;
+    a_car.slot = (a_payload_word + {a_car.f[0], 3'b000} + {a_car.f[1:0], 2'b00} + a_car.f)
+        & a_mask;
   end
 
   for (genvar e = 0; e < AMP_CARRIERS; e++) begin : g_carrier
@@ -255,15 +260,12 @@ module am_amp_mux
   end
 
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_search
-    am_amp_ctx_t slot_entry;
-    am_amp_ctx_t jc_entry;
-
-    assign slot_entry = tbl_ctx[b_q.bank][c];
-    assign jc_entry = tbl_ctx[b_q.announce][c];
-    assign b_slot_hit[c] = b_q.carrier && b_q.consume && slot_entry.enable && slot_entry.sub
-        && (slot_entry.parent == b_q.ctx) && slot_entry.carrier_slots[b_q.slot];
-    assign b_jc_hit[c] = b_q.carrier && b_q.word0 && jc_entry.enable && jc_entry.sub
-        && (jc_entry.parent == b_q.ctx) && (jc_entry.first_slot == b_q.f);
+    assign b_slot_hit[c] = b_q.carrier && b_q.consume && tbl_ctx[b_q.bank][c].enable
+        && tbl_ctx[b_q.bank][c].sub && (tbl_ctx[b_q.bank][c].parent == b_q.ctx)
+        && tbl_ctx[b_q.bank][c].carrier_slots[b_q.slot];
+    assign b_jc_hit[c] = b_q.carrier && b_q.word0 && tbl_ctx[b_q.announce][c].enable
+        && tbl_ctx[b_q.announce][c].sub && (tbl_ctx[b_q.announce][c].parent == b_q.ctx)
+        && (tbl_ctx[b_q.announce][c].first_slot == b_q.f);
   end
 
   assign b_entry = b_q.entry;
@@ -297,7 +299,7 @@ module am_amp_mux
   always_comb begin
     c_sub = '0;
     c_jc_sub = '0;
-    for (int c = 0; c < CONTEXTS; c++) begin
+    for (int unsigned c = 0; c < CONTEXTS; c++) begin
       c_sub = c_sub | (c_slot_hit_q[c] ? CTX_W'(c) : '0);
       c_jc_sub = c_jc_sub | (c_jc_hit_q[c] ? CTX_W'(c) : '0);
     end
@@ -316,10 +318,11 @@ module am_amp_mux
   logic [CONTEXTS-1:0] found_q;
 
   assign c_entry = c_q.entry;
-  assign d_entry = d_q.entry;
 
   // Stage D results, forwarded to stage C
   car_t d_q;
+  kind_e kind;
+  logic read;
   logic d_sub_hit_q;
   logic [CTX_W-1:0] d_sub_q;
   logic d_write;
@@ -371,7 +374,7 @@ module am_amp_mux
 
   always_comb begin
     c_queued = '0;
-    for (int q = 0; q < QUEUE; q++) begin
+    for (int unsigned q = 0; q < QUEUE; q++) begin
       if (desc_valid_q[c_q.entry][q] && desc_q[c_q.entry][q].read
           && (desc_q[c_q.entry][q].sub == c_sub)) begin
         c_queued = c_queued + 1'b1;
@@ -455,10 +458,9 @@ module am_amp_mux
   logic [3:0] in_flight;
   logic available;
   logic surplus;
-  kind_e kind;
-  logic read;
   logic [WORD_W-1:0] lo_word_use;
 
+  assign d_entry = d_q.entry;
   assign d_write = d_valid_q && d_sub_hit_q;
   assign d_push = d_valid_q;
 
@@ -778,7 +780,10 @@ module am_amp_mux
         end
       end
       issued_valid_q <= {issued_valid_q[FILL_LAG-2:0], pop && head_valid && head.read};
-      issued_sub_q <= {issued_sub_q[FILL_LAG-2:0], head.sub};
+      issued_sub_q[0] <= head.sub;
+      for (int unsigned k = 1; k < FILL_LAG; k++) begin
+        issued_sub_q[k] <= issued_sub_q[k-1];
+      end
     end
   end
 
@@ -792,7 +797,7 @@ module am_amp_mux
   assign back = late_q[DELAY-1];
 
   // A probe turns into data at the first frame start read back
-  assign probe_hit = back.carrier && back.read && (back.kind == KIND_PROBE)
+  assign probe_hit = back.carrier && back.read && (back.kind == KIND_PROBE) && tbuf_amp_rd_valid
       && (tbuf_amp_rd_word.sof || found_q[back.sub]);
   assign found_set = back.valid && probe_hit;
   assign found_set_ctx = back.sub;

@@ -99,10 +99,10 @@ module am_amp_tbl
   always_comb begin
     free_found = 1'b0;
     free_entry = '0;
-    for (int e = AMP_CARRIERS - 1; e >= 0; e--) begin
-      if (!entry_used[e]) begin
+    for (int unsigned e = AMP_CARRIERS; e > 0; e--) begin
+      if (!entry_used[e-1]) begin
         free_found = 1'b1;
-        free_entry = AMP_CAR_W'(e);
+        free_entry = AMP_CAR_W'(e - 1);
       end
     end
   end
@@ -182,7 +182,7 @@ module am_amp_tbl
   // STATUS
   always_comb begin
     tbl_status.used = '0;
-    for (int e = 0; e < AMP_CARRIERS; e++) begin
+    for (int unsigned e = 0; e < AMP_CARRIERS; e++) begin
       tbl_status.used = tbl_status.used + AMP_CAR_W'(entry_used[e]);
     end
     tbl_status.full = full_q;

@@ -295,8 +295,8 @@ package am_pkg;
     logic [MF_W-1:0] mf_index;
   } am_gmx_status_t;
 
-  // Cycles from a cycle with any ltx_gmx_pull high to the word it buys
-  localparam int unsigned GMX_PULL_LATENCY = TBUF_RD_LATENCY + 6;
+  // Cycles from a cycle with any ltx_gmx_pull high to the word it buys, two of them in the AMP mux
+  localparam int unsigned GMX_PULL_LATENCY = TBUF_RD_LATENCY + 8;
 
   // Context fields kept by the GMP mapper and demapper
   typedef struct packed {

@@ -77,7 +77,13 @@ module am_csr
     input am_tbuf_evt_t                  tbuf_egr_csr_evt,
     input logic                          pace_csr_evt_valid,
     input am_pace_evt_t                  pace_csr_evt,
-    input logic           [CONTEXTS-1:0] snc_csr_ctx_sf
+    input logic           [CONTEXTS-1:0] snc_csr_ctx_sf,
+
+    // AMP STATUS
+    input am_amp_car_status_t [CONTEXTS-1:0]      amp_csr_carrier,
+    input logic               [CONTEXTS-1:0][5:0] amp_csr_jc,
+    input am_amp_status_t                         amp_csr_status,
+    input logic                                   amp_csr_evt
 );
 
   // CONSTANTS
@@ -88,10 +94,11 @@ module am_csr
   localparam int unsigned PORT_COUNTERS = 24;
   localparam int unsigned CTX_COUNTERS = 4;
   localparam int unsigned INC_W = 9;
-  localparam int unsigned IRQ_BITS = 17;
+  localparam int unsigned IRQ_BITS = 19;
+  localparam logic [IRQ_BITS-1:0] IRQ_USED = 19'h5_FFFF;  // bit 17 is not assigned yet
   localparam int unsigned CTX_WORDS = 3;
   localparam int unsigned TTI_BYTES_PER_WORD = 4;
-  localparam int unsigned REGIONS = 7;
+  localparam int unsigned REGIONS = 8;
 
   // Global register word addresses (byte address / 4)
   localparam logic [5:0] GW_ID = 6'h00;
@@ -131,7 +138,8 @@ module am_csr
     REGION_CTX    = 3'd3,
     REGION_COUNT  = 3'd4,
     REGION_TTI    = 3'd5,
-    REGION_NONE   = 3'd6
+    REGION_NONE   = 3'd6,
+    REGION_AMP    = 3'd7
   } region_e;
 
   // Decoded address
@@ -195,8 +203,30 @@ module am_csr
       d.index = addr[10:4];
       d.word  = {4'd0, addr[12], addr[3:2]};
       if (addr[11] == 1'b0 && addr[10:4] < 7'(CONTEXTS)) d.region = REGION_COUNT;
+    end else if (addr[15:12] == 4'h7) begin
+      d.index = addr[8:2];
+      d.word  = {4'd0, addr[11:9]};
+      if ((addr[11:10] == 2'b00 && addr[8:2] < 7'(CONTEXTS)) || addr[11:2] == 10'h100) begin
+        d.region = REGION_AMP;
+      end
     end
     return d;
+  endfunction
+
+  // CARRIER_STATUS fields, port 1 above port 0
+  function automatic logic [11:0] amp_carrier_word(input am_amp_car_status_t status);
+    logic [11:0] word;
+    word = '0;
+    word[0] = status.carrier;
+    word[1] = status.tx_bank;
+    word[2] = status.tx_announce;
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      word[4+4*p] = status.rx[p].bank;
+      word[5+4*p] = status.rx[p].locked;
+      word[6+4*p] = status.rx[p].in_mf;
+      word[7+4*p] = status.rx[p].fail;
+    end
+    return word;
   endfunction
 
   // RESET RELEASE
@@ -458,6 +488,7 @@ module am_csr
     irq_set[10] = |(gdm_evt_valid_q &{gdm_evt_q[1].jc_error, gdm_evt_q[0].jc_error});
     irq_set[15] = tx_bank_flip;
     irq_set[16] = pm_tick_q;
+    irq_set[18] = amp_csr_evt;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -486,7 +517,7 @@ module am_csr
       if (write_global) begin
         case (write_decode.word[5:0])
           GW_CTRL: tx_enable_q <= w_data_q[PORTS-1:0];
-          GW_IRQ_MASK: irq_mask_q <= w_data_q[IRQ_BITS-1:0];
+          GW_IRQ_MASK: irq_mask_q <= w_data_q[IRQ_BITS-1:0] & IRQ_USED;
           GW_TABLE_CTRL: wbank_q <= w_data_q[4];
           GW_GMX_CFG: ais_idle_cycles_q <= w_data_q[15:0];
           GW_EGR_SEL0: egr_sel_q[31:0] <= w_data_q;
@@ -847,6 +878,11 @@ module am_csr
     end else begin
       region_data[REGION_COUNT] = ctx_snap[read_decode_q.index][read_decode_q.word[1:0]];
     end
+    case (read_decode_q.word[1:0])
+      2'd0: region_data[REGION_AMP] = {20'd0, amp_carrier_word(amp_csr_carrier[read_decode_q.index])};
+      2'd1: region_data[REGION_AMP] = {26'd0, amp_csr_jc[read_decode_q.index]};
+      default: region_data[REGION_AMP] = {23'd0, amp_csr_status.full, 3'd0, amp_csr_status.used};
+    endcase
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

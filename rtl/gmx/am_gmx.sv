@@ -14,12 +14,17 @@ module am_gmx
     output logic           gmx_tx_bank,
     output logic           gmx_tx_switch,
 
-    // INGRESS BUFFER
+    // INGRESS BUFFER, READ THROUGH THE AMP MUX
     output logic                                    gmx_tbuf_rd_valid,
     output logic         [   CTX_W-1:0]             gmx_tbuf_rd_ctx,
+    output logic                                    gmx_amp_rd_carrier,
     input  logic                                    tbuf_gmx_rd_valid,
     input  am_ctx_word_t                            tbuf_gmx_rd_word,
     input  logic         [CONTEXTS-1:0][FILL_W-1:0] tbuf_gmx_fill,
+
+    // AMP CARRIERS
+    input  logic [1:0][CONTEXTS-1:0] amp_gmx_carrier,
+    output logic      [CONTEXTS-1:0] gmx_amp_idle,
 
     // LINE TRANSMIT
     input  logic         [PORTS-1:0] ltx_gmx_pull,
@@ -34,7 +39,7 @@ module am_gmx
   localparam logic [WORD_W-1:0] ROW2_WORD = ODU_ROW_WORD[1];
   localparam logic [WORD_W-1:0] ROW3_WORD = ODU_ROW_WORD[2];
   localparam logic [WORD_W-1:0] ROW4_WORD = ODU_ROW_WORD[3];
-  localparam int unsigned DELAY = TBUF_RD_LATENCY;  // stages from the read request to its data
+  localparam int unsigned DELAY = AMP_MUX_LATENCY;  // stages from the read request to its data
   localparam int unsigned FILL_LAG = 3;  // reads not yet seen in the fill
 
   typedef enum logic [1:0] {
@@ -112,6 +117,53 @@ module am_gmx
   logic announce_q;
   logic pending_q;
   logic switch_q;
+
+  // CARRIER VIRTUAL FILL
+  // A carrier holds no buffer, so its fill is a count that rises by its nominal Cm at each
+  // multiframe start and falls by one for each carrier word taken. The Cm loop sees the count
+  // left just before each rise, which settles at the target, because the count inside a
+  // multiframe swings by a whole Cm. The count rests at the target while the context is not a
+  // carrier or is sent as AIS, so a carrier starts settled.
+  localparam int unsigned VFILL_W = FILL_W + 2 + CM_FRAC_W;
+  logic [CONTEXTS-1:0] carrier_now;
+  logic [CONTEXTS-1:0][VFILL_W-1:0] vfill_q;
+  logic [CONTEXTS-1:0][FILL_W-1:0] vfill_left_q;
+  logic [CONTEXTS-1:0][FILL_W-1:0] ctx_fill;
+  logic [CONTEXTS-1:0] ctx_ais;
+
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_vfill
+    localparam logic [CTX_W-1:0] CTX = CTX_W'(c);
+    logic [FILL_W-1:0] target;
+    logic taken;
+    logic [VFILL_W-1:0] risen;
+    logic [VFILL_W:0] fallen;
+    logic [FILL_W-1:0] left;
+
+    assign carrier_now[c] = amp_gmx_carrier[bank_q][c];
+    assign target = FILL_W'({tbl_ctx[bank_q][c].slot_count, 3'b000})
+        + FILL_W'({tbl_ctx[bank_q][c].slot_count, 1'b0});
+    assign taken = gmx_tbuf_rd_valid && gmx_amp_rd_carrier && (gmx_tbuf_rd_ctx == CTX);
+    assign risen = mf_end ? vfill_q[c] + VFILL_W'(tbl_ctx[bank_q][c].cm_nominal) : vfill_q[c];
+    assign fallen = {1'b0, risen} - {{VFILL_W - CM_FRAC_W{1'b0}}, taken, {CM_FRAC_W{1'b0}}};
+    assign left = (vfill_q[c][VFILL_W-1-:2] != 2'b00) ? '1 : vfill_q[c][CM_FRAC_W+:FILL_W];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        vfill_q[c] <= '0;
+        vfill_left_q[c] <= '0;
+      end else if (!carrier_now[c] || ctx_ais[c]) begin
+        vfill_q[c] <= {2'b00, target, {CM_FRAC_W{1'b0}}};
+        vfill_left_q[c] <= target;
+      end else begin
+        vfill_q[c] <= fallen[VFILL_W] ? '0 : fallen[VFILL_W-1:0];
+        if (mf_end) begin
+          vfill_left_q[c] <= left;
+        end
+      end
+    end
+
+    assign ctx_fill[c] = carrier_now[c] ? vfill_left_q[c] : tbuf_gmx_fill[c];
+  end
 
   // PULL RULE
   // Only ports in frame sync set the pace. A port that is resynchronizing after a recenter
@@ -191,12 +243,14 @@ module am_gmx
   logic s1_sub;
   logic [SLOT_W-1:0] s1_slots;
   logic s1_is_ctx;
+  logic s1_carrier;
 
   assign s1_entry = tbl_slot[s1_q.bank][s1_q.slot];
   assign s1_enable = tbl_ctx[s1_q.bank][s1_entry.ctx].enable;
   assign s1_sub = tbl_ctx[s1_q.bank][s1_entry.ctx].sub;
   assign s1_slots = tbl_ctx[s1_q.bank][s1_entry.ctx].slot_count;
   assign s1_is_ctx = s1_q.consume && s1_entry.valid && s1_enable && !s1_sub;
+  assign s1_carrier = amp_gmx_carrier[s1_q.bank][s1_entry.ctx];
 
   // CM FOR THE NEXT MULTIFRAME
   logic cm_wr_valid;
@@ -206,7 +260,6 @@ module am_gmx
   logic [7:0] cm_jc1;
   logic [7:0] cm_jc2;
   logic [7:0] cm_jc3;
-  logic [CONTEXTS-1:0] ctx_ais;
 
   am_gmx_cm u_cm (
       .clk           (clk),
@@ -216,7 +269,7 @@ module am_gmx
       .cm_start_bank (announce_q),
       .tbl_slot      (tbl_slot),
       .tbl_ctx       (tbl_ctx),
-      .tbuf_gmx_fill (tbuf_gmx_fill),
+      .tbuf_gmx_fill (ctx_fill),
       .ctx_ais       (ctx_ais),
       .cm_wr_valid   (cm_wr_valid),
       .cm_wr_ctx     (cm_wr_ctx),
@@ -262,6 +315,7 @@ module am_gmx
   place_t s2_q;
   logic s2_mf_start_q;
   logic s2_is_ctx_q;
+  logic s2_carrier_q;
   logic [CTX_W-1:0] s2_ctx_q;
   logic [SLOT_W-1:0] s2_slots_q;
 
@@ -270,6 +324,7 @@ module am_gmx
       s2_q <= '0;
       s2_mf_start_q <= 1'b0;
       s2_is_ctx_q <= 1'b0;
+      s2_carrier_q <= 1'b0;
       s2_ctx_q <= '0;
       s2_slots_q <= '0;
     end else begin
@@ -282,6 +337,7 @@ module am_gmx
         s2_q.consume <= s1_q.consume;
         s2_mf_start_q <= s1_q.mf_start;
         s2_is_ctx_q <= s1_is_ctx;
+        s2_carrier_q <= s1_carrier;
         s2_ctx_q <= s1_entry.ctx;
         s2_slots_q <= s1_slots;
       end
@@ -337,6 +393,7 @@ module am_gmx
   // STAGE 3 DATA OR STUFF
   place_t s3_q;
   logic s3_is_ctx_q;
+  logic s3_carrier_q;
   logic [CM_W-1:0] s3_acc_q;
   logic [CM_W-1:0] s3_cm_q;
   logic [CM_W-1:0] s3_gap_q;
@@ -352,6 +409,7 @@ module am_gmx
     if (!rst_n) begin
       s3_q <= '0;
       s3_is_ctx_q <= 1'b0;
+      s3_carrier_q <= 1'b0;
       s3_ctx_q <= '0;
       s3_acc_q <= '0;
       s3_cm_q <= '0;
@@ -373,13 +431,14 @@ module am_gmx
         s3_q.announce <= s2_q.announce;
         s3_q.consume <= s2_q.consume;
         s3_ctx_q <= s2_ctx_q;
+        s3_carrier_q <= s2_carrier_q;
         s3_acc_q <= acc_op;
         s3_cm_q <= cm_cur_q[s2_ctx_q];
         s3_gap_q <= gap_cur_q[s2_ctx_q];
         s3_mode_q <= mode_op;
         s3_lo_word_q <= lo_word_op;
         s3_lo_mfas_q <= lo_mfas_op;
-        s3_fill_q <= tbuf_gmx_fill[s2_ctx_q];
+        s3_fill_q <= ctx_fill[s2_ctx_q];
         s3_target_q <= FILL_W'({s2_slots_q, 3'b000}) + FILL_W'({s2_slots_q, 1'b0});
         s3_found_q <= found_op;
         s3_ais_req_q <= ais_req_q[s2_ctx_q];
@@ -537,7 +596,7 @@ module am_gmx
         idle_q[c] <= '0;
         ais_req_q[c] <= 1'b0;
       end else begin
-        if (tbuf_gmx_fill[c] != '0) begin
+        if (ctx_fill[c] != '0) begin
           idle_q[c] <= '0;
         end else if (idle_q[c] != '1) begin
           idle_q[c] <= idle_q[c] + 1'b1;
@@ -548,12 +607,15 @@ module am_gmx
     assign ctx_ais[c] = (mode_q[c] == MODE_AIS);
   end
 
+  assign gmx_amp_idle = ais_req_q;
+
   // STAGES 4 TO 8 BUFFER READ
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       late_q <= '0;
       gmx_tbuf_rd_valid <= 1'b0;
       gmx_tbuf_rd_ctx <= '0;
+      gmx_amp_rd_carrier <= 1'b0;
     end else begin
       late_q[0].valid <= s3_q.valid;
       if (s3_q.valid) begin
@@ -576,6 +638,7 @@ module am_gmx
       end
       gmx_tbuf_rd_valid <= s3_q.valid && read;
       gmx_tbuf_rd_ctx   <= s3_ctx_q;
+      gmx_amp_rd_carrier <= s3_carrier_q;
     end
   end
 

@@ -20,6 +20,7 @@ module am_pace
     input am_cm_evt_t [   PORTS-1:0]             gdm_pace_cm,
     input logic       [CONTEXTS-1:0]             sel_pace_port,
     input logic       [CONTEXTS-1:0]             sf_pace_ctx,
+    input logic       [         1:0][CONTEXTS-1:0] amp_pace_carrier,
     input logic       [CONTEXTS-1:0][FILL_W-1:0] tbuf_pace_fill,
 
     // EGRESS BUFFER
@@ -108,6 +109,9 @@ module am_pace
   always_comb begin
     for (int unsigned c = 0; c < CONTEXTS; c++) begin
       cfg[c] = table_q[bank_q][c];
+
+      // A carrier has no egress stream of its own
+      cfg[c].enable = table_q[bank_q][c].enable && !amp_pace_carrier[bank_q][c];
       reconfig[c] = bank_q != gmx_pace_bank && table_q[gmx_pace_bank][c] != table_q[bank_q][c];
       sel_change[c] = sel_q[c] != sel_pace_port[c];
     end
