@@ -49,23 +49,35 @@ First review
        ODU1s overflow when failed ODU0s take the pool.
      - critical
      - A carrier holds no pages. Its pages are split among its sub-tributaries
-       by carrier slot.
-     - test-tbuf-sub for the page split. The top-level carrier test is not written, because am_amp is not built.
+       by carrier slot, and the AMP mux reads each sub-tributary from its own
+       share.
+     - test-tbuf-sub for the page split, and the test-amp unit tests, which
+       hold every sub-tributary within its share plus the pool cap. The
+       top-level test with a failed neighbour taking the pool is not written.
    * - R5
      - A carrier's buffer fill is always zero, so its Cm is 0 or pinned at P and
        every AMP sub-tributary starves.
      - critical
      - Carrier Cm comes from a virtual fill that rises at the carrier's nominal
-       rate and falls per carrier word sent.
-     - Not written: am_amp is not built.
+       rate and falls per carrier word sent. The Cm loop sees the count left
+       before each rise, because the count swings by a whole Cm inside a
+       multiframe.
+     - test-gmx-carrier (an ODU3 carrier with a surplus in its buffer keeps Cm
+       at 14712 or 14713), test-amp-stress (JC both ways at 1500 ppm). The
+       top-level test at 100 ppm is not written.
    * - R6
      - LCK on a carrier turns its multiframe byte into 0x55, so a receiver reads
        bank 0 and maps a sub-slot to a context that has moved. AIS after LOF
        forces bank 1 likewise.
      - critical
      - A bank is accepted only from in-frame, in-multiframe frames with a valid
-       index and no AIS, OCI or LCK, after 3 agreeing frames.
-     - test-gdm-bank, test-top-failures (switch during LOF on port 1). Carrier cases wait for am_amp.
+       index and no AIS, OCI or LCK, after 3 agreeing frames. A demux emits
+       only for contexts whose parent in that port's bank is that carrier. A
+       carrier in AIS, OCI or LCK also loses its accepted bank, and JC counts
+       only from good frames.
+     - test-gdm-bank, test-top-failures (switch during LOF on port 1),
+       test-amp-lck (LCK on a carrier at one port across a re-slot),
+       test-amp-loss. The top-level carrier cases are not written.
    * - R7
      - A 9-error codeword gets a degree-8 locator with 2 roots. Correcting the
        roots on the way out, before the mismatch is known, damages 2 more

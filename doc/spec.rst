@@ -218,8 +218,10 @@ Carrier rate:
 
 * A carrier holds no buffer pages. The mapper keeps a virtual fill for it, a
   fixed-point count that rises by CM_NOMINAL at each ODU4 multiframe start and
-  falls by one for each carrier word taken. The ordinary Cm loop runs on this
-  count in place of a buffer fill, with the same target of 10n words.
+  falls by one for each carrier word taken. The ordinary Cm loop runs on the
+  count left just before each rise, in place of a buffer fill, with the same
+  target of 10n words. The count rests at the target while the context is not
+  a carrier or is sent as ODU-AIS.
 * The carrier's Cm therefore stays within one word of its nominal value in
   every multiframe once settled (14712 or 14713 for an ODU3, 3662 or 3663 for
   an ODU2), and the carrier is never sent as ODU-AIS for ingress silence.
@@ -565,7 +567,10 @@ Mapper and demapper details:
 
 * The mapper's buffer reads pass through am_amp, which serves a read for a
   carrier with a carrier word that it builds and passes other reads to the
-  buffer unchanged, with the same fixed delay for both.
+  buffer unchanged. Both kinds of word return after the buffer latency plus 2
+  cycles. The AMP mux decides each carrier's next words a few positions ahead
+  and queues them, so the read for the owning sub-tributary reaches the
+  buffer in the cycle the mapper asks.
 * The demapper delays the words of direct contexts by the demux's latency and
   merges them with the sub-tributary words that the demux emits, so each
   port still writes at most one word per cycle into the egress buffer.
@@ -658,6 +663,7 @@ access forbids a one-port RAM. The table copies of am_amp (33 bits per context
 and bank, 5,280 bits) are searched by all 80 contexts at once to find the
 owner of a carrier slot. The carrier state of the AMP mux and of each demux
 (three leftover lanes and counters for each of the 20 carrier entries, about
-4,300 bits) is read and written in every cycle for a different carrier. RAMs are reached only through
+4,300 bits) and the mux's queues of decided carrier words (8 per entry, about
+4,800 bits) are read and written in every cycle for different carriers. RAMs are reached only through
 ``am_ram_sp``, which maps a 256 x 256 or 64 x 256 array to the ASAP7 fakeram
 macro of that size and has a behavioural model for simulation.

@@ -55,6 +55,9 @@ module tb_gmx;
   am_ctx_word_t [PORTS-1:0] gdm_tbuf_word;
   logic [PORTS-1:0] gdm_pace_cm_valid;
   am_cm_evt_t [PORTS-1:0] gdm_pace_cm;
+  logic gmx_amp_rd_carrier;
+  logic [1:0][CONTEXTS-1:0] carrier_mask = '0;  // AMP carriers, read through the mux
+  int carrier_reads = 0;
   logic [PORTS-1:0][CONTEXTS-1:0] gdm_ctx_sf;
   am_gdm_status_t [PORTS-1:0] gdm_csr_status;
   logic [PORTS-1:0] gdm_csr_evt_valid;
@@ -72,11 +75,11 @@ module tb_gmx;
       .gmx_tx_switch     (gmx_tx_switch),
       .gmx_tbuf_rd_valid (gmx_tbuf_rd_valid),
       .gmx_tbuf_rd_ctx   (gmx_tbuf_rd_ctx),
-      .gmx_amp_rd_carrier(),
+      .gmx_amp_rd_carrier(gmx_amp_rd_carrier),
       .tbuf_gmx_rd_valid (tbuf_gmx_rd_valid),
       .tbuf_gmx_rd_word  (tbuf_gmx_rd_word),
       .tbuf_gmx_fill     (tbuf_gmx_fill),
-      .amp_gmx_carrier   ('0),
+      .amp_gmx_carrier   (carrier_mask),
       .gmx_amp_idle      (),
       .ltx_gmx_pull      (ltx_gmx_pull),
       .ltx_gmx_sync      (ltx_gmx_sync),
@@ -842,6 +845,38 @@ module tb_gmx;
     report_fill(9, 80);
   endtask
 
+  // An AMP carrier takes its Cm from a virtual fill and stays within one word of nominal,
+  // whatever its buffer holds
+  task automatic run_carrier();
+    int slots_odu3[$];
+    for (int s = 16; s < 47; s++) slots_odu3.push_back(s);
+    carrier_mask[0][3] = 1'b1;
+    carrier_mask[1][3] = 1'b1;
+    map_context(0, 3, slots_odu3, 14712.68);
+    map_context(0, 0, '{0}, 454.0);
+    set_rate(0, ppm(454.0, 100.0));
+    set_rate(3, ppm(14712.68, 300.0));
+    wait_multiframes(4);
+    check_running(3);
+    measure_from_serial = mf_serial + 1;
+    wait_multiframes(8);
+    $display("RESULT carrier Cm min %0d max %0d over %0d multiframes (nominal 14712.68)", cm_min[3],
+             cm_max[3], cm_count[3]);
+    if (cm_count[3] == 0 || cm_min[3] < 14712 || cm_max[3] > 14713) begin
+      fail_check("carrier Cm left nominal by a word or more");
+    end
+    $display("RESULT carrier reads through the AMP mux: %0d", carrier_reads);
+    if (carrier_reads == 0) fail_check("no carrier read was marked for the AMP mux");
+    report_cm(0, 454.0, 1);
+  endtask
+
+  always @(posedge clk) begin
+    if (gmx_tbuf_rd_valid && gmx_amp_rd_carrier) begin
+      carrier_reads++;
+      if (!carrier_mask[gmx_tx_bank][gmx_tbuf_rd_ctx]) fail_check("carrier read for a leaf");
+    end
+  end
+
   // Cm at both ends of its range in a full ODU4, and JC errors
   task automatic run_cm_range();
     int low [$];
@@ -1016,6 +1051,7 @@ module tb_gmx;
       "bank": run_bank();
       "gdm_reset": run_gdm_reset();
       "bank_ais": run_bank_ais();
+      "carrier": run_carrier();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     for (int p = 0; p < PORTS; p++) begin

@@ -1,7 +1,7 @@
 TESTS += test-gmx-mixed test-gmx-flex80 test-gmx-cmrange test-gdm-bank
-TESTS += test-gdm-reset test-gdm-bank-ais
+TESTS += test-gdm-reset test-gdm-bank-ais test-gmx-carrier
 
-.PHONY: test-gmx-mixed test-gmx-flex80 test-gmx-cmrange test-gdm-bank test-gdm-reset test-gdm-bank-ais
+.PHONY: test-gmx-carrier test-gmx-mixed test-gmx-flex80 test-gmx-cmrange test-gdm-bank test-gdm-reset test-gdm-bank-ais
 test-gmx-mixed:
 	@VSIM_SHARED=gmx scripts/vsim gmx-mixed tb_gmx -f dv/gmx/tb_gmx.f -- +test=mixed
 test-gmx-flex80:
@@ -14,3 +14,5 @@ test-gdm-reset:
 	@VSIM_SHARED=gmx scripts/vsim gdm-reset tb_gmx -f dv/gmx/tb_gmx.f -- +test=gdm_reset
 test-gdm-bank-ais:
 	@VSIM_SHARED=gmx scripts/vsim gdm-bank-ais tb_gmx -f dv/gmx/tb_gmx.f -- +test=bank_ais
+test-gmx-carrier:
+	@VSIM_SHARED=gmx scripts/vsim gmx-carrier tb_gmx -f dv/gmx/tb_gmx.f -- +test=carrier

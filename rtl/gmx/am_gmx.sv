@@ -122,14 +122,17 @@ module am_gmx
   // A carrier holds no buffer, so its fill is a count that rises by its nominal Cm at each
   // multiframe start and falls by one for each carrier word taken. The Cm loop sees the count
   // left just before each rise, which settles at the target, because the count inside a
-  // multiframe swings by a whole Cm. The count rests at the target while the context is not a
-  // carrier or is sent as AIS, so a carrier starts settled.
+  // multiframe swings by a whole Cm. The count rests at the target until the carrier has carried
+  // data from one multiframe start, because reads inside a first partial multiframe would
+  // otherwise drain the count and hold the carrier below its rate for many multiframes.
   localparam int unsigned VFILL_W = FILL_W + 2 + CM_FRAC_W;
   logic [CONTEXTS-1:0] carrier_now;
   logic [CONTEXTS-1:0][VFILL_W-1:0] vfill_q;
   logic [CONTEXTS-1:0][FILL_W-1:0] vfill_left_q;
   logic [CONTEXTS-1:0][FILL_W-1:0] ctx_fill;
   logic [CONTEXTS-1:0] ctx_ais;
+  logic [CONTEXTS-1:0] ctx_data;
+  logic [CONTEXTS-1:0] vfill_settled_q;
 
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_vfill
     localparam logic [CTX_W-1:0] CTX = CTX_W'(c);
@@ -151,9 +154,15 @@ module am_gmx
       if (!rst_n) begin
         vfill_q[c] <= '0;
         vfill_left_q[c] <= '0;
-      end else if (!carrier_now[c] || ctx_ais[c]) begin
+        vfill_settled_q[c] <= 1'b0;
+      end else if (!carrier_now[c] || !ctx_data[c] || !vfill_settled_q[c]) begin
         vfill_q[c] <= {2'b00, target, {CM_FRAC_W{1'b0}}};
         vfill_left_q[c] <= target;
+        vfill_settled_q[c] <= carrier_now[c] && ctx_data[c] && mf_end;
+        if (carrier_now[c] && ctx_data[c] && mf_end) begin
+          vfill_q[c] <= {2'b00, target, {CM_FRAC_W{1'b0}}}
+              + VFILL_W'(tbl_ctx[bank_q][c].cm_nominal);
+        end
       end else begin
         vfill_q[c] <= fallen[VFILL_W] ? '0 : fallen[VFILL_W-1:0];
         if (mf_end) begin
@@ -605,6 +614,7 @@ module am_gmx
       end
     end
     assign ctx_ais[c] = (mode_q[c] == MODE_AIS);
+    assign ctx_data[c] = (mode_q[c] == MODE_DATA);
   end
 
   assign gmx_amp_idle = ais_req_q;
