@@ -88,7 +88,8 @@ buffer, and stays idle when none has. The rate is the sum of two terms:
 
 * Cm divided by the multiframe period, which the pacer measures from the
   spacing of each context's Cm arrivals. Until the first Cm arrives, the
-  nominal Cm of the context table is used.
+  nominal Cm of the context table is used. For an AMP sub-tributary the Cm is
+  the number of words the demux delivered in the port's last ODU4 multiframe.
 * A fill term of 2^-12 words per cycle for each word that the buffer holds
   above its target. The target is 8 words per slot (SLOT_COUNT), and never
   less than 8 words.
