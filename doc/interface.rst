@@ -88,7 +88,8 @@ buffer, and stays idle when none has. The rate is the sum of two terms:
 
 * Cm divided by the multiframe period, which the pacer measures from the
   spacing of each context's Cm arrivals. Until the first Cm arrives, the
-  nominal Cm of the context table is used.
+  nominal Cm of the context table is used. For an AMP sub-tributary the Cm is
+  the number of words the demux delivered in the port's last ODU4 multiframe.
 * A fill term of 2^-12 words per cycle for each word that the buffer holds
   above its target. The target is 8 words per slot (SLOT_COUNT), and never
   less than 8 words.
@@ -181,6 +182,7 @@ Bit     Event
 15      Transmit table switch done
 16      PM tick
 17      Protection switch (the selected port of any context changed)
+18      AMP event (see the AMP registers)
 19      LO defect declared or cleared (any context)
 20      LO job queue overflow
 ======  ==================================================
@@ -308,7 +310,6 @@ selection is unidirectional and no APS bytes are sent or read. The registers
 of context c sit at 0x6000 + 16c and 0x6800 + 16c. Addresses of contexts 80 to
 127 in this window read as 0 and ignore writes.
 
-==================  ==============  ======  =====================================================
 Address             Name            Access  Fields
 ==================  ==============  ======  =====================================================
 0x6000 + 16c        SNC_CFG         RW      bit 0 SNCP, bits 3:1 TCM, bit 4 REVERTIVE (reset 0)
@@ -471,6 +472,40 @@ With SNC_HOLDOFF at 0, the selected port changes within 90 cycles of the
 defect declaration (well inside the 3 ODU4 frames that the specification
 allows), also when a port failure sets the defect of all 80 contexts in one
 cycle.
+=======
+AMP registers
+~~~~~~~~~~~~~
+
+=====================  ===============  ======  ==============================================
+Address                Name             Access  Fields
+=====================  ===============  ======  ==============================================
+0x7000 + 4c, c=0..79   CARRIER_STATUS   RO      carrier state of context c, see below
+0x7200 + 4c, c=0..79   SUB_JC           RO      JC in force for sub-tributary c, see below
+0x7400                 AMP_STATUS       RO      bits 4:0 carrier entries in use, bit 8 FULL
+=====================  ===============  ======  ==============================================
+
+CARRIER_STATUS reads 0 for a context that is not a carrier in either bank.
+
+=====  ============  ========================================================
+Bit    Name          Description
+=====  ============  ========================================================
+0      CARRIER       Context c holds one of the 20 carrier state entries
+1      TX_BANK       Carrier bank in force on transmit
+2      TX_ANNOUNCE   Carrier bank announced on transmit
+4      P0_BANK       Carrier bank in force on receive port 0
+5      P0_LOCKED     Port 0 has accepted an announced bank and it is in force
+6      P0_MF         Port 0 is in carrier multiframe
+7      P0_FAIL       The carrier has failed on port 0
+8-11   P1\_\*        The same four bits for port 1
+=====  ============  ========================================================
+
+SUB_JC holds in bits 1:0 the JC in force on transmit for sub-tributary c, and
+in bits 3:2 and 5:4 the JC in force on receive ports 0 and 1. It reads 0 for a
+context that is not a sub-tributary. FULL is set while a carrier has found no
+free state entry, and such a carrier is not carried.
+
+IRQ_STATUS bit 18 is set when a carrier enters or leaves failure on either
+port, when a received JC has three copies that differ, and when FULL rises.
 
 Counters
 ~~~~~~~~

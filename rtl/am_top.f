@@ -51,4 +51,8 @@ rtl/looh/am_looh_prep.sv
 rtl/looh/am_looh_egr.sv
 rtl/looh/am_looh_regs.sv
 rtl/looh/am_looh.sv
+rtl/amp/am_amp_tbl.sv
+rtl/amp/am_amp_mux.sv
+rtl/amp/am_amp_dmx.sv
+rtl/amp/am_amp.sv
 rtl/am_top.sv

@@ -26,9 +26,10 @@
 #define AM_IRQ_TABLE_SWITCH         (1u << 15)
 #define AM_IRQ_PM_TICK              (1u << 16)
 #define AM_IRQ_SNC_SWITCH           (1u << 17)
+#define AM_IRQ_AMP                  (1u << 18)
 #define AM_IRQ_LO_DEFECT            (1u << 19)
 #define AM_IRQ_LO_QUEUE_OVERFLOW    (1u << 20)
-#define AM_IRQ_ALL                  0x001BFFFFu
+#define AM_IRQ_ALL                  0x001FFFFFu
 
 #define AM_TABLE_CTRL               0x0020u
 #define AM_TABLE_CTRL_SWITCH        (1u << 0)
@@ -248,6 +249,13 @@ enum am_looh_defect {
   AM_LOOH_BDI = 1u << 6,
   AM_LOOH_TIM = 1u << 7
 };
+
+/* AMP CARRIERS AND SUB-TRIBUTARIES, context c */
+#define AM_AMP_CARRIER_STATUS(c)    (0x7000u + 4u * (c))
+#define AM_AMP_SUB_JC(c)            (0x7200u + 4u * (c))
+#define AM_AMP_STATUS               0x7400u
+#define AM_AMP_STATUS_USED_MASK     0x0000001Fu
+#define AM_AMP_STATUS_FULL          (1u << 8)
 
 #define AM_SLOTS                    80
 #define AM_CONTEXTS                 80

@@ -145,7 +145,11 @@ module tb_csr;
       .looh_csr_rsp_valid    (looh_rsp_valid),
       .looh_csr_rsp_rdata    (32'h0),
       .looh_csr_defect_change(1'b0),
-      .looh_csr_overflow     (1'b0)
+      .looh_csr_overflow     (1'b0),
+      .amp_csr_carrier       ('0),
+      .amp_csr_jc            ('0),
+      .amp_csr_status        ('0),
+      .amp_csr_evt           (1'b0)
   );
 
   // The LO overhead window answers every request one cycle later with zero

@@ -90,7 +90,13 @@ module am_csr
     input  logic                               looh_csr_rsp_valid,
     input  logic             [AXIL_DATA_W-1:0] looh_csr_rsp_rdata,
     input  logic                               looh_csr_defect_change,
-    input  logic                               looh_csr_overflow
+    input  logic                               looh_csr_overflow,
+
+    // AMP STATUS
+    input am_amp_car_status_t [CONTEXTS-1:0]      amp_csr_carrier,
+    input logic               [CONTEXTS-1:0][5:0] amp_csr_jc,
+    input am_amp_status_t                         amp_csr_status,
+    input logic                                   amp_csr_evt
 );
 
   // CONSTANTS
@@ -104,9 +110,10 @@ module am_csr
   localparam int unsigned COUNTER_SEL_W = $clog2(CTX_COUNTERS);
   localparam int unsigned INC_W = 9;
   localparam int unsigned IRQ_BITS = 21;
+  localparam logic [IRQ_BITS-1:0] IRQ_USED = 21'h1F_FFFF;
   localparam int unsigned CTX_WORDS = 3;
   localparam int unsigned TTI_BYTES_PER_WORD = 4;
-  localparam int unsigned REGIONS = 7;
+  localparam int unsigned REGIONS = 8;
 
   // Global register word addresses (byte address / 4)
   localparam logic [5:0] GW_ID = 6'h00;
@@ -144,8 +151,9 @@ module am_csr
     REGION_COUNT  = 4'd4,
     REGION_TTI    = 4'd5,
     REGION_SNC    = 4'd6,
-    REGION_LOOH   = 4'd7,
-    REGION_NONE   = 4'd8
+    REGION_AMP    = 4'd7,
+    REGION_LOOH   = 4'd8,
+    REGION_NONE   = 4'd9
   } region_e;
 
   // Decoded address
@@ -215,8 +223,30 @@ module am_csr
       if (addr[10:4] < 7'(CONTEXTS)) d.region = REGION_SNC;
     end else if (addr[15:14] == 2'b10) begin
       d.region = REGION_LOOH;
+    end else if (addr[15:12] == 4'h7) begin
+      d.index = addr[8:2];
+      d.word  = {4'd0, addr[11:9]};
+      if ((addr[11:10] == 2'b00 && addr[8:2] < 7'(CONTEXTS)) || addr[11:2] == 10'h100) begin
+        d.region = REGION_AMP;
+      end
     end
     return d;
+  endfunction
+
+  // CARRIER_STATUS fields, port 1 above port 0
+  function automatic logic [11:0] amp_carrier_word(input am_amp_car_status_t status);
+    logic [11:0] word;
+    word = '0;
+    word[0] = status.carrier;
+    word[1] = status.tx_bank;
+    word[2] = status.tx_announce;
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      word[4+4*p] = status.rx[p].bank;
+      word[5+4*p] = status.rx[p].locked;
+      word[6+4*p] = status.rx[p].in_mf;
+      word[7+4*p] = status.rx[p].fail;
+    end
+    return word;
   endfunction
 
   // RESET RELEASE
@@ -508,6 +538,7 @@ module am_csr
     irq_set[17] = snc_evt_valid_q;
     irq_set[19] = looh_defect_q;
     irq_set[20] = looh_overflow_q;
+    irq_set[18] = amp_csr_evt;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -535,7 +566,7 @@ module am_csr
       if (write_global) begin
         case (write_decode.word[5:0])
           GW_CTRL: tx_enable_q <= w_data_q[PORTS-1:0];
-          GW_IRQ_MASK: irq_mask_q <= w_data_q[IRQ_BITS-1:0];
+          GW_IRQ_MASK: irq_mask_q <= w_data_q[IRQ_BITS-1:0] & IRQ_USED;
           GW_TABLE_CTRL: wbank_q <= w_data_q[4];
           GW_GMX_CFG: ais_idle_cycles_q <= w_data_q[15:0];
           default: ;
@@ -914,6 +945,11 @@ module am_csr
       default: region_data[REGION_CTX] = read_ctx_entry.cm_nominal;
     endcase
     region_data[REGION_SNC] = snc_csr_rd_data;
+    case (read_decode_q.word[1:0])
+      2'd0: region_data[REGION_AMP] = {20'd0, amp_carrier_word(amp_csr_carrier[read_decode_q.index])};
+      2'd1: region_data[REGION_AMP] = {26'd0, amp_csr_jc[read_decode_q.index]};
+      default: region_data[REGION_AMP] = {23'd0, amp_csr_status.full, 3'd0, amp_csr_status.used};
+    endcase
   end
 
   assign csr_snc_rd_addr = {read_decode_q.word[2], read_decode_q.index, read_decode_q.word[1:0]};
@@ -951,13 +987,13 @@ module am_csr
         read_region_s3_q <= read_decode_q.region;
       end
       if (count_done) begin
-        region_data_q[read_region_s3_q] <= count_data;
+        region_data_q[read_region_s3_q[2:0]] <= count_data;
       end
 
       if (read_s3_q && read_region_s3_q != REGION_LOOH) begin
         rvalid_q <= 1'b1;
-        rdata_q  <= read_region_s3_q < REGION_TTI || read_region_s3_q == REGION_SNC ?
-            region_data_q[read_region_s3_q] : '0;
+        rdata_q  <= read_region_s3_q < REGION_TTI || read_region_s3_q == REGION_SNC ||
+            read_region_s3_q == REGION_AMP ? region_data_q[read_region_s3_q[2:0]] : '0;
       end else if (looh_read_done) begin
         rvalid_q <= 1'b1;
         rdata_q  <= looh_csr_rsp_rdata;
