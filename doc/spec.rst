@@ -603,6 +603,21 @@ PM defect, one context, 1+1                 73       0.139
 TCM defect, one context, SNC/P              68       0.129
 ==========================================  =======  ==========
 
+Measured at the top level (``make test-top-protection``), from the change of
+the port failure to the move of the last of the 80 selectors:
+
+==============================================  =======  ==========
+case                                            cycles   ODU4 frames
+==============================================  =======  ==========
+fibre cut on port 0 (rx valid held low)         83       0.158
+random data on port 1                           83       0.158
+WTR of 30 frames, port 0 recovered              15,843   30.150
+hold-off of 40 frames, port 0 cut               20,729   39.448
+==============================================  =======  ==========
+
+The PM and TCM cases cannot be run at the top level until the overhead engine
+is connected.
+
 Errors and counters
 -------------------
 

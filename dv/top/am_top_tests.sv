@@ -1159,6 +1159,7 @@ package am_top_tests;
 
     // Every context on the failed port is resynced, and AIS is allowed until it settles
     task expect_move(string when, int to_port);
+      note($sformatf("%s: contexts expected on port %0d", when, to_port));
       foreach (plan[i]) begin
         env.scoreboard.ais_allowed[plan[i].ctx] = 1;
         env.scoreboard.resync_context(am_tb_scoreboard::EGRESS, plan[i].ctx);
