@@ -823,22 +823,6 @@ PM defect, one context, 1+1                 73       0.139
 TCM defect, one context, SNC/P              68       0.129
 ==========================================  =======  ==========
 
-LO overhead engine
-------------------
-
-am_looh monitors and sources the PM and TCM1 to TCM6 overhead of every LO ODU.
-It has two parts. Taps sit on the context streams and do the work that must
-happen at the word rate: BIP-8, overhead capture and the rewrite of outgoing
-words. One engine, shared by all taps, does everything that is counted in
-frames: defects, persistence, counters, TTI and the overhead that the transmit
-taps insert in the next frame. The engine keeps its state in SRAM and serves
-each tributary at that tributary's own frame rate, so an ODU0 is served about
-once every 84 ODU4 frames and an 80-slot ODUflex about once per ODU4 frame.
-
-Taps
-~~~~
-
-==============  =============================================  ==========  ==========
 tap             stream                                         jobs        rewrites
 ==============  =============================================  ==========  ==========
 tx outer        words that am_gmx reads from the ingress       TX          source
@@ -1032,6 +1016,37 @@ The TX job of frame N is sent at its row 2 word, and the engine must write the
 TTI bytes of frame N+1 before row 2 of that frame, 478 words later. The bound
 above gives at most 960 cycles of wait, and a context that can reach row 2 in
 fewer cycles than that has more than 40 slots and so waits at most 492 cycles.
+=======
+Measured at the top level (``make test-top-protection``), from the change of
+the port failure to the move of the last of the 80 selectors:
+
+==============================================  =======  ==========
+case                                            cycles   ODU4 frames
+==============================================  =======  ==========
+fibre cut on port 0 (rx valid held low)         83       0.158
+random data on port 1                           83       0.158
+WTR of 30 frames, port 0 recovered              15,843   30.150
+hold-off of 40 frames, port 0 cut               20,729   39.448
+==============================================  =======  ==========
+
+The PM and TCM cases cannot be run at the top level until the overhead engine
+is connected.
+
+LO overhead engine
+------------------
+
+am_looh monitors and sources the PM and TCM1 to TCM6 overhead of every LO ODU.
+It has two parts. Taps sit on the context streams and do the work that must
+happen at the word rate: BIP-8, overhead capture and the rewrite of outgoing
+words. One engine, shared by all taps, does everything that is counted in
+frames: defects, persistence, counters, TTI and the overhead that the transmit
+taps insert in the next frame. The engine keeps its state in SRAM and serves
+each tributary at that tributary's own frame rate, so an ODU0 is served about
+once every 84 ODU4 frames and an 80-slot ODUflex about once per ODU4 frame.
+
+Taps
+~~~~
+
 
 Errors and counters
 -------------------
