@@ -69,11 +69,13 @@ class am_tb_lo_stream;
   int unsigned next_seq;
   bit [7:0] frame_bip[int unsigned];
   logic [WORD_BITS-1:0] bip_word;
+  bit send_ais;
 
   function new(int unsigned ctx);
     this.ctx = ctx;
     next_seq = 0;
     bip_word = '0;
+    send_ais = 0;
   endfunction
 
   static function int overhead_lane(int unsigned w);
@@ -135,9 +137,23 @@ class am_tb_lo_stream;
     return data;
   endfunction
 
+  // ODU-AIS keeps the LO FAS and MFAS, so the frame stays delineated
+  function logic [WORD_BITS-1:0] ais_word(int unsigned seq);
+    logic [WORD_BITS-1:0] data;
+    data = '1;
+    if (seq % ODU_WORDS == 0) data[WORD_BITS-1-:56] = {FAS_PATTERN, 8'(seq / ODU_WORDS), 24'h0};
+    return data;
+  endfunction
+
   function logic [WORD_BITS-1:0] generate_next();
     logic [WORD_BITS-1:0] data;
     int unsigned w;
+    if (send_ais) begin
+      data = ais_word(next_seq);
+      bip_word = '0;
+      next_seq++;
+      return data;
+    end
     data = word(next_seq);
     w = next_seq % ODU_WORDS;
     bip_word = bip_word ^ bip_part(data, w);

@@ -198,7 +198,7 @@ class am_tb_line_monitor;
     return data;
   endfunction
 
-  function void process_frame(bit aligned_both_ends);
+  virtual function void process_frame(bit aligned_both_ends);
     bit [7:0] bip;
     bit [7:0] mf_byte;
     bit [7:0] pm_status;

@@ -154,7 +154,7 @@ class am_tb_channel;
     burst_bytes_injected = 0;
   endfunction
 
-  function void push(logic [WORD_BITS-1:0] data, longint unsigned now);
+  virtual function void push(logic [WORD_BITS-1:0] data, longint unsigned now);
     if (bit_errors_pending > 0) begin
       data[$urandom_range(WORD_BITS-1)] ^= 1'b1;
       bit_errors_pending--;

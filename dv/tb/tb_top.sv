@@ -100,7 +100,7 @@ module tb_top;
   initial begin
     env = new(line0, line1, ingress, egress, axil, ctl);
     env.start();
-    am_top_tests::run(env);
+    am_top_line_tests::run(env);
     $finish;
   end
 endmodule

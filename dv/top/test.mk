@@ -4,10 +4,16 @@ TOP_TB := +incdir+dv/tb dv/tb/am_tb_if.sv dv/tb/am_tb_pkg.sv
 # Every top-level test runs the same build
 TOP_RTL := -f rtl/am_top.f $(wildcard rtl/sim/*.sv) +define+AM_TB_TBUF_PROBE
 
-TOP_BENCH := $(TOP_RTL) $(TOP_TB) dv/top/am_top_tests.sv dv/tb/tb_top.sv
+TOP_TESTS := dv/top/am_top_tests.sv dv/top/am_top_line_tests.sv
+TOP_BENCH := $(TOP_RTL) $(TOP_TB) $(TOP_TESTS) dv/tb/tb_top.sv
 
 TESTS += test-top-tb-selftest test-top-odu0-p0 test-top-odu0-p1 test-top-tx-stall test-top-failures
 TESTS += test-top-isolation test-top-cm-range
+TESTS += test-top-ohm test-top-isolation-odu0 test-top-isolation-mix
+TESTS += test-top-facing test-top-facing-stale
+
+# Two chips facing each other need their own build
+FACING_BENCH := $(TOP_RTL) $(TOP_TB) $(TOP_TESTS) dv/tb/tb_facing.sv
 
 test-top-tb-selftest:
 	@mkdir -p build/sim/top-tb-selftest
@@ -32,5 +38,21 @@ test-top-isolation:
 test-top-cm-range:
 	@VSIM_SHARED=top SEED=19 scripts/vsim top-cm-range tb_top $(TOP_BENCH) -- +TEST=cm_range +FRAMES=240
 
+test-top-ohm:
+	@VSIM_SHARED=top SEED=23 scripts/vsim top-ohm tb_top $(TOP_BENCH) -- +TEST=ohm
+
+test-top-isolation-odu0:
+	@VSIM_SHARED=top SEED=29 scripts/vsim top-isolation-odu0 tb_top $(TOP_BENCH) -- +TEST=isolation_odu0 +FRAMES=2000
+
+test-top-isolation-mix:
+	@VSIM_SHARED=top SEED=31 scripts/vsim top-isolation-mix tb_top $(TOP_BENCH) -- +TEST=isolation_mix +FRAMES=2000
+
+test-top-facing:
+	@VSIM_SHARED=facing SEED=37 scripts/vsim top-facing tb_facing $(FACING_BENCH)
+
+test-top-facing-stale:
+	@VSIM_SHARED=facing SEED=37 scripts/vsim top-facing-stale tb_facing $(FACING_BENCH) -- +STALE
+
 .PHONY: test-top-tb-selftest test-top-odu0-p0 test-top-odu0-p1 test-top-tx-stall test-top-failures
-.PHONY: test-top-isolation test-top-cm-range
+.PHONY: test-top-isolation test-top-cm-range test-top-ohm test-top-isolation-odu0
+.PHONY: test-top-isolation-mix test-top-facing test-top-facing-stale
