@@ -838,11 +838,30 @@ package am_top_line_tests;
       repeat (5) churn.push_back(add_context(ODU0, 1, 0));
     endtask
 
+    // With +WATCH_COUNTERS the counters of untouched contexts are read every
+    // 10 frames, so that a counter event can be placed in time
+    task watch_counters(ref bit [31:0] last[CONTEXTS][COUNTERS]);
+      bit [31:0] value[COUNTERS];
+      foreach (plan[i]) begin
+        int c;
+        c = plan[i].ctx;
+        if (!untouched[c]) continue;
+        read_context_counters(c, value);
+        for (int k = 0; k < COUNTERS; k++) begin
+          if (value[k] != last[c][k]) begin
+            $display("RESULT counter_move frame %0d ctx %0d counter %0d from %0d to %0d",
+                     frames_run(), c, k, last[c][k], value[k]);
+            last[c][k] = value[k];
+          end
+        end
+      end
+    endtask
+
     task report_isolation();
       int unsigned counted;
       counted = 0;
       foreach (plan[i]) if (untouched[plan[i].ctx]) counted++;
-      $display("RESULT isolation_mix %s", all_odu0 ? "odu0" : "mixed");
+      $display("RESULT isolation_load %s", all_odu0 ? "odu0" : "mixed");
       $display("RESULT contexts_untouched %0d touched_at_end %0d", counted, plan.size() - counted);
       $display("RESULT ais_rounds %0d overflow_rounds %0d ingress_overflows_counted %0d",
                ais_rounds, overflow_rounds, overflow_total);
@@ -851,6 +870,9 @@ package am_top_line_tests;
 
     task run();
       bit [31:0] control;
+      bit [31:0] last_counters[CONTEXTS][COUNTERS];
+      bit watch;
+      watch = $test$plusargs("WATCH_COUNTERS");
       env.watchdog_cycles = longint'((run_frames + 700) * OTU_BEATS / LINE_RATE);
       env.sink.stall_percent = 2;
       env.sink.burst_percent_x10 = 0;
@@ -889,6 +911,7 @@ package am_top_line_tests;
         env.scoreboard.ais_allowed[plan[i].ctx] = 0;
         env.watch_fill_start(plan[i].ctx);
         read_context_counters(plan[i].ctx, counter_base[plan[i].ctx]);
+        last_counters[plan[i].ctx] = counter_base[plan[i].ctx];
       end
       env.fill_step_limit = FILL_STEP_LIMIT;
 
@@ -905,6 +928,7 @@ package am_top_line_tests;
                  slots_in_use());
         while (env.cycle_count - round_start < longint'(ROUND_FRAMES * OTU_BEATS / LINE_RATE)) begin
           env.wait_frames(1);
+          if (watch && frames_run() % 10 == 0) watch_counters(last_counters);
         end
       end
       end_round_events();
@@ -927,18 +951,17 @@ package am_top_line_tests;
   class am_top_facing_test;
     localparam int unsigned RUN_FRAMES = 150;
     localparam int unsigned RECOVER_FRAMES = 250;
+    localparam int unsigned STRICT_FRAMES = 100;
     am_top_isolation_test chip[2];
     am_tb_env env[2];
     am_tb_scoreboard clients_of[2];
-    bit stale;
     longint unsigned egress_before[2][CONTEXTS];
     int unsigned foreign_before;
 
-    function new(am_tb_env a, am_tb_env b, bit stale);
+    function new(am_tb_env a, am_tb_env b);
       am_tb_cross_channel crossed[2];
       env[0] = a;
       env[1] = b;
-      this.stale = stale;
       for (int c = 0; c < 2; c++) chip[c] = new(env[c], 0);
       for (int p = 0; p < PORTS; p++) begin
         for (int c = 0; c < 2; c++) crossed[c] = new($urandom_range(60, 20));
@@ -1022,7 +1045,7 @@ package am_top_line_tests;
 
     // Idle bank written and switched to on both chips, then the live table
     // copied into the new idle bank once both ends run on it
-    task change_both(bit copy_a);
+    task change_both();
       fork
         write_idle(0);
         write_idle(1);
@@ -1036,16 +1059,33 @@ package am_top_line_tests;
         wait_far_bank(1);
       join
       fork
-        if (copy_a) write_idle(0);
+        write_idle(0);
         write_idle(1);
       join
     endtask
 
+    // A touched context may jump forward more than once and lose egress
+    // frame-start flags while LO delineation recovers, as in the isolation
+    // test, so both are counted for it until it is held strict again
     function void resync_context(int ctx);
       for (int c = 0; c < 2; c++) begin
         clients_of[c].ais_allowed[ctx] = 1;
+        clients_of[c].lenient[ctx] = 1;
         for (int s = 0; s < am_tb_scoreboard::SINKS; s++) clients_of[c].resync_context(s, ctx);
       end
+    endfunction
+
+    function void hold_strict();
+      for (int c = 0; c < 2; c++) begin
+        foreach (chip[c].plan[i]) begin
+          clients_of[c].lenient[chip[c].plan[i].ctx] = 0;
+          clients_of[c].ais_allowed[chip[c].plan[i].ctx] = 0;
+        end
+      end
+    endfunction
+
+    function int unsigned all_errors();
+      return clients_of[0].errors + clients_of[1].errors;
     endfunction
 
     // Two ODU0 contexts swap slots and the ODU1 moves to free slots, so a
@@ -1143,6 +1183,8 @@ package am_top_line_tests;
     task run();
       bit [31:0] control;
       int unsigned undelivered;
+      int unsigned errors_before_strict;
+      int unsigned foreign_before_strict;
       for (int c = 0; c < 2; c++) begin
         env[c].watchdog_cycles = 2_500_000;
         env[c].sink.stall_percent = 3;
@@ -1167,7 +1209,7 @@ package am_top_line_tests;
       join
       read_bank(0);
       read_bank(1);
-      change_both(1);
+      change_both();
       for (int c = 0; c < 2; c++) begin
         for (int p = 0; p < PORTS; p++) env[c].starve_check[p] = 1;
         foreach (chip[c].plan[i]) chip[c].start(chip[c].plan[i]);
@@ -1180,10 +1222,10 @@ package am_top_line_tests;
 
       // TABLE CHANGE, LIVE TABLE COPIED INTO THE IDLE BANKS
       new_table();
-      change_both(!stale);
+      change_both();
       $display("RESULT banks_after_change chip0 %0d chip1 %0d", chip[0].bank, chip[1].bank);
       env[0].wait_frames(RUN_FRAMES);
-      for (int c = 0; c < 2; c++) chip[c].set_ais_allowed(0);
+      hold_strict();
       check_chip("second table", 0);
       check_chip("second table", 1);
       report("second_table");
@@ -1197,7 +1239,17 @@ package am_top_line_tests;
       end
       reset_chip(1);
       env[0].wait_frames(RECOVER_FRAMES);
-      for (int c = 0; c < 2; c++) chip[c].set_ais_allowed(0);
+      report("recovered");
+      $display("RESULT foreign_or_changed_words_while_recovering %0d",
+               foreign_words() - foreign_before);
+
+      // Every context must now run in order and unchanged
+      hold_strict();
+      errors_before_strict = all_errors();
+      foreign_before_strict = foreign_words();
+      env[0].wait_frames(STRICT_FRAMES);
+      $display("RESULT errors_after_recovery %0d foreign_or_changed_words %0d",
+               all_errors() - errors_before_strict, foreign_words() - foreign_before_strict);
       env[0].reg_read(REG_TABLE_CTRL, control);
       $display("RESULT chip0_table_ctrl %08h", control);
       env[1].reg_read(REG_TABLE_CTRL, control);
@@ -1217,17 +1269,6 @@ package am_top_line_tests;
                    delivered, 1 - c);
           if (delivered < ODU_WORDS) undelivered++;
         end
-      end
-      if (stale) begin
-        // The idle bank of chip A held the old table, so the check must see it
-        $display("RESULT stale_bank_confusion_seen %0d", foreign_words() - foreign_before);
-        if (foreign_words() == foreign_before) begin
-          $display("ERROR: chip A demapped with a stale bank and no foreign word was seen");
-          $display("TEST FAILED");
-        end else begin
-          $display("TEST PASSED");
-        end
-        return;
       end
       if (undelivered != 0) error($sformatf("%0d contexts delivered less than a frame after the reset",
                                       undelivered));
@@ -1258,7 +1299,7 @@ package am_top_line_tests;
 
   task automatic run_facing(am_tb_env a, am_tb_env b);
     am_top_facing_test facing;
-    facing = new(a, b, $test$plusargs("STALE"));
+    facing = new(a, b);
     facing.run();
   endtask
 

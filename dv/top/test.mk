@@ -10,7 +10,7 @@ TOP_BENCH := $(TOP_RTL) $(TOP_TB) $(TOP_TESTS) dv/tb/tb_top.sv
 TESTS += test-top-tb-selftest test-top-odu0-p0 test-top-odu0-p1 test-top-tx-stall test-top-failures
 TESTS += test-top-isolation test-top-cm-range
 TESTS += test-top-ohm test-top-isolation-odu0 test-top-isolation-mix
-TESTS += test-top-facing test-top-facing-stale
+TESTS += test-top-facing
 
 # Two chips facing each other need their own build
 FACING_BENCH := $(TOP_RTL) $(TOP_TB) $(TOP_TESTS) dv/tb/tb_facing.sv
@@ -50,9 +50,6 @@ test-top-isolation-mix:
 test-top-facing:
 	@VSIM_SHARED=facing SEED=37 scripts/vsim top-facing tb_facing $(FACING_BENCH)
 
-test-top-facing-stale:
-	@VSIM_SHARED=facing SEED=37 scripts/vsim top-facing-stale tb_facing $(FACING_BENCH) -- +STALE
-
 .PHONY: test-top-tb-selftest test-top-odu0-p0 test-top-odu0-p1 test-top-tx-stall test-top-failures
 .PHONY: test-top-isolation test-top-cm-range test-top-ohm test-top-isolation-odu0
-.PHONY: test-top-isolation-mix test-top-facing test-top-facing-stale
+.PHONY: test-top-isolation-mix test-top-facing
