@@ -70,7 +70,7 @@ class am_tb_ohm_monitor extends am_tb_line_monitor;
     tti_errors = 0;
     foreach (pattern_frames[i]) pattern_frames[i] = 0;
     first_pattern_frame = 0;
-    first_clean_frame = 0;
+    first_clean_frame   = 0;
   endfunction
 
   function void watch(int unsigned index, bit [7:0] mask, bit [7:0] value);
@@ -173,9 +173,9 @@ class am_tb_ohm_monitor extends am_tb_line_monitor;
       if (bytes[at(0, 5)] != tti[0][mfas_now%TTI_BYTES]) tti_errors++;
       for (int l = 0; l < LEVELS; l++) begin
         if (!is_source(mode[l])) continue;
-        if (follows && bytes[at(2, l + 1)] != bip_previous) source_bip_errors++;
+        if (follows && bytes[at(2, l+1)] != bip_previous) source_bip_errors++;
         if (status_now[l+1][2:0] != stat[l]) source_status_errors++;
-        if (bytes[at(1, l + 1)] != tti[l+1][mfas_now%TTI_BYTES]) tti_errors++;
+        if (bytes[at(1, l+1)] != tti[l+1][mfas_now%TTI_BYTES]) tti_errors++;
       end
     end
     bip_previous = bip;
@@ -215,10 +215,10 @@ class am_tb_ohm_channel extends am_tb_channel;
 
   function new(int unsigned delay, am_tb_ohm_monitor tx_view, am_tb_ohm_monitor rx_view);
     super.new(delay);
-    this.tx_view = tx_view;
-    this.rx_view = rx_view;
+    this.tx_view   = tx_view;
+    this.rx_view   = rx_view;
     error_permille = 0;
-    aimed_errors = 0;
+    aimed_errors   = 0;
   endfunction
 
   // Row and column of bit j (0 is bit 255) of the word that the transmit-side monitor
@@ -245,8 +245,9 @@ class am_tb_ohm_channel extends am_tb_channel;
   endfunction
 
   virtual function void push(logic [WORD_BITS-1:0] data, longint unsigned now);
-    if (error_permille > 0 && tx_view.locked && tx_view.confirmed &&
-        $urandom_range(999) < error_permille) begin
+    if (error_permille > 0 && tx_view.locked && tx_view.confirmed && $urandom_range(
+            999
+        ) < error_permille) begin
       int unsigned j;
       do j = $urandom_range(WORD_BITS - 1); while (!allowed(j));
       data[WORD_BITS-1-j] ^= 1'b1;

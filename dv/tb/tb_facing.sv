@@ -127,10 +127,18 @@ module tb_facing;
   endclocking
   a_egress_hold :
   assert property (disable iff (!a_ctl.rst_n) a_egress.tvalid && !a_egress.tready |=>
-      a_egress.tvalid && $stable(a_egress.tdata) && $stable(a_egress.tdest));
+      a_egress.tvalid && $stable(
+      a_egress.tdata
+  ) && $stable(
+      a_egress.tdest
+  ));
   b_egress_hold :
   assert property (disable iff (!b_ctl.rst_n) b_egress.tvalid && !b_egress.tready |=>
-      b_egress.tvalid && $stable(b_egress.tdata) && $stable(b_egress.tdest));
+      b_egress.tvalid && $stable(
+      b_egress.tdata
+  ) && $stable(
+      b_egress.tdest
+  ));
 
   // CYCLE LOOP
   always @(posedge clk) begin

@@ -179,15 +179,9 @@ package am_top_line_tests;
       for (int v = 0; v < INDICES; v++) begin
         read_defects(p, v, defects);
         if (defects != 0) begin
-          env.scoreboard.error($sformatf(
-                               "%s: port %0d %s defects %08b",
-                               when,
-                               p,
-                               am_tb_ohm_monitor::index_name(
-                                   v
-                               ),
-                               defects
-                               ));
+          env.scoreboard.error(
+              $sformatf(
+              "%s: port %0d %s defects %08b", when, p, am_tb_ohm_monitor::index_name(v), defects));
         end
       end
       read_server_fail(p, failed);
@@ -212,8 +206,8 @@ package am_top_line_tests;
         read_counters(p, counter);
         for (int k = 4; k <= 19; k++) begin
           if (counter[k] != 0) begin
-            env.scoreboard.error($sformatf("clean loop: port %0d counter %0d is %0d", p, k,
-                                           counter[k]));
+            env.scoreboard.error($sformatf(
+                                 "clean loop: port %0d counter %0d is %0d", p, k, counter[k]));
           end
         end
         if (tx_view[p].bip_frames < 90 || tx_view[p].source_bip_errors != 0 ||
@@ -223,13 +217,10 @@ package am_top_line_tests;
         end
         for (int v = 0; v < INDICES; v++) begin
           if (tx_view[p].bei_sum[v] != 0 || tx_view[p].bdi_frames[v] != 0) begin
-            env.scoreboard.error($sformatf(
-                                 "clean loop: line %0d sends BEI or BDI on %s",
-                                 p,
-                                 am_tb_ohm_monitor::index_name(
-                                     v
-                                 )
-                                 ));
+            env.scoreboard.error(
+                $sformatf(
+                "clean loop: line %0d sends BEI or BDI on %s", p, am_tb_ohm_monitor::index_name(v)
+                ));
           end
         end
         check_no_defects("clean loop", p);
@@ -261,7 +252,8 @@ package am_top_line_tests;
       $display("RESULT errors_injected %0d over %0d frames", aimed[0].aimed_errors, frames);
       $display("RESULT errors_far_frames %0d", rx_view[0].bip_frames);
       for (int m = 0; m <= 8; m++) begin
-        $display("RESULT errors_sm_frames_with_%0d_bip_mismatches %0d", m, rx_view[0].bip_histogram[m]);
+        $display("RESULT errors_sm_frames_with_%0d_bip_mismatches %0d", m,
+                 rx_view[0].bip_histogram[m]);
       end
       for (int v = 0; v < INDICES; v++) begin
         bip_counter = (v == 0) ? counter[COUNTER_SM_BIP] : counter[COUNTER_LEVEL_BIP+v-1];
@@ -303,8 +295,8 @@ package am_top_line_tests;
       end
       for (int k = 4; k <= 19; k++) begin
         if (other[k] != 0) begin
-          env.scoreboard.error($sformatf("port 1 counter %0d is %0d during port 0 errors", k,
-                                         other[k]));
+          env.scoreboard.error($sformatf(
+                               "port 1 counter %0d is %0d during port 0 errors", k, other[k]));
         end
       end
       if (rx_view[0].bip_mismatch[0] == 0) env.scoreboard.error("no BIP-8 error was caused");
@@ -362,7 +354,7 @@ package am_top_line_tests;
       if (tx_view[0].pattern_frames[kind] == 0) begin
         env.scoreboard.error($sformatf("line 0 never carried the %s pattern", kind.name()));
       end
-      tx_view[0].pattern_expected = 8'd0;
+      tx_view[0].pattern_expected  = 8'd0;
       tx_view[0].first_clean_frame = 0;
       write_port(0, REG_LTX_CTRL, 32'(MAINT_NONE));
       wait_defect(0, 1, bit_index, 0, frames_needed + 20, seen);
@@ -393,11 +385,9 @@ package am_top_line_tests;
       read_defects(0, 1, defects);
       $display("RESULT transparent_pm_ais server_fail %0b pm_defects %08b", failed, defects);
       if (!failed || defects != 0) begin
-        env.scoreboard.error($sformatf(
-                             "AIS with PM transparent: SERVER_FAIL %0b, PM defects %08b",
-                             failed,
-                             defects
-                             ));
+        env.scoreboard.error(
+            $sformatf("AIS with PM transparent: SERVER_FAIL %0b, PM defects %08b", failed, defects
+            ));
       end
       tx_view[0].pattern_expected = 8'd0;
       write_port(0, REG_LTX_CTRL, 32'(MAINT_NONE));
@@ -429,11 +419,7 @@ package am_top_line_tests;
         read_defects(0, v, defects);
         if (defects[DEFECT_TIM]) begin
           env.scoreboard.error($sformatf(
-                               "%s TIM declared while disabled",
-                               am_tb_ohm_monitor::index_name(
-                                   v
-                               )
-                               ));
+                               "%s TIM declared while disabled", am_tb_ohm_monitor::index_name(v)));
         end
       end
 
@@ -457,8 +443,8 @@ package am_top_line_tests;
       read_server_fail(0, failed);
       $display("RESULT tim_server_fail %0b", failed);
       $display("RESULT tim_bdi_sent line0 sm %0b pm %0b line1 sm %0b pm %0b",
-               tx_view[0].status_now[0][3], tx_view[0].status_now[1][3], tx_view[1].status_now[0][3],
-               tx_view[1].status_now[1][3]);
+               tx_view[0].status_now[0][3], tx_view[0].status_now[1][3],
+               tx_view[1].status_now[0][3], tx_view[1].status_now[1][3]);
       if (!tx_view[0].status_now[0][3] || !tx_view[0].status_now[1][3]) begin
         env.scoreboard.error("line 0 does not send SM and PM BDI during TIM");
       end
@@ -468,8 +454,8 @@ package am_top_line_tests;
       for (int v = 0; v < 2; v++) begin
         read_defects(0, v, defects);
         read_defects(1, v, other);
-        $display("RESULT tim_%s_defects port0 %08b port1 %08b",
-                 am_tb_ohm_monitor::index_name(v), defects, other);
+        $display("RESULT tim_%s_defects port0 %08b port1 %08b", am_tb_ohm_monitor::index_name(v),
+                 defects, other);
         if (!defects[DEFECT_BDI] || other != 0) begin
           env.scoreboard.error($sformatf(
                                "%s BDI after TIM on port 0: port 0 %08b, port 1 %08b",
@@ -687,7 +673,7 @@ package am_top_line_tests;
       entry.port = $urandom_range(PORTS - 1);
       ppm = real'($urandom_range(200)) - 100.0;
       forget(ctx);
-      entry.client = env.add_client(ctx, kind, ppm, entry.cm_nominal());
+      entry.client  = env.add_client(ctx, kind, ppm, entry.cm_nominal());
       used_ctx[ctx] = 1;
       foreach (slots[k]) used_slot[slots[k]] = 1;
       plan.push_back(entry);
@@ -706,8 +692,8 @@ package am_top_line_tests;
         $display("RESULT ais_ctx%0d_egress_ais_words %0d", ais_entry.ctx, seen);
         if (seen == 0) begin
           ais_missing_words++;
-          env.scoreboard.error($sformatf("ctx %0d: its client's AIS never left on egress",
-                                         ais_entry.ctx));
+          env.scoreboard.error($sformatf(
+                               "ctx %0d: its client's AIS never left on egress", ais_entry.ctx));
         end
         touch(ais_entry);
         ais_entry.client.stream.send_ais = 0;
@@ -721,8 +707,10 @@ package am_top_line_tests;
         overflow_total += value[0] - overflow_base;
         if (value[0] == overflow_base) begin
           overflows_missing++;
-          env.scoreboard.error($sformatf("ctx %0d ran %0.1f times fast without an overflow",
-                                         fast_entry.ctx, OVERFLOW_SPEEDUP));
+          env.scoreboard.error(
+              $sformatf(
+              "ctx %0d ran %0.1f times fast without an overflow", fast_entry.ctx, OVERFLOW_SPEEDUP
+              ));
         end
         touch(fast_entry);
         fast_entry.client.words_per_cycle = fast_rate;
@@ -757,8 +745,8 @@ package am_top_line_tests;
         fast_rate = fast_entry.client.words_per_cycle;
         fast_entry.client.words_per_cycle = fast_rate * OVERFLOW_SPEEDUP;
         overflow_rounds++;
-        note($sformatf("ctx %0d client runs %0.1f times its rate", fast_entry.ctx,
-                       OVERFLOW_SPEEDUP));
+        note($sformatf("ctx %0d client runs %0.1f times its rate", fast_entry.ctx, OVERFLOW_SPEEDUP
+             ));
       end
 
       // Two ODU0 contexts swap slots
@@ -774,13 +762,18 @@ package am_top_line_tests;
         first.slots = second.slots;
         second.slots = swapped;
         reslots += 2;
-        note($sformatf("ctx %0d and %0d swap slots %0d and %0d", first.ctx, second.ctx,
-                       second.lowest_slot(), first.lowest_slot()));
+        note($sformatf(
+             "ctx %0d and %0d swap slots %0d and %0d",
+             first.ctx,
+             second.ctx,
+             second.lowest_slot(),
+             first.lowest_slot()
+             ));
       end
 
       // A new context on what the last removal freed
       if (freed != null) begin
-        am_odu_kind_e kind;
+        am_odu_kind_e  kind;
         am_top_context entry;
         case (freed.slots.size())
           1: kind = ODU0;
@@ -1108,8 +1101,13 @@ package am_top_line_tests;
         chip[1].plan[i].slots = chip[0].plan[i].slots;
       end
       chip[1].used_slot = chip[0].used_slot;
-      note($sformatf("ctx %0d and %0d swap slots, ctx %0d moves to slot %0d", odu0[0].ctx,
-                     odu0[1].ctx, odu1.ctx, odu1.lowest_slot()));
+      note($sformatf(
+           "ctx %0d and %0d swap slots, ctx %0d moves to slot %0d",
+           odu0[0].ctx,
+           odu0[1].ctx,
+           odu1.ctx,
+           odu1.lowest_slot()
+           ));
       resync_context(odu0[0].ctx);
       resync_context(odu0[1].ctx);
       resync_context(odu1.ctx);
@@ -1117,7 +1115,7 @@ package am_top_line_tests;
 
     task reset_chip(int c);
       bit [31:0] data;
-      bit [1:0] resp;
+      bit [ 1:0] resp;
       note($sformatf("chip %0d reset under traffic", c));
       foreach (chip[c].plan[i]) resync_context(chip[c].plan[i].ctx);
       clients_of[c].resync_all();
@@ -1156,17 +1154,19 @@ package am_top_line_tests;
     endfunction
 
     task check_chip(string when, int c);
-      bit [31:0] failed[3];
+      bit [31:0] failed [3];
       bit [31:0] status;
       for (int p = 0; p < PORTS; p++) begin
         env[c].reg_read(env[c].port_reg(p, REG_LRX_STATUS), status);
-        if (status[4:0] != 0) error($sformatf("%s: chip %0d LRX_STATUS%0d %08h", when, c, p, status));
+        if (status[4:0] != 0)
+          error($sformatf("%s: chip %0d LRX_STATUS%0d %08h", when, c, p, status));
       end
       for (int i = 0; i < 3; i++) env[c].reg_read(REG_CTX_SF + 16'(4 * i), failed[i]);
       foreach (chip[c].plan[i]) begin
         int ctx;
         ctx = chip[c].plan[i].ctx;
-        if (failed[ctx/32][ctx%32]) error($sformatf("%s: chip %0d CTX_SF of ctx %0d", when, c, ctx));
+        if (failed[ctx/32][ctx%32])
+          error($sformatf("%s: chip %0d CTX_SF of ctx %0d", when, c, ctx));
       end
     endtask
 
@@ -1174,9 +1174,10 @@ package am_top_line_tests;
       for (int c = 0; c < 2; c++) begin
         am_tb_scoreboard sb;
         sb = clients_of[c];
-        $display("RESULT %s_clients_of_chip%0d data_errors %0d order_errors %0d bip_errors %0d %0d %0d",
-                 when, c, sb.data_errors, sb.order_errors, sb.bip_errors[0], sb.bip_errors[1],
-                 sb.bip_errors[2]);
+        $display(
+            "RESULT %s_clients_of_chip%0d data_errors %0d order_errors %0d bip_errors %0d %0d %0d",
+            when, c, sb.data_errors, sb.order_errors, sb.bip_errors[0], sb.bip_errors[1],
+            sb.bip_errors[2]);
       end
     endtask
 
@@ -1245,7 +1246,7 @@ package am_top_line_tests;
 
       // Every context must now run in order and unchanged
       hold_strict();
-      errors_before_strict = all_errors();
+      errors_before_strict  = all_errors();
       foreign_before_strict = foreign_words();
       env[0].wait_frames(STRICT_FRAMES);
       $display("RESULT errors_after_recovery %0d foreign_or_changed_words %0d",
@@ -1270,8 +1271,8 @@ package am_top_line_tests;
           if (delivered < ODU_WORDS) undelivered++;
         end
       end
-      if (undelivered != 0) error($sformatf("%0d contexts delivered less than a frame after the reset",
-                                      undelivered));
+      if (undelivered != 0)
+        error($sformatf("%0d contexts delivered less than a frame after the reset", undelivered));
       check_chip("after reset", 0);
       check_chip("after reset", 1);
       for (int c = 0; c < 2; c++) begin
