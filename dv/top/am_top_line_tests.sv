@@ -599,9 +599,9 @@ package am_top_line_tests;
   endclass
 
   // ISOLATION WITH EVERY SLOT IN USE
-  // The table stays full. A context removed in one round frees its number
-  // and slots, and a new context of the same size takes them in the next
-  // round. Re-slotting swaps the slots of two touched contexts.
+  // A context removed in one round frees its number and slots, and a new
+  // context of the same size takes them in the next round. Re-slotting swaps
+  // the slots of two touched contexts.
   class am_top_full_isolation_test extends am_top_isolation_test;
     localparam real OVERFLOW_SPEEDUP = 1.3;
     bit all_odu0;
