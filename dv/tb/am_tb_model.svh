@@ -99,7 +99,7 @@ class am_tb_lo_stream;
     return x[23:0];
   endfunction
 
-  function logic [LANE_BITS-1:0] overhead(int unsigned row, int unsigned frame);
+  virtual function logic [LANE_BITS-1:0] overhead(int unsigned row, int unsigned frame);
     bit [7:0] opu;
     opu = 8'(frame * 7 + ctx + row);
     case (row)
@@ -135,7 +135,7 @@ class am_tb_lo_stream;
     return data;
   endfunction
 
-  function logic [WORD_BITS-1:0] generate_next();
+  virtual function logic [WORD_BITS-1:0] generate_next();
     logic [WORD_BITS-1:0] data;
     int unsigned w;
     data = word(next_seq);

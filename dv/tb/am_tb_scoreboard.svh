@@ -129,8 +129,8 @@ class am_tb_scoreboard;
     return data[WORD_BITS-1-LANE_BITS-:LANE_BITS] == '1;
   endfunction
 
-  function void check_word(int sink, int unsigned ctx, logic [WORD_BITS-1:0] data, bit sof_known,
-                           bit sof, longint unsigned now);
+  virtual function void check_word(int sink, int unsigned ctx, logic [WORD_BITS-1:0] data,
+                                   bit sof_known, bit sof, longint unsigned now);
     logic [LANE_BITS-1:0] id_lane;
     logic [WORD_BITS-1:0] expected;
     int unsigned seq;

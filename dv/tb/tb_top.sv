@@ -100,7 +100,8 @@ module tb_top;
   initial begin
     env = new(line0, line1, ingress, egress, axil, ctl);
     env.start();
-    am_top_tests::run(env);
+    if (am_top_prot_tests::owns()) am_top_prot_tests::run(env);
+    else am_top_tests::run(env);
     $finish;
   end
 endmodule

@@ -4,7 +4,7 @@ TOP_TB := +incdir+dv/tb dv/tb/am_tb_if.sv dv/tb/am_tb_pkg.sv
 # Every top-level test runs the same build
 TOP_RTL := -f rtl/am_top.f $(wildcard rtl/sim/*.sv) +define+AM_TB_TBUF_PROBE
 
-TOP_BENCH := $(TOP_RTL) $(TOP_TB) dv/top/am_top_tests.sv dv/tb/tb_top.sv
+TOP_BENCH := $(TOP_RTL) $(TOP_TB) dv/top/am_top_tests.sv dv/top/am_top_prot_tests.sv dv/tb/tb_top.sv
 
 TESTS += test-top-tb-selftest test-top-odu0-p0 test-top-odu0-p1 test-top-tx-stall test-top-failures
 TESTS += test-top-isolation test-top-cm-range
@@ -34,3 +34,64 @@ test-top-cm-range:
 
 .PHONY: test-top-tb-selftest test-top-odu0-p0 test-top-odu0-p1 test-top-tx-stall test-top-failures
 .PHONY: test-top-isolation test-top-cm-range
+
+# Protection and LO overhead. The model self-check runs on every tree, the
+# others only where the units that they test are built.
+PROT_TESTS := test-top-prot-switch test-top-prot-holdoff test-top-prot-wtr test-top-prot-commands
+PROT_TESTS += test-top-prot-both test-top-prot-isolation
+LOOH_TESTS := test-top-looh-clean test-top-looh-clean-mix test-top-looh-bip test-top-looh-defects
+LOOH_TESTS += test-top-looh-counters
+
+TESTS += test-top-prot-model
+ifneq ($(wildcard rtl/snc/am_snc.sv),)
+TESTS += $(PROT_TESTS)
+endif
+ifneq ($(wildcard rtl/looh/am_looh.sv),)
+TESTS += $(LOOH_TESTS)
+endif
+ifneq ($(wildcard rtl/snc/am_snc.sv),)
+ifneq ($(wildcard rtl/looh/am_looh.sv),)
+TESTS += test-top-prot-defect
+endif
+endif
+
+test-top-prot-model:
+	@VSIM_SHARED=top SEED=23 scripts/vsim top-prot-model tb_top $(TOP_BENCH) -- +TEST=prot_model
+
+test-top-prot-switch:
+	@VSIM_SHARED=top SEED=29 scripts/vsim top-prot-switch tb_top $(TOP_BENCH) -- +TEST=prot_switch
+
+test-top-prot-holdoff:
+	@VSIM_SHARED=top SEED=31 scripts/vsim top-prot-holdoff tb_top $(TOP_BENCH) -- +TEST=prot_holdoff
+
+test-top-prot-wtr:
+	@VSIM_SHARED=top SEED=37 scripts/vsim top-prot-wtr tb_top $(TOP_BENCH) -- +TEST=prot_wtr
+
+test-top-prot-commands:
+	@VSIM_SHARED=top SEED=41 scripts/vsim top-prot-commands tb_top $(TOP_BENCH) -- +TEST=prot_commands
+
+test-top-prot-both:
+	@VSIM_SHARED=top SEED=43 scripts/vsim top-prot-both tb_top $(TOP_BENCH) -- +TEST=prot_both
+
+test-top-prot-isolation:
+	@VSIM_SHARED=top SEED=47 scripts/vsim top-prot-isolation tb_top $(TOP_BENCH) -- +TEST=prot_isolation
+
+test-top-prot-defect:
+	@VSIM_SHARED=top SEED=53 scripts/vsim top-prot-defect tb_top $(TOP_BENCH) -- +TEST=prot_defect
+
+test-top-looh-clean:
+	@VSIM_SHARED=top SEED=59 scripts/vsim top-looh-clean tb_top $(TOP_BENCH) -- +TEST=looh_clean +MIX=full
+
+test-top-looh-clean-mix:
+	@VSIM_SHARED=top SEED=61 scripts/vsim top-looh-clean-mix tb_top $(TOP_BENCH) -- +TEST=looh_clean +MIX=wide
+
+test-top-looh-bip:
+	@VSIM_SHARED=top SEED=67 scripts/vsim top-looh-bip tb_top $(TOP_BENCH) -- +TEST=looh_bip
+
+test-top-looh-defects:
+	@VSIM_SHARED=top SEED=71 scripts/vsim top-looh-defects tb_top $(TOP_BENCH) -- +TEST=looh_defects
+
+test-top-looh-counters:
+	@VSIM_SHARED=top SEED=73 scripts/vsim top-looh-counters tb_top $(TOP_BENCH) -- +TEST=looh_counters
+
+.PHONY: test-top-prot-model test-top-prot-defect $(PROT_TESTS) $(LOOH_TESTS)

@@ -1,0 +1,1775 @@
+package am_top_prot_tests;
+  import am_pkg::*;
+  import am_tb_pkg::*;
+  import am_top_tests::*;
+
+  // REGISTERS
+  localparam bit [15:0] REG_IRQ_STATUS_ADDR = 16'h0010;
+  localparam bit [15:0] REG_OHM_STATUS_PORT = 16'h0020;
+  localparam bit [15:0] REG_FECD_CFG = 16'h0040;
+  localparam bit [15:0] REG_SNC_CFG = 16'h6000;
+  localparam bit [15:0] REG_SNC_HOLDOFF = 16'h6004;
+  localparam bit [15:0] REG_SNC_WTR = 16'h6008;
+  localparam bit [15:0] REG_SNC_COMMAND = 16'h600C;
+  localparam bit [15:0] REG_SNC_STATUS = 16'h6800;
+  localparam bit [15:0] REG_SNC_WTR_LEFT = 16'h6804;
+  localparam bit [15:0] REG_SNC_SWITCHES_SNAP = 16'h6808;
+  localparam bit [15:0] REG_SNC_SWITCHES = 16'h680C;
+  localparam bit [15:0] REG_LOOH_CFG = 16'h8000;
+  localparam bit [15:0] REG_LOOH_ERR = 16'h8004;
+  localparam bit [15:0] REG_TTI_SEL = 16'h8010;
+  localparam bit [15:0] REG_TTI_DATA = 16'h8014;
+  localparam bit [15:0] REG_LOOH_CTX_CFG = 16'h8400;
+  localparam bit [15:0] REG_LOOH_CTX_STATUS = 16'h8800;
+  localparam bit [15:0] REG_BIP_SNAP = 16'h9000;
+  localparam bit [15:0] REG_BEI_SNAP = 16'h9020;
+  localparam int unsigned IRQ_PROT_SWITCH = 17;
+  localparam int unsigned IRQ_LO_DEFECT = 19;
+  localparam int unsigned IRQ_LO_QUEUE = 20;
+
+  // SNC_STATUS fields
+  localparam int unsigned ST_SELECTED = 4;
+  localparam int unsigned ST_WTR = 5;
+  localparam int unsigned ST_SF_W = 6;
+  localparam int unsigned ST_SF_P = 7;
+  localparam int unsigned ST_DEFECT_W = 8;
+  localparam int unsigned ST_DEFECT_P = 9;
+  localparam int unsigned ST_HOLDOFF_W = 10;
+
+  // Defect byte of a level, bit 7 down
+  localparam int unsigned DEF_TIM = 7;
+  localparam int unsigned DEF_BDI = 6;
+  localparam int unsigned DEF_AIS = 5;
+  localparam int unsigned DEF_OCI = 4;
+  localparam int unsigned DEF_LCK = 3;
+  localparam int unsigned DEF_LTC = 2;
+  localparam int unsigned DEF_IAE = 1;
+  localparam int unsigned DEF_BIAE = 0;
+
+  // Nominal ODU4 frame tick spacing in cycles, and the switching target
+  localparam real FRAME_CYCLES = 525.5;
+  localparam int unsigned TARGET_FRAMES = 3;
+
+  // COMMON STEPS
+  class am_prot_test extends am_top_test;
+    am_tb_looh_scoreboard sb;
+    am_tb_prot_model model;
+    am_tb_looh_injector injector[PORTS];
+    am_tb_looh_stream streams[CONTEXTS];
+    am_tb_looh_setting settings[CONTEXTS];
+    real worst_move_frames;
+    string worst_move_case;
+
+    function new(am_tb_env env);
+      super.new(env);
+      sb = new();
+      env.scoreboard = sb;
+      for (int p = 0; p < PORTS; p++) env.monitor[p].scoreboard = sb;
+      model = new();
+      foreach (streams[c]) begin
+        streams[c]  = null;
+        settings[c] = null;
+      end
+      worst_move_frames = 0.0;
+      worst_move_case = "none";
+    endfunction
+
+    function real frames_of(longint unsigned cycles);
+      return real'(cycles) / FRAME_CYCLES;
+    endfunction
+
+    // Context of the kind on random free slots, not yet running
+    function am_top_context add_context(am_odu_kind_e kind, int unsigned slot_count,
+                                        bit [31:0] nominal = 0);
+      am_top_context entry;
+      am_tb_looh_stream stream;
+      real ppm;
+      real rate;
+      int c;
+      int s;
+      entry = new();
+      do c = $urandom_range(CONTEXTS - 1); while (used_ctx[c]);
+      used_ctx[c] = 1;
+      entry.ctx = c;
+      entry.kind = kind;
+      entry.nominal = nominal;
+      repeat (slot_count) begin
+        do s = $urandom_range(SLOTS - 1); while (used_slot[s]);
+        used_slot[s] = 1;
+        entry.slots.push_back(s);
+      end
+      entry.port = 0;
+      ppm = real'($urandom_range(200)) - 100.0;
+      stream = new(c);
+      streams[c] = stream;
+      settings[c] = new(c);
+      rate = entry.cm_nominal() / 65536.0 * LINE_RATE / (MF_FRAMES * OTU_BEATS) * (1.0 + ppm * 1.0e-6);
+      entry.client = new(stream, rate);
+      env.clients[c] = entry.client;
+      env.active[c] = 1;
+      env.ingress.add(entry.client);
+      sb.add_stream(stream, 1);
+      plan.push_back(entry);
+      $display("RESULT ctx %0d kind %s slots %0d first %0d ppm %0.0f", c, kind.name(), slot_count,
+               entry.lowest_slot(), ppm);
+      return entry;
+    endfunction
+
+    // An ODUflex of n slots at 95% of their capacity
+    static function bit [31:0] flex_nominal(int unsigned slot_count);
+      return 32'(longint'(real'(PAYLOAD_WORDS * slot_count) * 0.95 * 65536.0));
+    endfunction
+
+    function void start_all();
+      foreach (plan[i]) start(plan[i]);
+    endfunction
+
+    function void allow_gaps(bit allowed);
+      foreach (plan[i]) begin
+        env.scoreboard.ais_allowed[plan[i].ctx] = allowed;
+        if (allowed) begin
+          for (int s = 0; s < am_tb_scoreboard::SINKS; s++) begin
+            env.scoreboard.resync_context(s, plan[i].ctx);
+          end
+        end
+      end
+    endfunction
+
+    task read_port(int p, bit [15:0] offset, output bit [31:0] value);
+      env.reg_read(env.port_reg(p, offset), value);
+    endtask
+
+    // SELECTOR REGISTERS
+    function bit [15:0] snc_reg(bit [15:0] base, int c);
+      return base + 16'(16 * c);
+    endfunction
+
+    task snc_config(int c, bit sncp, int unsigned tcm, bit revertive);
+      env.reg_write(snc_reg(REG_SNC_CFG, c), 32'(sncp) | (32'(tcm) << 1) | (32'(revertive) << 4));
+      model.selector[c].revertive = revertive;
+    endtask
+
+    task snc_timers(int c, int unsigned hold_off, int unsigned wtr);
+      env.reg_write(snc_reg(REG_SNC_HOLDOFF, c), hold_off);
+      env.reg_write(snc_reg(REG_SNC_WTR, c), wtr);
+      model.selector[c].hold_off_frames = hold_off;
+      model.selector[c].wtr_frames = wtr;
+    endtask
+
+    task snc_status(int c, output bit [31:0] value);
+      env.reg_read(snc_reg(REG_SNC_STATUS, c), value);
+    endtask
+
+    task snc_command(int c, am_tb_prot_command_e command);
+      bit accepted;
+      accepted = model.selector[c].write_command(command);
+      note($sformatf("ctx %0d command %s (model %s)", c, command.name(),
+                     accepted ? "accepts" : "refuses"));
+      env.reg_write(snc_reg(REG_SNC_COMMAND, c), 32'(command));
+    endtask
+
+    task snc_switches(int c, output bit [31:0] value);
+      env.reg_read(snc_reg(REG_SNC_SWITCHES, c), value);
+    endtask
+
+    // The raw defects are taken from the design's own status, and the model
+    // decides the request and the port from them
+    task check_selector(int c, string when);
+      bit [31:0] status;
+      bit [31:0] command;
+      am_tb_prot_selector selector;
+      selector = model.selector[c];
+      snc_status(c, status);
+      for (int p = 0; p < PORTS; p++) selector.defect[p] = status[ST_DEFECT_W+p];
+      selector.visit(0);
+      env.reg_read(snc_reg(REG_SNC_COMMAND, c), command);
+      if (status[3:0] != 4'(selector.request) || status[ST_SELECTED] != selector.selected ||
+          status[ST_WTR] != selector.wtr_running || command[2:0] != 3'(selector.command_held)) begin
+        env.scoreboard.error($sformatf(
+                             "%s: ctx %0d SNC_STATUS %03h command %0d, model request %s port %0d wtr %0b command %0d",
+                             when,
+                             c,
+                             status[11:0],
+                             command[2:0],
+                             selector.request.name(),
+                             selector.selected,
+                             selector.wtr_running,
+                             selector.command_held
+                             ));
+      end else begin
+        $display("RESULT %s ctx %0d request %s port %0d", when, c, selector.request.name(),
+                 selector.selected);
+      end
+    endtask
+
+    // Polls SNC_STATUS until the masked bits match. Returns the cycle of the
+    // first matching read and of the read before it.
+    task wait_status(int c, bit [31:0] mask, bit [31:0] value, int unsigned timeout_frames,
+                     output longint unsigned seen, output longint unsigned earlier,
+                     input string what);
+      bit [31:0] status;
+      longint unsigned limit;
+      limit = env.cycle_count + longint'(timeout_frames * FRAME_CYCLES);
+      earlier = env.cycle_count;
+      forever begin
+        snc_status(c, status);
+        if ((status & mask) == value) begin
+          seen = env.cycle_count;
+          return;
+        end
+        if (env.cycle_count > limit) begin
+          env.scoreboard.error($sformatf(
+                               "ctx %0d: %s not seen within %0d frames (SNC_STATUS %03h)",
+                               c,
+                               what,
+                               timeout_frames,
+                               status[11:0]
+                               ));
+          seen = env.cycle_count;
+          return;
+        end
+        earlier = env.cycle_count;
+      end
+    endtask
+
+    // Until the copies of every context are clean on both ports and the
+    // selectors rest on working
+    task wait_clean(int unsigned timeout_frames, bit expect_selected);
+      bit [31:0] status;
+      longint unsigned limit;
+      limit = env.cycle_count + longint'(timeout_frames * FRAME_CYCLES);
+      foreach (plan[i]) begin
+        forever begin
+          snc_status(plan[i].ctx, status);
+          if (status[ST_DEFECT_P:ST_DEFECT_W] == 2'b00 && status[ST_SELECTED] == expect_selected) break;
+          if (env.cycle_count > limit) begin
+            abort($sformatf(
+                  "ctx %0d not clean after %0d frames (SNC_STATUS %03h)",
+                  plan[i].ctx,
+                  timeout_frames,
+                  status[11:0]
+                  ));
+          end
+          env.wait_frames(1);
+        end
+      end
+    endtask
+
+    // Server failure of a port as the test sees it, with the last read
+    // before it
+    task wait_server_fail(int p, bit value, output longint unsigned seen,
+                          output longint unsigned earlier);
+      bit [31:0] status;
+      longint unsigned limit;
+      limit = env.cycle_count + longint'(200 * FRAME_CYCLES);
+      earlier = env.cycle_count;
+      forever begin
+        read_port(p, REG_OHM_STATUS_PORT, status);
+        if (status[0] == value) break;
+        if (env.cycle_count > limit) abort($sformatf("port %0d SERVER_FAIL never %0b", p, value));
+        earlier = env.cycle_count;
+      end
+      seen = env.cycle_count;
+    endtask
+
+    // Every context must leave the failed port. Selectors are read round and
+    // round, and a context that has moved drops out of the round, so the
+    // figure for each is the time from the last read without server failure
+    // to the first read that shows the new port.
+    task measure_moves(string name, int failed_port, bit [15:0] expect_request,
+                       longint unsigned declared_before);
+      int pending[$];
+      bit [31:0] status;
+      longint unsigned worst;
+      longint unsigned limit;
+      int worst_ctx;
+      worst = 0;
+      worst_ctx = -1;
+      foreach (plan[i]) pending.push_back(plan[i].ctx);
+      limit = env.cycle_count + longint'(20 * FRAME_CYCLES);
+      while (pending.size() > 0 && env.cycle_count < limit) begin
+        for (int i = 0; i < pending.size(); i++) begin
+          snc_status(pending[i], status);
+          if (status[ST_SELECTED] == !failed_port[0]) begin
+            longint unsigned took;
+            took = env.cycle_count - declared_before;
+            if (took > worst) begin
+              worst = took;
+              worst_ctx = pending[i];
+            end
+            if (status[3:0] != expect_request[3:0]) begin
+              env.scoreboard.error($sformatf(
+                                   "%s: ctx %0d moved under request %0d, expected %0d",
+                                   name,
+                                   pending[i],
+                                   status[3:0],
+                                   expect_request
+                                   ));
+            end
+            pending.delete(i);
+            i--;
+          end
+        end
+      end
+      foreach (pending[i]) begin
+        env.scoreboard.error($sformatf("%s: ctx %0d never left port %0d", name, pending[i],
+                                       failed_port));
+      end
+      $display("RESULT %s_contexts_moved %0d of %0d", name, plan.size() - pending.size(),
+               plan.size());
+      $display("RESULT %s_worst_move_cycles %0d (%0.2f frames, ctx %0d)", name, worst,
+               frames_of(worst), worst_ctx);
+      note_move(name, frames_of(worst));
+    endtask
+
+    function void note_move(string name, real frames);
+      if (frames > worst_move_frames) begin
+        worst_move_frames = frames;
+        worst_move_case   = name;
+      end
+      if (frames > real'(TARGET_FRAMES)) begin
+        env.scoreboard.error($sformatf(
+                             "%s: selector moved %0.2f frames after the defect, target %0d",
+                             name,
+                             frames,
+                             TARGET_FRAMES
+                             ));
+      end
+    endfunction
+
+    // LO OVERHEAD REGISTERS
+    task write_tti(int c, int level, bit expected, bit [7:0] bytes[TTI_BYTES]);
+      int unsigned words;
+      words = expected ? TTI_SAPI_DAPI_BYTES / 4 : TTI_BYTES / 4;
+      env.reg_write(REG_TTI_SEL, 32'(c) | (32'(level) << 8) | (32'(expected) << 12));
+      for (int w = 0; w < words; w++) begin
+        env.reg_write(REG_TTI_DATA, {bytes[4*w], bytes[4*w+1], bytes[4*w+2], bytes[4*w+3]});
+      end
+    endtask
+
+    // TTI memories first, then the modes with ENABLE. The receive side of
+    // the loop expects the chip's own TTI on a level that it sources, and
+    // the client's otherwise.
+    task looh_enable(int c);
+      am_tb_looh_setting setting;
+      setting = settings[c];
+      for (int l = 0; l < LEVELS; l++) begin
+        write_tti(c, l, 0, setting.tx_tti[l]);
+        if (setting.sources(l)) write_tti(c, l, 1, setting.tx_tti[l]);
+        else write_tti(c, l, 1, streams[c].tti[l]);
+      end
+      env.reg_write(REG_LOOH_CTX_CFG + 16'(4 * c), setting.ctx_cfg(1));
+      setting.check_from = streams[c].next_frame() + 3;
+      sb.add_looh(streams[c], setting);
+    endtask
+
+    task looh_status(int c, int p, output bit [7:0] defects[LEVELS]);
+      bit [31:0] value[2];
+      for (int k = 0; k < 2; k++) begin
+        env.reg_read(REG_LOOH_CTX_STATUS + 16'(16 * c + 8 * p + 4 * k), value[k]);
+      end
+      for (int l = 0; l < LEVELS; l++) defects[l] = value[l/4][8*(l%4)+:8];
+    endtask
+
+    task looh_counters(int c, int p, output bit [31:0] bip[LEVELS], output bit [31:0] bei[LEVELS]);
+      for (int l = 0; l < LEVELS; l++) begin
+        env.reg_read(REG_BIP_SNAP + 16'(128 * c + 64 * p + 4 * l), bip[l]);
+        env.reg_read(REG_BEI_SNAP + 16'(128 * c + 64 * p + 4 * l), bei[l]);
+      end
+    endtask
+
+    function void start_injectors();
+      for (int p = 0; p < PORTS; p++) begin
+        injector[p] = new(env, sb, p);
+        env.channel[p].delay = am_tb_looh_injector::CHANNEL_DELAY;
+      end
+      fork
+        injector[0].run();
+        injector[1].run();
+      join_none
+    endfunction
+
+    task report_prot();
+      $display("RESULT worst_move_frames %0.2f (%s)", worst_move_frames, worst_move_case);
+      finish();
+    endtask
+  endclass
+
+  // SWITCHING TIME WITH ALL 80 CONTEXTS
+  // Eighty ODU0 fill the ODU4. Port 0 loses its receive beats (fibre cut, rx
+  // valid low), which must move every selector to protection, and once port 0
+  // is back, port 1 receives random words, which must move them all back.
+  // Non-revertive, so the return in between comes from the second failure.
+  class am_prot_switch_test extends am_prot_test;
+    function new(am_tb_env env);
+      super.new(env);
+    endfunction
+
+    task run();
+      longint unsigned seen;
+      longint unsigned earlier;
+      env.watchdog_cycles = 2_400_000;
+      env.sink.stall_percent = 2;
+      env.sink.burst_percent_x10 = 0;
+      env.wait_cycles(3);
+      env.reset_dut(20, REG_ID, ID_VALUE);
+      repeat (CONTEXTS) void'(add_context(ODU0, 1));
+      bring_up();
+      foreach (plan[i]) begin
+        snc_config(plan[i].ctx, 0, 0, 0);
+        snc_timers(plan[i].ctx, 0, 0);
+      end
+      start_all();
+      wait_clean(900, 0);
+      allow_gaps(0);
+      env.wait_frames(20);
+      foreach (plan[i]) check_selector(plan[i].ctx, "start");
+
+      // FIBRE CUT ON WORKING
+      allow_gaps(1);
+      note("port 0 receives no valid beat");
+      set_link(0, LINK_LOS);
+      wait_server_fail(0, 1, seen, earlier);
+      $display("RESULT cut_to_server_fail_cycles %0d", seen - clean_since[0]);
+      measure_moves("prot_los_p0", 0, PROT_SF, earlier);
+      env.wait_frames(4);
+      foreach (plan[i]) check_selector(plan[i].ctx, "after the cut");
+
+      // WORKING BACK, NON-REVERTIVE
+      note("port 0 clean again");
+      set_link(0, LINK_CLEAN);
+      wait_port_bank(0);
+      wait_clean(900, 1);
+      foreach (plan[i]) check_selector(plan[i].ctx, "working back");
+
+      // RANDOM DATA ON PROTECTION
+      note("port 1 receives random words");
+      set_link(1, LINK_GARBAGE);
+      wait_server_fail(1, 1, seen, earlier);
+      measure_moves("prot_garbage_p1", 1, PROT_SF_P, earlier);
+      env.wait_frames(4);
+      foreach (plan[i]) check_selector(plan[i].ctx, "after random data");
+      set_link(1, LINK_CLEAN);
+      wait_port_bank(1);
+      env.wait_frames(100);
+      allow_gaps(0);
+      report_prot();
+    endtask
+  endclass
+
+  // A SMALL MIX WITH A FAST TARGET
+  // The target is a 20-slot ODUflex, whose LO frame spans about four ODU4
+  // frames, so that LO frame lock after a port comes back takes little time.
+  class am_prot_mix_test extends am_prot_test;
+    am_top_context target;
+
+    function new(am_tb_env env);
+      super.new(env);
+    endfunction
+
+    function void add_mix();
+      target = add_context(ODUFLEX, 20, flex_nominal(20));
+      void'(add_context(ODU2, 8));
+      void'(add_context(ODU1, 2));
+      repeat (4) void'(add_context(ODU0, 1));
+    endfunction
+
+    task bring_up_mix(bit revertive, int unsigned hold_off, int unsigned wtr);
+      env.wait_cycles(3);
+      env.reset_dut(20, REG_ID, ID_VALUE);
+      add_mix();
+      bring_up();
+      foreach (plan[i]) begin
+        snc_config(plan[i].ctx, 0, 0, revertive);
+        snc_timers(plan[i].ctx, hold_off, wtr);
+      end
+      start_all();
+      wait_clean(1200, 0);
+      env.wait_frames(5);
+      allow_gaps(0);
+    endtask
+
+    task check_all(string when);
+      foreach (plan[i]) check_selector(plan[i].ctx, when);
+    endtask
+
+    // Port failure as rx valid held low, mirrored in the test's link state
+    task port_down(int p);
+      longint unsigned seen;
+      longint unsigned earlier;
+      allow_gaps(1);
+      note($sformatf("port %0d receives no valid beat", p));
+      set_link(p, LINK_LOS);
+      wait_server_fail(p, 1, seen, earlier);
+    endtask
+
+    task port_up(int p);
+      note($sformatf("port %0d clean again", p));
+      set_link(p, LINK_CLEAN);
+      wait_port_bank(p);
+    endtask
+
+    // Raw defect of the target on working gone, as the selector samples it
+    task wait_defect_clear(int c, int p, int unsigned timeout_frames);
+      longint unsigned seen;
+      longint unsigned earlier;
+      wait_status(c, 32'(1) << (ST_DEFECT_W + p), 0, timeout_frames, seen, earlier,
+                  "raw defect clear");
+    endtask
+  endclass
+
+  // HOLD-OFF
+  // A failure that ends inside the hold-off must not move the target, and
+  // one that outlasts it must move it between H-1 frames less 80 cycles and
+  // H frames plus 240 cycles after the selector first saw the raw defect.
+  class am_prot_holdoff_test extends am_prot_mix_test;
+    localparam int unsigned SHORT_HOLD = 120;
+    localparam int unsigned LONG_HOLD = 30;
+
+    function new(am_tb_env env);
+      super.new(env);
+    endfunction
+
+    task run();
+      bit [31:0] status;
+      bit [31:0] switches_before;
+      bit [31:0] switches_after;
+      longint unsigned rise;
+      longint unsigned rise_earlier;
+      longint unsigned fall;
+      longint unsigned fall_earlier;
+      longint unsigned declared;
+      longint unsigned declared_earlier;
+      longint unsigned low;
+      longint unsigned high;
+      bit ever_sf;
+      env.watchdog_cycles = 2_500_000;
+      bring_up_mix(0, 0, 0);
+      snc_timers(target.ctx, SHORT_HOLD, 0);
+
+      // DEFECT THAT CLEARS INSIDE THE HOLD-OFF
+      snc_switches(target.ctx, switches_before);
+      port_down(0);
+      wait_status(target.ctx, 32'(1) << ST_DEFECT_W, 32'(1) << ST_DEFECT_W, 10, rise, rise_earlier,
+                  "raw defect on working");
+      env.wait_frames(4);
+      port_up(0);
+      ever_sf = 0;
+      forever begin
+        snc_status(target.ctx, status);
+        if (status[ST_SF_W] || status[ST_SELECTED]) ever_sf = 1;
+        if (!status[ST_DEFECT_W]) break;
+        if (env.cycle_count - rise > longint'(2 * SHORT_HOLD * FRAME_CYCLES)) break;
+      end
+      fall = env.cycle_count;
+      $display("RESULT short_defect_frames %0.1f hold_off %0d", frames_of(fall - rise), SHORT_HOLD);
+      if (fall - rise > longint'((SHORT_HOLD - 1) * FRAME_CYCLES) - 200) begin
+        env.scoreboard.error($sformatf(
+                             "the short defect lasted %0.1f frames, not inside the hold-off",
+                             frames_of(fall - rise)
+                             ));
+      end
+      env.wait_frames(SHORT_HOLD + 5);
+      snc_status(target.ctx, status);
+      snc_switches(target.ctx, switches_after);
+      if (ever_sf || status[ST_SF_W] || status[ST_SELECTED] || status[ST_HOLDOFF_W] ||
+          switches_after != switches_before) begin
+        env.scoreboard.error($sformatf(
+                             "a defect inside the hold-off moved ctx %0d (SNC_STATUS %03h, switches %0d to %0d)",
+                             target.ctx,
+                             status[11:0],
+                             switches_before,
+                             switches_after
+                             ));
+      end
+      check_all("after the short defect");
+      allow_gaps(0);
+
+      // DEFECT THAT OUTLASTS THE HOLD-OFF
+      foreach (plan[i]) begin
+        if (plan[i] != target) snc_command(plan[i].ctx, PROT_CMD_MS_W);
+      end
+      snc_timers(target.ctx, LONG_HOLD, 0);
+      env.wait_frames(2);
+      port_down(0);
+      wait_status(target.ctx, 32'(1) << ST_DEFECT_W, 32'(1) << ST_DEFECT_W, 10, rise, rise_earlier,
+                  "raw defect on working");
+      wait_status(target.ctx, 32'(1) << ST_SF_W, 32'(1) << ST_SF_W, LONG_HOLD + 10, declared,
+                  declared_earlier, "SF on working after the hold-off");
+      snc_status(target.ctx, status);
+      low = longint'((LONG_HOLD - 1) * FRAME_CYCLES) - 80;
+      high = longint'(LONG_HOLD * FRAME_CYCLES) + 240;
+      $display("RESULT hold_off_%0d_declared_after_cycles %0d to %0d (bounds %0d to %0d)",
+               LONG_HOLD, declared_earlier - rise, declared - rise_earlier, low, high);
+      if (declared - rise_earlier > high || declared_earlier - rise < low) begin
+        env.scoreboard.error($sformatf(
+                             "hold-off of %0d frames ended %0d to %0d cycles after the defect",
+                             LONG_HOLD,
+                             declared_earlier - rise,
+                             declared - rise_earlier
+                             ));
+      end
+      if (!status[ST_SELECTED]) begin
+        env.scoreboard.error("the selector did not move once SF was declared");
+      end
+      check_all("after the hold-off");
+      port_up(0);
+      wait_defect_clear(target.ctx, 0, 400);
+      env.wait_frames(60);
+      allow_gaps(0);
+      env.wait_frames(40);
+      check_all("end");
+      report_prot();
+    endtask
+  endclass
+
+  // WAIT-TO-RESTORE AND NON-REVERTIVE OPERATION
+  class am_prot_wtr_test extends am_prot_mix_test;
+    localparam int unsigned WTR_FRAMES = 40;
+
+    function new(am_tb_env env);
+      super.new(env);
+    endfunction
+
+    // After SF clears, the return to working must come W-1 frames less 80
+    // cycles to W frames plus 240 cycles later
+    task expect_return(string when);
+      longint unsigned cleared;
+      longint unsigned cleared_earlier;
+      longint unsigned back;
+      longint unsigned back_earlier;
+      longint unsigned low;
+      longint unsigned high;
+      bit [31:0] status;
+      bit [31:0] left;
+      wait_status(target.ctx, 32'(1) << ST_SF_W, 0, 600, cleared, cleared_earlier, "SF cleared");
+      snc_status(target.ctx, status);
+      env.reg_read(snc_reg(REG_SNC_WTR_LEFT, target.ctx), left);
+      $display("RESULT %s wtr_status %03h wtr_left %0d", when, status[11:0], left);
+      if (status[3:0] != PROT_WTR || !status[ST_WTR] || !status[ST_SELECTED] || left == 0 ||
+          left > WTR_FRAMES) begin
+        env.scoreboard.error($sformatf(
+                             "%s: after SF cleared SNC_STATUS %03h, WTR_LEFT %0d",
+                             when,
+                             status[11:0],
+                             left
+                             ));
+      end
+      wait_status(target.ctx, 32'h1F, 32'(PROT_NR), WTR_FRAMES + 10, back, back_earlier,
+                  "return to working");
+      low  = longint'((WTR_FRAMES - 1) * FRAME_CYCLES) - 80;
+      high = longint'(WTR_FRAMES * FRAME_CYCLES) + 240;
+      $display("RESULT %s wtr_%0d_return_after_cycles %0d to %0d (bounds %0d to %0d)", when,
+               WTR_FRAMES, back_earlier - cleared, back - cleared_earlier, low, high);
+      if (back - cleared_earlier > high || back_earlier - cleared < low) begin
+        env.scoreboard.error($sformatf(
+                             "%s: WTR of %0d frames ended %0d to %0d cycles after SF cleared",
+                             when,
+                             WTR_FRAMES,
+                             back_earlier - cleared,
+                             back - cleared_earlier
+                             ));
+      end
+    endtask
+
+    task run();
+      bit [31:0] status;
+      am_top_context other;
+      env.watchdog_cycles = 3_000_000;
+      bring_up_mix(0, 0, 0);
+      snc_config(target.ctx, 0, 0, 1);
+      snc_timers(target.ctx, 0, WTR_FRAMES);
+      foreach (plan[i]) if (plan[i] != target) other = plan[i];
+
+      // REVERTIVE: WTR AFTER SF CLEARS
+      port_down(0);
+      env.wait_frames(4);
+      check_all("working failed");
+      port_up(0);
+      expect_return("first failure");
+      check_all("after WTR");
+      if (model.selector[other.ctx].request != PROT_DNR) begin
+        env.scoreboard.error($sformatf("non-revertive ctx %0d did not stay on protection",
+                                       other.ctx));
+      end
+
+      // SF AGAIN DURING WTR RESTARTS IT
+      port_down(0);
+      env.wait_frames(2);
+      port_up(0);
+      wait_status(target.ctx, 32'(1) << ST_WTR, 32'(1) << ST_WTR, 600, status, status, "WTR");
+      env.wait_frames(WTR_FRAMES / 2);
+      note("working fails again during WTR");
+      port_down(0);
+      env.wait_frames(3);
+      snc_status(target.ctx, status);
+      if (status[3:0] != PROT_SF || status[ST_WTR] || !status[ST_SELECTED]) begin
+        env.scoreboard.error($sformatf("SF during WTR: SNC_STATUS %03h", status[11:0]));
+      end
+      port_up(0);
+      expect_return("second failure");
+
+      // REVERTIVE CLEARED DURING WTR, THEN SET IN DNR
+      port_down(0);
+      env.wait_frames(2);
+      port_up(0);
+      wait_status(target.ctx, 32'(1) << ST_WTR, 32'(1) << ST_WTR, 600, status, status, "WTR");
+      snc_config(target.ctx, 0, 0, 0);
+      env.wait_frames(2);
+      check_selector(target.ctx, "revertive cleared in WTR");
+      env.wait_frames(WTR_FRAMES + 5);
+      check_selector(target.ctx, "still on protection");
+      snc_config(target.ctx, 0, 0, 1);
+      env.wait_frames(2);
+      check_selector(target.ctx, "revertive set in DNR");
+      env.wait_frames(60);
+      allow_gaps(0);
+      env.wait_frames(40);
+      check_all("end");
+      report_prot();
+    endtask
+  endclass
+
+  // COMMANDS AGAINST SIGNAL FAIL
+  // Each step is mirrored in the selector model, which decides whether the
+  // command is accepted and where the selector must rest.
+  class am_prot_commands_test extends am_prot_mix_test;
+    function new(am_tb_env env);
+      super.new(env);
+    endfunction
+
+    task step(string name);
+      env.wait_frames(3);
+      check_all(name);
+    endtask
+
+    task run();
+      env.watchdog_cycles = 3_000_000;
+      bring_up_mix(1, 0, 0);
+
+      // FORCED AGAINST SF-P
+      snc_command(target.ctx, PROT_CMD_FS);
+      step("forced");
+      port_down(1);
+      step("SF-P over forced");
+      port_up(1);
+      wait_defect_clear(target.ctx, 1, 400);
+      step("forced back after SF-P");
+      snc_command(target.ctx, PROT_CMD_MS_P);
+      step("manual refused under forced");
+
+      // LOCKOUT AGAINST SF
+      snc_command(target.ctx, PROT_CMD_LO);
+      step("lockout over forced");
+      port_down(0);
+      step("lockout over SF");
+      snc_command(target.ctx, PROT_CMD_FS);
+      step("forced refused under lockout");
+      snc_command(target.ctx, PROT_CMD_CLEAR);
+      step("SF once lockout clears");
+      snc_command(target.ctx, PROT_CMD_MS_W);
+      step("manual refused under SF");
+      port_up(0);
+      wait_defect_clear(target.ctx, 0, 400);
+      step("revertive with no WTR");
+
+      // MANUAL
+      snc_command(target.ctx, PROT_CMD_MS_P);
+      step("manual to protection");
+      snc_command(target.ctx, PROT_CMD_MS_W);
+      step("manual to working replaces it");
+      snc_command(target.ctx, PROT_CMD_MS_P);
+      step("manual to protection again");
+      env.reg_write(snc_reg(REG_SNC_COMMAND, target.ctx), 32'd5);
+      step("command 5 ignored");
+      port_down(0);
+      step("SF drops manual");
+      port_up(0);
+      wait_defect_clear(target.ctx, 0, 400);
+      step("manual stays dropped");
+      allow_gaps(0);
+      env.wait_frames(60);
+      check_all("end");
+      report_prot();
+    endtask
+  endclass
+
+  // BOTH PORTS FAILED, BACK IN REVERSE ORDER
+  class am_prot_both_test extends am_prot_mix_test;
+    function new(am_tb_env env);
+      super.new(env);
+    endfunction
+
+    task run();
+      longint unsigned ais_before[CONTEXTS];
+      env.watchdog_cycles = 3_000_000;
+      bring_up_mix(1, 0, 0);
+      foreach (plan[i]) ais_before[plan[i].ctx] = sb.ais_words[am_tb_scoreboard::EGRESS][plan[i].ctx];
+      port_down(0);
+      port_down(1);
+      env.wait_frames(60);
+      check_all("both failed");
+      foreach (plan[i]) begin
+        longint unsigned ais;
+        ais = sb.ais_words[am_tb_scoreboard::EGRESS][plan[i].ctx] - ais_before[plan[i].ctx];
+        $display("RESULT both_failed_ctx%0d_egress_ais_words %0d", plan[i].ctx, ais);
+        if (ais < 20) begin
+          env.scoreboard.error($sformatf("ctx %0d sent %0d AIS words with both copies failed",
+                                         plan[i].ctx, ais));
+        end
+      end
+      port_up(1);
+      wait_defect_clear(target.ctx, 1, 400);
+      env.wait_frames(3);
+      check_all("protection back");
+      port_up(0);
+      wait_defect_clear(target.ctx, 0, 400);
+      env.wait_frames(3);
+      check_all("working back");
+      env.wait_frames(100);
+      allow_gaps(0);
+      env.wait_frames(60);
+      report_prot();
+    endtask
+  endclass
+
+  // ONE CONTEXT SWITCHED, EVERY OTHER UNTOUCHED
+  // The target moves by command and by a defect of its own (its LO frame
+  // alignment signal broken on working). Every other context must see no
+  // byte or BIP-8 error, no switch and no fill step.
+  class am_prot_isolation_test extends am_prot_test;
+    localparam int unsigned FILL_STEP_LIMIT = 4;
+    am_top_context target;
+
+    function new(am_tb_env env);
+      super.new(env);
+    endfunction
+
+    // Time from the raw defect of the selected copy (CTX_SF) to the move
+    task defect_move(string name);
+      bit [31:0] failed;
+      bit [31:0] status;
+      longint unsigned raw_seen;
+      longint unsigned raw_earlier;
+      longint unsigned limit;
+      limit = env.cycle_count + longint'(200 * FRAME_CYCLES);
+      raw_earlier = env.cycle_count;
+      forever begin
+        env.reg_read(REG_CTX_SF + 16'(4 * (target.ctx / 32)), failed);
+        if (failed[target.ctx%32]) break;
+        if (env.cycle_count > limit) abort("the target's LO frame loss never showed in CTX_SF");
+        raw_earlier = env.cycle_count;
+      end
+      raw_seen = env.cycle_count;
+      forever begin
+        snc_status(target.ctx, status);
+        if (status[ST_SELECTED]) break;
+        if (env.cycle_count > raw_seen + longint'(20 * FRAME_CYCLES)) begin
+          env.scoreboard.error("the target did not move after its own defect");
+          break;
+        end
+      end
+      $display("RESULT %s_move_cycles %0d (%0.2f frames)", name, env.cycle_count - raw_earlier,
+               frames_of(env.cycle_count - raw_earlier));
+      note_move(name, frames_of(env.cycle_count - raw_earlier));
+    endtask
+
+    task run();
+      bit [31:0] switches_before[CONTEXTS];
+      bit [31:0] after;
+      int unsigned untouched;
+      int unsigned errors;
+      env.watchdog_cycles = 3_000_000;
+      env.sink.stall_percent = 3;
+      env.sink.burst_percent_x10 = 0;
+      start_injectors();
+      env.wait_cycles(3);
+      env.reset_dut(20, REG_ID, ID_VALUE);
+      target = add_context(ODUFLEX, 12, flex_nominal(12));
+      void'(add_context(ODU2E, 8));
+      void'(add_context(ODU2, 8));
+      repeat (3) void'(add_context(ODU1, 2));
+      void'(add_context(ODUFLEX, 5, flex_nominal(5)));
+      repeat (12) void'(add_context(ODU0, 1));
+      bring_up();
+      env.reg_write(env.port_reg(0, REG_FECD_CFG), 32'd1);
+      foreach (plan[i]) begin
+        snc_config(plan[i].ctx, 0, 0, 0);
+        snc_timers(plan[i].ctx, 0, 0);
+      end
+      start_all();
+      wait_clean(1200, 0);
+      env.wait_frames(10);
+      allow_gaps(0);
+      foreach (plan[i]) begin
+        if (plan[i] == target) continue;
+        env.watch_fill_start(plan[i].ctx);
+        snc_switches(plan[i].ctx, switches_before[plan[i].ctx]);
+      end
+      env.fill_step_limit = FILL_STEP_LIMIT;
+      env.scoreboard.lenient[target.ctx] = 1;
+      env.scoreboard.ais_allowed[target.ctx] = 1;
+
+      // SWITCHES BY COMMAND
+      for (int k = 0; k < 3; k++) begin
+        snc_command(target.ctx, PROT_CMD_MS_P);
+        env.wait_frames(40);
+        snc_command(target.ctx, PROT_CMD_MS_W);
+        env.wait_frames(40);
+      end
+      snc_command(target.ctx, PROT_CMD_FS);
+      env.wait_frames(40);
+      snc_command(target.ctx, PROT_CMD_CLEAR);
+      snc_command(target.ctx, PROT_CMD_MS_W);
+      env.wait_frames(40);
+      snc_command(target.ctx, PROT_CMD_CLEAR);
+      env.wait_frames(5);
+
+      // SWITCH BY THE TARGET'S OWN DEFECT
+      note($sformatf("LO FAS of ctx %0d broken on port 0", target.ctx));
+      injector[0].start_rewrite(target.ctx, 0, 0, 8'h00);
+      defect_move("prot_lo_frame_loss");
+      env.wait_frames(40);
+      injector[0].stop_rewrite();
+      env.wait_frames(60);
+      check_selector(target.ctx, "after its own defect");
+
+      // UNTOUCHED CONTEXTS
+      untouched = 0;
+      errors = 0;
+      foreach (plan[i]) begin
+        int c;
+        c = plan[i].ctx;
+        if (plan[i] == target) continue;
+        untouched++;
+        errors += sb.ctx_errors[c] + sb.bip_ctx_errors[c];
+        snc_switches(c, after);
+        if (after != switches_before[c]) begin
+          env.scoreboard.error($sformatf("untouched ctx %0d counted %0d switches", c,
+                                         after - switches_before[c]));
+        end
+        if (sb.ctx_errors[c] != 0 || sb.bip_ctx_errors[c] != 0) begin
+          env.scoreboard.error($sformatf(
+                               "untouched ctx %0d: %0d byte errors, %0d BIP-8 errors",
+                               c,
+                               sb.ctx_errors[c],
+                               sb.bip_ctx_errors[c]
+                               ));
+        end
+      end
+      snc_switches(target.ctx, after);
+      $display("RESULT target_ctx %0d switches %0d", target.ctx, after);
+      $display("RESULT untouched_contexts %0d byte_and_bip_errors %0d", untouched, errors);
+      if (after < 10) env.scoreboard.error($sformatf("the target switched only %0d times", after));
+      report_prot();
+    endtask
+  endclass
+
+  // SWITCHING TIME FOR A PM OR TCM DEFECT OF ONE CONTEXT
+  // The status byte of one level of the target is rewritten on working, so
+  // only that copy has the defect. The time runs from the declaration seen
+  // in CTX_STATUS to the move seen in SNC_STATUS.
+  class am_prot_defect_test extends am_prot_test;
+    am_top_context target;
+
+    function new(am_tb_env env);
+      super.new(env);
+    endfunction
+
+    task one_case(string name, bit sncp, int level, bit [7:0] status_byte, int defect_bit);
+      bit [7:0] defects[LEVELS];
+      bit [31:0] status;
+      longint unsigned declared;
+      longint unsigned earlier;
+      longint unsigned limit;
+      snc_config(target.ctx, sncp, sncp ? level : 0, 1);
+      env.wait_frames(2);
+      note($sformatf("%s: level %0d status byte %02h on port 0", name, level, status_byte));
+      injector[0].start_rewrite(target.ctx, 3, level, status_byte);
+      limit = env.cycle_count + longint'(300 * FRAME_CYCLES);
+      earlier = env.cycle_count;
+      forever begin
+        looh_status(target.ctx, 0, defects);
+        if (defects[level][defect_bit]) break;
+        if (env.cycle_count > limit) abort($sformatf("%s: defect never declared", name));
+        earlier = env.cycle_count;
+      end
+      declared = env.cycle_count;
+      forever begin
+        snc_status(target.ctx, status);
+        if (status[ST_SELECTED]) break;
+        if (env.cycle_count > declared + longint'(20 * FRAME_CYCLES)) begin
+          env.scoreboard.error($sformatf("%s: the selector did not move", name));
+          break;
+        end
+      end
+      $display("RESULT %s_move_cycles %0d (%0.2f frames)", name, env.cycle_count - earlier,
+               frames_of(env.cycle_count - earlier));
+      note_move(name, frames_of(env.cycle_count - earlier));
+      if (status[3:0] != PROT_SF) begin
+        env.scoreboard.error($sformatf("%s: moved under request %0d", name, status[3:0]));
+      end
+      injector[0].stop_rewrite();
+      wait_status(target.ctx, 32'h1F, 32'(PROT_NR), 600, declared, earlier, "return to working");
+    endtask
+
+    task run();
+      env.watchdog_cycles = 3_000_000;
+      start_injectors();
+      env.wait_cycles(3);
+      env.reset_dut(20, REG_ID, ID_VALUE);
+      target = add_context(ODUFLEX, 20, flex_nominal(20));
+      void'(add_context(ODU2, 8));
+      repeat (4) void'(add_context(ODU0, 1));
+      foreach (plan[i]) begin
+        for (int l = 0; l < LEVELS; l++) settings[plan[i].ctx].mode[l] = MODE_BOTH;
+        looh_enable(plan[i].ctx);
+      end
+      bring_up();
+      env.reg_write(env.port_reg(0, REG_FECD_CFG), 32'd1);
+      foreach (plan[i]) begin
+        snc_config(plan[i].ctx, 0, 0, 1);
+        snc_timers(plan[i].ctx, 0, 0);
+      end
+      start_all();
+      wait_clean(1200, 0);
+      env.wait_frames(10);
+      allow_gaps(0);
+      env.scoreboard.lenient[target.ctx] = 1;
+      env.scoreboard.ais_allowed[target.ctx] = 1;
+      one_case("prot_pm_lck_1plus1", 0, LEVEL_PM, 8'h05, DEF_LCK);
+      one_case("prot_pm_ais_1plus1", 0, LEVEL_PM, 8'h07, DEF_AIS);
+      one_case("prot_tcm3_ais_sncp", 1, 3, 8'h07, DEF_AIS);
+      one_case("prot_tcm5_ltc_sncp", 1, 5, 8'h00, DEF_LTC);
+      env.wait_frames(40);
+      report_prot();
+    endtask
+  endclass
+
+  // LO OVERHEAD: COMMON STEPS
+  // Every level of every context in both mode unless a test says otherwise.
+  // Lockout keeps each selector on working where the selectors exist, so a
+  // defect on working stays visible at egress.
+  class am_looh_test extends am_prot_test;
+    am_top_context target;
+    int unsigned persist;
+
+    function new(am_tb_env env);
+      super.new(env);
+      target  = null;
+      persist = 3;
+    endfunction
+
+    task bring_up_looh(am_level_mode_e mode);
+      foreach (plan[i]) begin
+        for (int l = 0; l < LEVELS; l++) settings[plan[i].ctx].mode[l] = mode;
+        looh_enable(plan[i].ctx);
+      end
+      bring_up();
+      foreach (plan[i]) snc_command(plan[i].ctx, PROT_CMD_LO);
+      start_all();
+      wait_lo_frames(6);
+      allow_gaps(0);
+    endtask
+
+    // Until every context has carried the given number of its own frames
+    task wait_lo_frames(int unsigned frames);
+      foreach (plan[i]) begin
+        int unsigned goal;
+        goal = streams[plan[i].ctx].next_frame() + frames;
+        while (streams[plan[i].ctx].next_frame() < goal) env.wait_frames(4);
+      end
+    endtask
+
+    // Both counters of every context, port and level against the expected
+    // values, which default to zero
+    task check_counters(string when, int unsigned bip_expected[int][int][int],
+                        int unsigned bei_expected[int][int][int]);
+      bit [31:0] bip[LEVELS];
+      bit [31:0] bei[LEVELS];
+      int unsigned nonzero;
+      nonzero = 0;
+      foreach (plan[i]) begin
+        int c;
+        c = plan[i].ctx;
+        for (int p = 0; p < PORTS; p++) begin
+          looh_counters(c, p, bip, bei);
+          for (int l = 0; l < LEVELS; l++) begin
+            int unsigned want_bip;
+            int unsigned want_bei;
+            want_bip = 0;
+            want_bei = 0;
+            if (bip_expected.exists(c) && bip_expected[c].exists(p) && bip_expected[c][p].exists(l))
+              want_bip = bip_expected[c][p][l];
+            if (bei_expected.exists(c) && bei_expected[c].exists(p) && bei_expected[c][p].exists(l))
+              want_bei = bei_expected[c][p][l];
+            if (bip[l] != 0 || bei[l] != 0) nonzero++;
+            if (bip[l] != want_bip || bei[l] != want_bei) begin
+              env.scoreboard.error($sformatf(
+                                   "%s: ctx %0d port %0d level %0d BIP-8 %0d BEI %0d, expected %0d and %0d",
+                                   when,
+                                   c,
+                                   p,
+                                   l,
+                                   bip[l],
+                                   bei[l],
+                                   want_bip,
+                                   want_bei
+                                   ));
+            end
+          end
+        end
+      end
+      $display("RESULT %s counters_nonzero %0d", when, nonzero);
+    endtask
+
+    // Defect bytes of every context and port against the expected ones
+    task check_defects_all(string when, int only_ctx = -1, int only_level = -1,
+                           bit [7:0] only_defects = 0);
+      bit [7:0] defects[LEVELS];
+      foreach (plan[i]) begin
+        int c;
+        c = plan[i].ctx;
+        for (int p = 0; p < PORTS; p++) begin
+          looh_status(c, p, defects);
+          for (int l = 0; l < LEVELS; l++) begin
+            bit [7:0] want;
+            want = (c == only_ctx && p == 0 && l == only_level) ? only_defects : 8'h00;
+            if (defects[l] != want) begin
+              env.scoreboard.error($sformatf(
+                                   "%s: ctx %0d port %0d level %0d defects %02h, expected %02h",
+                                   when,
+                                   c,
+                                   p,
+                                   l,
+                                   defects[l],
+                                   want
+                                   ));
+            end
+          end
+        end
+      end
+    endtask
+
+    function void check_overhead(string when);
+      longint unsigned errors;
+      longint unsigned checked;
+      errors  = 0;
+      checked = 0;
+      foreach (plan[i]) begin
+        for (int s = 0; s < am_tb_scoreboard::SINKS; s++) begin
+          errors += sb.overhead_errors[s][plan[i].ctx];
+          checked += sb.bip_frames_seen[s][plan[i].ctx];
+          if (sb.bip_frames_seen[s][plan[i].ctx] == 0) begin
+            env.scoreboard.error($sformatf("%s: no LO BIP-8 of ctx %0d checked on %s", when,
+                                           plan[i].ctx, sb.sink_name(s)));
+          end
+        end
+      end
+      $display("RESULT %s lo_frames_checked %0d overhead_bytes_checked %0d overhead_errors %0d",
+               when, checked, sb.overhead_checks, errors);
+    endfunction
+  endclass
+
+  // CLEAN LOOP
+  // Every level in both mode: nothing counts, nothing is declared, and every
+  // PM and TCM byte on the lines matches the model, BIP-8 included.
+  class am_looh_clean_test extends am_looh_test;
+    string mix;
+
+    function new(am_tb_env env, string mix);
+      super.new(env);
+      this.mix = mix;
+    endfunction
+
+    task run();
+      int unsigned none[int][int][int];
+      env.watchdog_cycles = 3_000_000;
+      env.sink.stall_percent = 2;
+      env.sink.burst_percent_x10 = 0;
+      env.wait_cycles(3);
+      env.reset_dut(20, REG_ID, ID_VALUE);
+      if (mix == "full") begin
+        repeat (70) void'(add_context(ODU0, 1));
+        repeat (10) void'(add_context(ODUFLEX, 1, flex_nominal(1)));
+      end else begin
+        void'(add_context(ODU3, 31));
+        void'(add_context(ODU2E, 8));
+        void'(add_context(ODU2, 8));
+        repeat (2) void'(add_context(ODU1, 2));
+        void'(add_context(ODUFLEX, 5, flex_nominal(5)));
+        repeat (24) void'(add_context(ODU0, 1));
+      end
+      $display("RESULT contexts %0d", plan.size());
+      bring_up_looh(MODE_BOTH);
+      env.pulse_pm_tick();
+      wait_lo_frames(2);
+      env.pulse_pm_tick();
+      check_counters("clean interval", none, none);
+      check_defects_all("clean loop");
+      check_overhead("clean loop");
+      report_prot();
+    endtask
+  endclass
+
+  // BIP-8 ERRORS AND BEI THROUGH THE LOOP
+  // With FEC bypassed on port 0, bit errors go into the target's payload
+  // words on that line only, one per bit column, in a fixed number of LO
+  // frames, and a few TCM2 BIP-8 bytes are flipped on top. Port 0 is the
+  // selected copy, so the BEI comes back on both lines.
+  class am_looh_bip_test extends am_looh_test;
+    localparam bit [7:0] PAYLOAD_MASK = 8'b0000_0111;
+    localparam int unsigned PAYLOAD_FRAMES = 10;
+    localparam bit [7:0] TCM2_MASK = 8'hF0;
+    localparam int unsigned TCM2_FRAMES = 5;
+
+    function new(am_tb_env env);
+      super.new(env);
+    endfunction
+
+    task run();
+      int unsigned bip_expected[int][int][int];
+      int unsigned bei_expected[int][int][int];
+      int unsigned per_level;
+      env.watchdog_cycles = 3_000_000;
+      start_injectors();
+      env.wait_cycles(3);
+      env.reset_dut(20, REG_ID, ID_VALUE);
+      target = add_context(ODUFLEX, 20, flex_nominal(20));
+      void'(add_context(ODU2, 8));
+      repeat (8) void'(add_context(ODU0, 1));
+      bring_up_looh(MODE_BOTH);
+      env.reg_write(env.port_reg(0, REG_FECD_CFG), 32'd1);
+      env.wait_frames(10);
+      foreach (plan[i]) sb.clear_figures(plan[i].ctx);
+      env.pulse_pm_tick();
+
+      // PAYLOAD ERRORS, THEN TCM2 BIP-8 BYTES
+      injector[0].start_bip(target.ctx, PAYLOAD_MASK, PAYLOAD_FRAMES);
+      while (injector[0].bip_frames_left > 0) env.wait_frames(2);
+      injector[0].start_rewrite(target.ctx, 2, 2, TCM2_MASK, TCM2_FRAMES, 1);
+      while (!injector[0].rewrite_done()) env.wait_frames(2);
+      wait_lo_frames(4);
+      env.pulse_pm_tick();
+      per_level = $countones(PAYLOAD_MASK) * injector[0].bip_frames_hit;
+      $display("RESULT injected payload_frames %0d bits %0d tcm2_frames %0d", injector[0].bip_frames_hit,
+               injector[0].bip_bits, injector[0].rewrite_words);
+      for (int l = 0; l < LEVELS; l++) begin
+        bip_expected[target.ctx][0][l] = per_level;
+        if (l == 2) bip_expected[target.ctx][0][l] += $countones(TCM2_MASK) * TCM2_FRAMES;
+        for (int p = 0; p < PORTS; p++) bei_expected[target.ctx][p][l] = bip_expected[target.ctx][0][l];
+      end
+
+      // The BEI seen on each line by the monitors must match the count
+      for (int p = 0; p < PORTS; p++) begin
+        for (int l = 0; l < LEVELS; l++) begin
+          $display("RESULT line%0d level %0d bei_seen %0d", p, l, sb.bei_seen[p][target.ctx][l]);
+          if (sb.bei_seen[p][target.ctx][l] != bei_expected[target.ctx][p][l]) begin
+            env.scoreboard.error($sformatf(
+                                 "line %0d level %0d carried BEI %0d, expected %0d",
+                                 p,
+                                 l,
+                                 sb.bei_seen[p][target.ctx][l],
+                                 bei_expected[target.ctx][p][l]
+                                 ));
+          end
+        end
+      end
+      check_counters("error interval", bip_expected, bei_expected);
+      check_defects_all("after errors");
+      $display("RESULT egress_words_with_line_errors %0d", sb.line_error_words[target.ctx]);
+      report_prot();
+    endtask
+  endclass
+
+  // DEFECTS ON ONE TRIBUTARY
+  // Each defect is made on working by rewriting one overhead byte of the
+  // target. A burst one frame shorter than the persistence must not declare
+  // it, a longer one must, and it must clear after the persistence again.
+  class am_looh_defects_test extends am_looh_test;
+    am_top_context fast;
+
+    function new(am_tb_env env);
+      super.new(env);
+    endfunction
+
+    task poll_defect(am_top_context entry, int level, int defect_bit, bit value,
+                     int unsigned timeout_lo_frames, output bit reached);
+      bit [7:0] defects[LEVELS];
+      int unsigned goal;
+      goal = streams[entry.ctx].next_frame() + timeout_lo_frames;
+      reached = 0;
+      while (streams[entry.ctx].next_frame() < goal) begin
+        looh_status(entry.ctx, 0, defects);
+        if (defects[level][defect_bit] == value) begin
+          reached = 1;
+          return;
+        end
+        env.wait_frames(1);
+      end
+    endtask
+
+    task one_defect(am_top_context entry, string name, int row, int level, bit [7:0] value,
+                    bit flip_bits, int defect_bit, bit egress_ais, bit backward_bdi);
+      bit reached;
+      longint unsigned ais_before;
+      longint unsigned bdi_before;
+      longint unsigned ais_words;
+      longint unsigned bdi_frames;
+      int unsigned window;
+      int c;
+      c = entry.ctx;
+      window = (defect_bit == DEF_TIM) ? 2 * TTI_BYTES : 0;
+      note($sformatf("%s on ctx %0d level %0d", name, c, level));
+
+      // ONE FRAME SHORT OF THE PERSISTENCE
+      if (defect_bit != DEF_TIM) begin
+        injector[0].start_rewrite(c, row, level, value, persist - 1, flip_bits);
+        while (!injector[0].rewrite_done()) env.wait_frames(1);
+        poll_defect(entry, level, defect_bit, 1, persist + 3, reached);
+        if (reached) begin
+          env.scoreboard.error($sformatf("%s: declared after %0d frames", name, persist - 1));
+        end
+      end
+
+      // DECLARED
+      ais_before = sb.ais_words[am_tb_scoreboard::EGRESS][c];
+      bdi_before = sb.bdi_frames_seen[0][c][level];
+      env.scoreboard.ais_allowed[c] = 1;
+      injector[0].start_rewrite(c, row, level, value, -1, flip_bits);
+      poll_defect(entry, level, defect_bit, 1, persist + 4 + window, reached);
+      $display("RESULT %s declared %0b after %0d rewritten frames", name, reached,
+               injector[0].rewrite_words);
+      if (!reached) env.scoreboard.error($sformatf("%s: never declared", name));
+      else if (injector[0].rewrite_words < persist && defect_bit != DEF_TIM) begin
+        env.scoreboard.error($sformatf("%s: declared after %0d frames", name,
+                                       injector[0].rewrite_words));
+      end
+      env.wait_frames(20);
+      check_defects_all($sformatf("%s declared", name), c, level, 8'(1) << defect_bit);
+
+      // CONSEQUENT ACTIONS
+      ais_words  = sb.ais_words[am_tb_scoreboard::EGRESS][c] - ais_before;
+      bdi_frames = sb.bdi_frames_seen[0][c][level] - bdi_before;
+      $display("RESULT %s egress_ais_words %0d backward_bdi_frames %0d", name, ais_words,
+               bdi_frames);
+      if ((ais_words != 0) != egress_ais) begin
+        env.scoreboard.error($sformatf("%s: %0d egress AIS words", name, ais_words));
+      end
+      if ((bdi_frames != 0) != backward_bdi) begin
+        env.scoreboard.error($sformatf("%s: BDI sent back in %0d frames", name, bdi_frames));
+      end
+
+      // CLEARED
+      injector[0].stop_rewrite();
+      poll_defect(entry, level, defect_bit, 0, persist + 4 + window, reached);
+      if (!reached) env.scoreboard.error($sformatf("%s: never cleared", name));
+      wait_lo_frames(3);
+      for (int s = 0; s < am_tb_scoreboard::SINKS; s++) env.scoreboard.resync_context(s, c);
+      check_defects_all($sformatf("%s cleared", name));
+      env.scoreboard.ais_allowed[c] = 0;
+    endtask
+
+    task run();
+      env.watchdog_cycles = 6_000_000;
+      start_injectors();
+      env.wait_cycles(3);
+      env.reset_dut(20, REG_ID, ID_VALUE);
+      target = add_context(ODU2, 8);
+      fast = add_context(ODUFLEX, 30, flex_nominal(30));
+      repeat (6) void'(add_context(ODU0, 1));
+      settings[fast.ctx].tim_enable[LEVEL_PM] = 1;
+      bring_up_looh(MODE_BOTH);
+      env.reg_write(REG_LOOH_CFG, persist);
+      env.reg_write(env.port_reg(0, REG_FECD_CFG), 32'd1);
+      env.wait_frames(10);
+      one_defect(target, "pm_ais", 3, LEVEL_PM, 8'h07, 0, DEF_AIS, 1, 1);
+      one_defect(target, "tcm1_oci", 3, 1, 8'h06, 0, DEF_OCI, 1, 1);
+      one_defect(target, "tcm2_lck", 3, 2, 8'h05, 0, DEF_LCK, 1, 1);
+      one_defect(target, "tcm3_bdi", 3, 3, 8'h09, 0, DEF_BDI, 0, 0);
+      one_defect(target, "tcm4_ltc", 3, 4, 8'h00, 0, DEF_LTC, 1, 1);
+      one_defect(target, "tcm5_iae", 3, 5, 8'h02, 0, DEF_IAE, 0, 0);
+      one_defect(target, "tcm6_biae", 3, 6, 8'hB1, 0, DEF_BIAE, 0, 0);
+      one_defect(fast, "pm_tim", 1, LEVEL_PM, 8'h01, 1, DEF_TIM, 1, 1);
+      report_prot();
+    endtask
+  endclass
+
+  // COUNTERS AND STATE FROM RANDOM RAM CONTENTS
+  // The bench starts from random initial values, RAM models included. Every
+  // counter and defect must read zero after reset without any sweep. Then
+  // pm_tick comes at random cycles while errors flow, and the snapshots
+  // read after each tick must add up to exactly the errors injected.
+  class am_looh_counters_test extends am_looh_test;
+    localparam int unsigned TICKS = 300;
+
+    function new(am_tb_env env);
+      super.new(env);
+    endfunction
+
+    task check_all_zero(string when);
+      bit [31:0] value;
+      bit [31:0] nonzero;
+      nonzero = 0;
+      for (int c = 0; c < CONTEXTS; c++) begin
+        for (int p = 0; p < PORTS; p++) begin
+          for (int l = 0; l < LEVELS; l++) begin
+            env.reg_read(REG_BIP_SNAP + 16'(128 * c + 64 * p + 4 * l), value);
+            if (value != 0) nonzero++;
+            env.reg_read(REG_BEI_SNAP + 16'(128 * c + 64 * p + 4 * l), value);
+            if (value != 0) nonzero++;
+          end
+          for (int k = 0; k < 2; k++) begin
+            env.reg_read(REG_LOOH_CTX_STATUS + 16'(16 * c + 8 * p + 4 * k), value);
+            if (value != 0) nonzero++;
+          end
+        end
+      end
+      $display("RESULT %s nonzero_reads %0d", when, nonzero);
+      if (nonzero != 0) env.scoreboard.error($sformatf("%s: %0d counter or status reads not zero",
+                                                       when, nonzero));
+    endtask
+
+    task run();
+      bit [31:0] value;
+      bit [7:0] defects[LEVELS];
+      longint unsigned summed;
+      env.watchdog_cycles = 4_000_000;
+      start_injectors();
+      env.wait_cycles(3);
+      env.reset_dut(20, REG_ID, ID_VALUE);
+      check_all_zero("after reset");
+      target = add_context(ODUFLEX, 40, flex_nominal(40));
+      repeat (4) void'(add_context(ODU0, 1));
+      bring_up_looh(MODE_BOTH);
+      env.reg_write(env.port_reg(0, REG_FECD_CFG), 32'd1);
+      env.wait_frames(10);
+
+      // TICKS AT RANDOM CYCLES WHILE ERRORS FLOW
+      env.pulse_pm_tick();
+      injector[0].start_bip(target.ctx, 8'h01, 1_000_000);
+      summed = 0;
+      for (int t = 0; t < TICKS; t++) begin
+        env.wait_cycles($urandom_range(120, 20));
+        if (t == TICKS - 40) injector[0].bip_frames_left = 0;
+        env.pulse_pm_tick();
+        env.reg_read(REG_BIP_SNAP + 16'(128 * target.ctx), value);
+        summed += value;
+      end
+      env.wait_frames(20);
+      env.pulse_pm_tick();
+      env.reg_read(REG_BIP_SNAP + 16'(128 * target.ctx), value);
+      summed += value;
+      $display("RESULT ticks %0d injected_bits %0d counted %0d", TICKS + 2, injector[0].bip_bits,
+               summed);
+      if (summed != injector[0].bip_bits) begin
+        env.scoreboard.error($sformatf("%0d bit errors injected, %0d counted over the intervals",
+                                       injector[0].bip_bits, summed));
+      end
+
+      // STATE OF A RE-ENABLED CONTEXT
+      injector[0].start_rewrite(target.ctx, 3, LEVEL_PM, 8'h07);
+      wait_lo_frames(persist + 3);
+      looh_status(target.ctx, 0, defects);
+      if (!defects[LEVEL_PM][DEF_AIS]) env.scoreboard.error("PM AIS was not declared");
+      env.scoreboard.ais_allowed[target.ctx] = 1;
+      injector[0].stop_rewrite();
+      env.reg_write(REG_LOOH_CTX_CFG + 16'(4 * target.ctx), settings[target.ctx].ctx_cfg(0));
+      env.reg_write(REG_LOOH_CTX_CFG + 16'(4 * target.ctx), settings[target.ctx].ctx_cfg(1));
+      looh_status(target.ctx, 0, defects);
+      if (defects[LEVEL_PM] != 0) begin
+        env.scoreboard.error($sformatf("re-enabled context shows PM defects %02h",
+                                       defects[LEVEL_PM]));
+      end
+      settings[target.ctx].check_from = streams[target.ctx].next_frame() + 3;
+      for (int s = 0; s < am_tb_scoreboard::SINKS; s++) env.scoreboard.resync_context(s, target.ctx);
+
+      // RESET UNDER TRAFFIC
+      note("reset under traffic");
+      set_ais_allowed(1);
+      env.reset_dut(40, REG_VERSION, VERSION_VALUE);
+      check_all_zero("after reset under traffic");
+      finish();
+    endtask
+  endclass
+
+  // MODEL SELF-CHECK
+  // The selector and overhead models against hand-worked cases, with no
+  // traffic, so that a test failure can be told apart from a model fault.
+  class am_prot_model_test extends am_prot_test;
+    int unsigned checks;
+
+    function new(am_tb_env env);
+      super.new(env);
+      checks = 0;
+    endfunction
+
+    function void expect_selector(am_tb_prot_selector selector, am_tb_prot_request_e request,
+                                  bit selected, string step);
+      checks++;
+      if (selector.request != request || selector.selected != selected) begin
+        env.scoreboard.error($sformatf(
+                             "selector model, %s: %s on port %0d, expected %s on port %0d",
+                             step,
+                             selector.request.name(),
+                             selector.selected,
+                             request.name(),
+                             selected
+                             ));
+      end
+    endfunction
+
+    function void selector_cases();
+      am_tb_prot_selector s;
+
+      // HOLD-OFF AND WTR, REVERTIVE
+      s = new();
+      s.revertive = 1;
+      s.hold_off_frames = 3;
+      s.wtr_frames = 5;
+      s.defect[0] = 1;
+      s.visit(0);
+      s.visit(1);
+      s.visit(1);
+      expect_selector(s, PROT_NR, 0, "hold-off running");
+      s.visit(1);
+      expect_selector(s, PROT_SF, 1, "hold-off expired");
+      s.defect[0] = 0;
+      s.visit(1);
+      expect_selector(s, PROT_WTR, 1, "WTR started");
+      repeat (4) s.visit(1);
+      expect_selector(s, PROT_WTR, 1, "WTR running");
+      s.visit(1);
+      expect_selector(s, PROT_NR, 0, "WTR expired");
+
+      // DEFECT CLEARING INSIDE HOLD-OFF
+      s.defect[0] = 1;
+      s.visit(1);
+      s.visit(1);
+      s.defect[0] = 0;
+      s.visit(1);
+      s.defect[0] = 1;
+      s.visit(1);
+      s.visit(1);
+      expect_selector(s, PROT_NR, 0, "hold-off restarted");
+
+      // NON-REVERTIVE
+      s = new();
+      s.hold_off_frames = 0;
+      s.defect[0] = 1;
+      s.visit(1);
+      s.defect[0] = 0;
+      s.visit(1);
+      expect_selector(s, PROT_DNR, 1, "non-revertive stays");
+      s.revertive = 1;
+      s.visit(1);
+      expect_selector(s, PROT_NR, 0, "revertive set in DNR");
+
+      // COMMANDS
+      s = new();
+      s.revertive = 1;
+      s.wtr_frames = 0;
+      void'(s.write_command(PROT_CMD_FS));
+      s.visit(1);
+      expect_selector(s, PROT_FS, 1, "forced");
+      s.defect[1] = 1;
+      s.visit(1);
+      expect_selector(s, PROT_SF_P, 0, "SF-P over forced");
+      checks++;
+      if (s.command_held != PROT_CMD_FS) env.scoreboard.error("selector model: FS not kept under SF-P");
+      s.defect[1] = 0;
+      s.visit(1);
+      expect_selector(s, PROT_FS, 1, "forced again");
+      checks++;
+      if (s.write_command(PROT_CMD_MS_P)) env.scoreboard.error("selector model: FS took MS");
+      void'(s.write_command(PROT_CMD_LO));
+      s.visit(1);
+      expect_selector(s, PROT_LO, 0, "lockout");
+      s.defect[0] = 1;
+      s.visit(1);
+      expect_selector(s, PROT_LO, 0, "lockout over SF");
+      void'(s.write_command(PROT_CMD_CLEAR));
+      s.visit(1);
+      expect_selector(s, PROT_SF, 1, "SF after lockout clear");
+      checks++;
+      if (s.write_command(PROT_CMD_MS_W)) env.scoreboard.error("selector model: SF took MS");
+      s.defect[0] = 0;
+      s.visit(1);
+      expect_selector(s, PROT_NR, 0, "revertive, WTR 0");
+      void'(s.write_command(PROT_CMD_MS_P));
+      s.visit(1);
+      expect_selector(s, PROT_MS_P, 1, "manual");
+      s.defect[1] = 1;
+      s.visit(1);
+      s.defect[1] = 0;
+      s.visit(1);
+      expect_selector(s, PROT_NR, 0, "manual dropped by SF-P");
+
+      // BOTH PORTS FAILED
+      s.defect[0] = 1;
+      s.defect[1] = 1;
+      s.visit(1);
+      expect_selector(s, PROT_SF_P, 0, "both failed");
+    endfunction
+
+    function void check_value(string what, longint got, longint want);
+      checks++;
+      if (got != want) begin
+        env.scoreboard.error($sformatf("overhead model, %s: %0d, expected %0d", what, got, want));
+      end
+    endfunction
+
+    function void overhead_cases();
+      am_tb_looh_stream stream;
+      am_tb_looh_setting setting;
+      am_tb_looh_persistence persistence;
+      logic [WORD_BITS-1:0] sum;
+      bit [7:0] sent_bip;
+      int declare_at;
+      int clear_at;
+
+      // CLEAN BIP-8 AGAINST THE WORDS
+      stream = new(5);
+      stream.add_fault(LOOH_FAULT_PAYLOAD, 0, 2, 1, 8'b1010_0101);
+      for (int f = 0; f < 4; f++) begin
+        sum = '0;
+        for (int w = 0; w < ODU_WORDS; w++) begin
+          int unsigned seq;
+          seq = f * ODU_WORDS + w;
+          sum ^= stream.bip_part(stream.word(seq), w);
+        end
+        check_value($sformatf("clean BIP-8 of frame %0d", f), stream.clean_bip(f),
+                    am_tb_line_code::fold_bip(sum));
+        sum = '0;
+        for (int w = 0; w < ODU_WORDS; w++) begin
+          int unsigned seq;
+          seq = f * ODU_WORDS + w;
+          sum ^= stream.bip_part(stream.sent_word(seq), w);
+        end
+        sent_bip = am_tb_line_code::fold_bip(sum);
+        check_value($sformatf("BIP-8 errors of frame %0d", f), $countones(
+                    sent_bip ^ stream.clean_bip(f)), (f == 2) ? 4 : 0);
+      end
+
+      // LEVEL BYTES
+      stream.add_fault(LOOH_FAULT_STAT, 3, 5, 2, 8'h07);
+      stream.add_fault(LOOH_FAULT_BIP, 2, 5, 1, 8'h11);
+      check_value("STAT of TCM3 in a fault", stream.status_byte(3, 6), 8'h07);
+      check_value("STAT of TCM3 after it", stream.status_byte(3, 7), 8'h01);
+      check_value("TCM2 BIP-8 byte", am_tb_looh_map::lane_byte(stream.overhead(2, 5), 2),
+                  stream.clean_bip(4) ^ 8'h11);
+      check_value("PM BIP-8 byte", am_tb_looh_map::lane_byte(stream.overhead(2, 5), 0),
+                  stream.clean_bip(4));
+      check_value("TTI byte of TCM6", am_tb_looh_map::lane_byte(stream.overhead(1, 70), 6),
+                  stream.tti[6][6]);
+      check_value("BEI 1011 counts 0", am_tb_looh_map::bei_count(4'b1011), 0);
+
+      // CONFIGURATION WORD
+      setting = new(5);
+      for (int l = 0; l < LEVELS; l++) setting.mode[l] = MODE_BOTH;
+      setting.mode[2] = MODE_SINK;
+      check_value("CTX_CFG", setting.ctx_cfg(1), 32'h0000_FFBD);
+      check_value("PM passes egress", setting.cleared_on_egress(0), 0);
+      check_value("TCM2 cleared on egress", setting.cleared_on_egress(2), 1);
+
+      // PERSISTENCE
+      persistence = new(3);
+      persistence.predict(5, 20, declare_at, clear_at);
+      check_value("declared at frame", declare_at, 2);
+      check_value("cleared at frame", clear_at, 7);
+      persistence.predict(2, 20, declare_at, clear_at);
+      check_value("short defect", declare_at, -1);
+      persistence = new(0);
+      persistence.predict(1, 20, declare_at, clear_at);
+      check_value("persistence 0 acts as 1", declare_at, 0);
+    endfunction
+
+    task run();
+      env.wait_cycles(3);
+      env.reset_dut(20, REG_ID, ID_VALUE);
+      selector_cases();
+      overhead_cases();
+      $display("RESULT model_checks %0d", checks);
+      $display("RESULT scoreboard_errors %0d", env.scoreboard.errors);
+      if (env.scoreboard.errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED");
+    endtask
+  endclass
+
+  // TEST SELECTION
+  function automatic bit owns();
+    string name;
+    if (!$value$plusargs("TEST=%s", name)) return 0;
+    return name.substr(0, 4) == "prot_" || name.substr(0, 4) == "looh_";
+  endfunction
+
+  task automatic run(am_tb_env env);
+    string name;
+    am_prot_model_test model_test;
+    am_prot_switch_test switch_test;
+    am_prot_holdoff_test holdoff_test;
+    am_prot_wtr_test wtr_test;
+    am_prot_commands_test commands_test;
+    am_prot_both_test both_test;
+    am_prot_isolation_test isolation_test;
+    am_prot_defect_test defect_test;
+    am_looh_clean_test clean_test;
+    am_looh_bip_test bip_test;
+    am_looh_defects_test defects_test;
+    am_looh_counters_test counters_test;
+    string mix;
+    void'($value$plusargs("TEST=%s", name));
+    case (name)
+      "prot_model": begin
+        model_test = new(env);
+        model_test.run();
+      end
+      "prot_switch": begin
+        switch_test = new(env);
+        switch_test.run();
+      end
+      "prot_holdoff": begin
+        holdoff_test = new(env);
+        holdoff_test.run();
+      end
+      "prot_wtr": begin
+        wtr_test = new(env);
+        wtr_test.run();
+      end
+      "prot_commands": begin
+        commands_test = new(env);
+        commands_test.run();
+      end
+      "prot_both": begin
+        both_test = new(env);
+        both_test.run();
+      end
+      "prot_isolation": begin
+        isolation_test = new(env);
+        isolation_test.run();
+      end
+      "prot_defect": begin
+        defect_test = new(env);
+        defect_test.run();
+      end
+      "looh_clean": begin
+        if (!$value$plusargs("MIX=%s", mix)) mix = "full";
+        clean_test = new(env, mix);
+        clean_test.run();
+      end
+      "looh_bip": begin
+        bip_test = new(env);
+        bip_test.run();
+      end
+      "looh_defects": begin
+        defects_test = new(env);
+        defects_test.run();
+      end
+      "looh_counters": begin
+        counters_test = new(env);
+        counters_test.run();
+      end
+      default: $fatal(1, "unknown test %s", name);
+    endcase
+  endtask
+endpackage
