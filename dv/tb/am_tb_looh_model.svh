@@ -293,6 +293,8 @@ class am_tb_looh_scoreboard extends am_tb_scoreboard;
   bit [2:0] stat_seen[SINKS][CONTEXTS][LEVELS];
   longint unsigned overhead_errors[SINKS][CONTEXTS];
   longint unsigned line_error_words[CONTEXTS];  // injected on a line, seen on egress
+  bit egress_blind[CONTEXTS];  // the selected copy may carry line garbage
+  longint unsigned blind_words[CONTEXTS];
   longint unsigned overhead_checks;
 
   function new();
@@ -301,6 +303,8 @@ class am_tb_looh_scoreboard extends am_tb_scoreboard;
       looh_streams[c] = null;
       settings[c] = null;
       line_error_words[c] = 0;
+      egress_blind[c] = 0;
+      blind_words[c] = 0;
       for (int s = 0; s < SINKS; s++) begin
         level_open[s][c] = 0;
         level_next_seq[s][c] = 0;
@@ -437,6 +441,14 @@ class am_tb_looh_scoreboard extends am_tb_scoreboard;
     logic [WORD_BITS-1:0] canonical;
     int unsigned seq;
     int row;
+
+    // A port in OOF passes what it receives until LOF is declared, so words
+    // of a selected copy fed with random data are not checked
+    if (sink == EGRESS && ctx < CONTEXTS && egress_blind[ctx]) begin
+      blind_words[ctx]++;
+      if (started[sink][ctx]) resync[sink][ctx] = 1;
+      return;
+    end
     if (ctx >= CONTEXTS || looh_streams[ctx] == null) begin
       super.check_word(sink, ctx, data, sof_known, sof, now);
       return;

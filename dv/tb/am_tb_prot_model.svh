@@ -41,11 +41,13 @@ class am_tb_prot_selector;
   bit selected;
   am_tb_prot_request_e request;
   int unsigned switches;
+  bit external_sf;  // sf is set by the caller, hold-off is not modelled
 
   function new();
     revertive = 0;
     hold_off_frames = 0;
     wtr_frames = 256_916_400;
+    external_sf = 0;
     reset();
   endfunction
 
@@ -94,7 +96,7 @@ class am_tb_prot_selector;
     bit next;
 
     // HOLD-OFF
-    for (int p = 0; p < PORTS; p++) begin
+    for (int p = 0; p < PORTS && !external_sf; p++) begin
       if (!defect[p]) begin
         sf[p] = 0;
         hold_running[p] = 0;

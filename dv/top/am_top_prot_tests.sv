@@ -59,6 +59,7 @@ package am_top_prot_tests;
     am_tb_looh_setting settings[CONTEXTS];
     real worst_move_frames;
     string worst_move_case;
+    longint unsigned last_check[CONTEXTS];
 
     function new(am_tb_env env);
       super.new(env);
@@ -67,8 +68,9 @@ package am_top_prot_tests;
       for (int p = 0; p < PORTS; p++) env.monitor[p].scoreboard = sb;
       model = new();
       foreach (streams[c]) begin
-        streams[c]  = null;
+        streams[c] = null;
         settings[c] = null;
+        last_check[c] = 0;
       end
       worst_move_frames = 0.0;
       worst_move_case = "none";
@@ -168,20 +170,40 @@ package am_top_prot_tests;
       env.reg_write(snc_reg(REG_SNC_COMMAND, c), 32'(command));
     endtask
 
+    // Bring-up leaves a lockout on every context, which the selector tests
+    // clear before they start
+    task clear_commands();
+      foreach (plan[i]) begin
+        env.reg_write(snc_reg(REG_SNC_COMMAND, plan[i].ctx), 32'(PROT_CMD_CLEAR));
+        model.selector[plan[i].ctx].command_held = PROT_CMD_CLEAR;
+      end
+    endtask
+
     task snc_switches(int c, output bit [31:0] value);
       env.reg_read(snc_reg(REG_SNC_SWITCHES, c), value);
     endtask
 
     // The raw defects are taken from the design's own status, and the model
     // decides the request and the port from them
+    // Signal fail after hold-off is taken as the design shows it too, since
+    // the hold-off timing has checks of its own. The model then ages its WTR
+    // by the frames since its last visit.
     task check_selector(int c, string when);
       bit [31:0] status;
       bit [31:0] command;
       am_tb_prot_selector selector;
+      int unsigned ticks;
       selector = model.selector[c];
       snc_status(c, status);
-      for (int p = 0; p < PORTS; p++) selector.defect[p] = status[ST_DEFECT_W+p];
+      for (int p = 0; p < PORTS; p++) begin
+        selector.defect[p] = status[ST_DEFECT_W+p];
+        selector.sf[p] = status[ST_SF_W+p];
+      end
+      ticks = int'(frames_of(env.cycle_count - last_check[c]));
+      last_check[c] = env.cycle_count;
+      selector.external_sf = 1;
       selector.visit(0);
+      selector.visit(ticks);
       env.reg_read(snc_reg(REG_SNC_COMMAND, c), command);
       if (status[3:0] != 4'(selector.request) || status[ST_SELECTED] != selector.selected ||
           status[ST_WTR] != selector.wtr_running || command[2:0] != 3'(selector.command_held)) begin
@@ -408,6 +430,7 @@ package am_top_prot_tests;
     task run();
       longint unsigned seen;
       longint unsigned earlier;
+      longint unsigned cut;
       env.watchdog_cycles = 2_400_000;
       env.sink.stall_percent = 2;
       env.sink.burst_percent_x10 = 0;
@@ -415,6 +438,7 @@ package am_top_prot_tests;
       env.reset_dut(20, REG_ID, ID_VALUE);
       repeat (CONTEXTS) void'(add_context(ODU0, 1));
       bring_up();
+      clear_commands();
       foreach (plan[i]) begin
         snc_config(plan[i].ctx, 0, 0, 0);
         snc_timers(plan[i].ctx, 0, 0);
@@ -428,9 +452,10 @@ package am_top_prot_tests;
       // FIBRE CUT ON WORKING
       allow_gaps(1);
       note("port 0 receives no valid beat");
+      cut = env.cycle_count;
       set_link(0, LINK_LOS);
       wait_server_fail(0, 1, seen, earlier);
-      $display("RESULT cut_to_server_fail_cycles %0d", seen - clean_since[0]);
+      $display("RESULT cut_to_server_fail_cycles %0d", seen - cut);
       measure_moves("prot_los_p0", 0, PROT_SF, earlier);
       env.wait_frames(4);
       foreach (plan[i]) check_selector(plan[i].ctx, "after the cut");
@@ -443,11 +468,14 @@ package am_top_prot_tests;
       foreach (plan[i]) check_selector(plan[i].ctx, "working back");
 
       // RANDOM DATA ON PROTECTION
+      allow_gaps(1);
+      foreach (plan[i]) sb.egress_blind[plan[i].ctx] = 1;
       note("port 1 receives random words");
       set_link(1, LINK_GARBAGE);
       wait_server_fail(1, 1, seen, earlier);
       measure_moves("prot_garbage_p1", 1, PROT_SF_P, earlier);
       env.wait_frames(4);
+      foreach (plan[i]) sb.egress_blind[plan[i].ctx] = 0;
       foreach (plan[i]) check_selector(plan[i].ctx, "after random data");
       set_link(1, LINK_CLEAN);
       wait_port_bank(1);
@@ -479,6 +507,7 @@ package am_top_prot_tests;
       env.reset_dut(20, REG_ID, ID_VALUE);
       add_mix();
       bring_up();
+      clear_commands();
       foreach (plan[i]) begin
         snc_config(plan[i].ctx, 0, 0, revertive);
         snc_timers(plan[i].ctx, hold_off, wtr);
@@ -553,6 +582,7 @@ package am_top_prot_tests;
       wait_status(target.ctx, 32'(1) << ST_DEFECT_W, 32'(1) << ST_DEFECT_W, 10, rise, rise_earlier,
                   "raw defect on working");
       env.wait_frames(4);
+      check_all("short defect");
       port_up(0);
       ever_sf = 0;
       forever begin
@@ -674,6 +704,8 @@ package am_top_prot_tests;
 
     task run();
       bit [31:0] status;
+      longint unsigned seen;
+      longint unsigned earlier;
       am_top_context other;
       env.watchdog_cycles = 3_000_000;
       bring_up_mix(0, 0, 0);
@@ -697,7 +729,7 @@ package am_top_prot_tests;
       port_down(0);
       env.wait_frames(2);
       port_up(0);
-      wait_status(target.ctx, 32'(1) << ST_WTR, 32'(1) << ST_WTR, 600, status, status, "WTR");
+      wait_status(target.ctx, 32'(1) << ST_WTR, 32'(1) << ST_WTR, 600, seen, earlier, "WTR");
       env.wait_frames(WTR_FRAMES / 2);
       note("working fails again during WTR");
       port_down(0);
@@ -706,14 +738,18 @@ package am_top_prot_tests;
       if (status[3:0] != PROT_SF || status[ST_WTR] || !status[ST_SELECTED]) begin
         env.scoreboard.error($sformatf("SF during WTR: SNC_STATUS %03h", status[11:0]));
       end
+      check_selector(target.ctx, "SF during WTR");
       port_up(0);
       expect_return("second failure");
+      check_selector(target.ctx, "after the second WTR");
 
       // REVERTIVE CLEARED DURING WTR, THEN SET IN DNR
       port_down(0);
       env.wait_frames(2);
+      check_selector(target.ctx, "third failure");
       port_up(0);
-      wait_status(target.ctx, 32'(1) << ST_WTR, 32'(1) << ST_WTR, 600, status, status, "WTR");
+      wait_status(target.ctx, 32'(1) << ST_WTR, 32'(1) << ST_WTR, 600, seen, earlier, "WTR");
+      check_selector(target.ctx, "WTR again");
       snc_config(target.ctx, 0, 0, 0);
       env.wait_frames(2);
       check_selector(target.ctx, "revertive cleared in WTR");
@@ -892,6 +928,7 @@ package am_top_prot_tests;
       void'(add_context(ODUFLEX, 5, flex_nominal(5)));
       repeat (12) void'(add_context(ODU0, 1));
       bring_up();
+      clear_commands();
       env.reg_write(env.port_reg(0, REG_FECD_CFG), 32'd1);
       foreach (plan[i]) begin
         snc_config(plan[i].ctx, 0, 0, 0);
@@ -929,6 +966,8 @@ package am_top_prot_tests;
       note($sformatf("LO FAS of ctx %0d broken on port 0", target.ctx));
       injector[0].start_rewrite(target.ctx, 0, 0, 8'h00);
       defect_move("prot_lo_frame_loss");
+      env.wait_frames(2);
+      check_selector(target.ctx, "during its own defect");
       env.wait_frames(40);
       injector[0].stop_rewrite();
       env.wait_frames(60);
@@ -1026,6 +1065,7 @@ package am_top_prot_tests;
         looh_enable(plan[i].ctx);
       end
       bring_up();
+      clear_commands();
       env.reg_write(env.port_reg(0, REG_FECD_CFG), 32'd1);
       foreach (plan[i]) begin
         snc_config(plan[i].ctx, 0, 0, 1);
