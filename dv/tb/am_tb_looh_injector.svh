@@ -17,6 +17,7 @@ class am_tb_looh_injector;
   int unsigned bip_frames_left;
   int bip_lo_frame;
   bit [7:0] bip_done;
+  bit bip_closed;
   int unsigned bip_frames_hit;
   int unsigned bip_bits;
   int bip_first_lo_frame;
@@ -55,6 +56,7 @@ class am_tb_looh_injector;
     bip_frames_left = lo_frames;
     bip_lo_frame = -1;
     bip_done = 8'd0;
+    bip_closed = 0;
     bip_frames_hit = 0;
     bip_bits = 0;
     bip_first_lo_frame = -1;
@@ -193,7 +195,9 @@ class am_tb_looh_injector;
     end
   endfunction
 
-  // One bit column of the mask per word, all in one LO frame
+  // One bit column of the mask per word, all in one LO frame, so the BIP-8
+  // errors of a frame are the bits injected into it. A frame is begun only
+  // in its first rows, to leave room for every bit of the mask.
   function void inject_bip(int unsigned w);
     longint seq;
     int lo_frame;
@@ -204,9 +208,14 @@ class am_tb_looh_injector;
     lo_word  = seq % ODU_WORDS;
     if (am_tb_lo_stream::overhead_row(lo_word) >= 0) return;
     if (lo_frame != bip_lo_frame) begin
-      if (bip_lo_frame >= 0 && bip_done != bip_mask) return;
+      if (bip_lo_frame >= 0 && !bip_closed && bip_done != 0) begin
+        bip_closed = 1;
+        bip_frames_left--;
+      end
+      if (lo_word >= ODU_ROW_WORD[1]) return;
       bip_lo_frame = lo_frame;
       bip_done = 8'd0;
+      bip_closed = 0;
     end
     for (int b = 0; b < 8; b++) begin
       int unsigned byte_in_word;
@@ -218,7 +227,8 @@ class am_tb_looh_injector;
       bip_bits++;
       break;
     end
-    if (bip_done == bip_mask) begin
+    if (bip_done == bip_mask && !bip_closed) begin
+      bip_closed = 1;
       bip_frames_hit++;
       bip_frames_left--;
       if (bip_first_lo_frame < 0) bip_first_lo_frame = lo_frame;
