@@ -111,6 +111,11 @@ package am_top_prot_tests;
       env.active[c] = 1;
       env.ingress.add(entry.client);
       sb.add_stream(stream, 1);
+
+      // Egress of a copy that is still failed is ODU-AIS, which can end in
+      // the middle of a LO frame once the copy locks, so egress may start at
+      // any word
+      sb.expect_zero[am_tb_scoreboard::EGRESS][c] = 0;
       plan.push_back(entry);
       $display("RESULT ctx %0d kind %s slots %0d first %0d ppm %0.0f", c, kind.name(), slot_count,
                entry.lowest_slot(), ppm);
