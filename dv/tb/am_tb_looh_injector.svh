@@ -29,6 +29,7 @@ class am_tb_looh_injector;
   int unsigned rewrite_byte;
   bit [7:0] rewrite_value;
   bit rewrite_xor;  // flip the bits of the value instead of writing it
+  int unsigned rewrite_bytes;  // consecutive bytes from rewrite_byte
   int rewrite_left;  // LO frames still to rewrite, -1 for no limit
   int unsigned rewrite_words;
   longint unsigned rewrite_last_cycle;
@@ -45,6 +46,7 @@ class am_tb_looh_injector;
     bip_frames_hit = 0;
     bip_bits = 0;
     rewrite_words = 0;
+    rewrite_bytes = 1;
     missed_frames = 0;
     bip_first_lo_frame = -1;
     bip_last_lo_frame = -1;
@@ -64,10 +66,11 @@ class am_tb_looh_injector;
   endfunction
 
   function void start_rewrite(int c, int row, int unsigned byte_index, bit [7:0] value,
-                              int frames = -1, bit flip_bits = 0);
+                              int frames = -1, bit flip_bits = 0, int unsigned bytes = 1);
     rewrite_ctx = c;
     rewrite_row = row;
     rewrite_byte = byte_index;
+    rewrite_bytes = bytes;
     rewrite_value = value;
     rewrite_xor = flip_bits;
     rewrite_left = frames;
@@ -247,11 +250,13 @@ class am_tb_looh_injector;
     if (lo_word != ODU_ROW_WORD[rewrite_row]) return;
     byte_in_word = ROW_LANE[rewrite_row] * LANE_BITS / 8 + rewrite_byte;
     if (rewrite_left == 0) return;
-    value = read_byte(am_tb_line_monitor::payload_index[w*WORD_BYTES+byte_in_word]);
-    for (int b = 0; b < 8; b++) begin
-      if (rewrite_xor ? !rewrite_value[b] : value[b] == rewrite_value[b]) continue;
-      void'(flip(am_tb_line_monitor::payload_index[w*WORD_BYTES+byte_in_word], b));
-      note_error(rewrite_ctx, int'(seq), byte_in_word, b);
+    for (int k = 0; k < rewrite_bytes; k++) begin
+      value = read_byte(am_tb_line_monitor::payload_index[w*WORD_BYTES+byte_in_word+k]);
+      for (int b = 0; b < 8; b++) begin
+        if (rewrite_xor ? !rewrite_value[b] : value[b] == rewrite_value[b]) continue;
+        void'(flip(am_tb_line_monitor::payload_index[w*WORD_BYTES+byte_in_word+k], b));
+        note_error(rewrite_ctx, int'(seq), byte_in_word + k, b);
+      end
     end
     rewrite_words++;
     rewrite_last_cycle = env.cycle_count;

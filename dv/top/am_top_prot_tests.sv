@@ -975,7 +975,13 @@ package am_top_prot_tests;
       forever begin
         env.reg_read(REG_CTX_SF + 16'(4 * (target.ctx / 32)), failed);
         if (failed[target.ctx%32]) break;
-        if (env.cycle_count > limit) abort("the target's LO frame loss never showed in CTX_SF");
+        if (env.cycle_count > limit) begin
+          abort($sformatf(
+                "the target's LO frame loss never showed in CTX_SF (%0d FAS words rewritten, %0d frames missed)",
+                injector[0].rewrite_words,
+                injector[0].missed_frames
+                ));
+        end
         raw_earlier = env.cycle_count;
       end
       raw_seen = env.cycle_count;
@@ -1048,7 +1054,7 @@ package am_top_prot_tests;
 
       // SWITCH BY THE TARGET'S OWN DEFECT
       note($sformatf("LO FAS of ctx %0d broken on port 0", target.ctx));
-      injector[0].start_rewrite(target.ctx, 0, 0, 8'h00);
+      injector[0].start_rewrite(target.ctx, 0, 0, 8'h00, -1, 0, 3);
       defect_move("prot_lo_frame_loss");
       env.wait_frames(2);
       check_selector(target.ctx, "during its own defect");
