@@ -12,6 +12,12 @@ export SDC_FILE = $(PROJECT_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
+# The whole block is mapped one unit at a time, because ABC does not finish on the
+# flattened block. Units above the platform's minimum keep size stay separate modules.
+ifeq ($(DESIGN_NAME),am_top)
+export SYNTH_HIERARCHICAL = 1
+endif
+
 # MEMORY MACROS
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
                          $(PLATFORM_DIR)/lef/fakeram7_64x256.lef

@@ -1,7 +1,10 @@
 SYN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 SYN_UNITS := $(patsubst $(SYN_ROOT)/rtl/am_%.f,%,$(wildcard $(SYN_ROOT)/rtl/am_*.f))
 
-syn_orfs = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+# The machine is shared, so the flow gets three cores unless told otherwise
+SYN_CORES ?= 3
+
+syn_orfs = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile NUM_CORES=$(SYN_CORES) \
   DESIGN_CONFIG=$(SYN_ROOT)/syn/config.mk DESIGN_NAME=am_$(1) WORK_HOME=$(SYN_ROOT)/build/syn/$(1)
 
 .PHONY: $(addprefix syn-,$(SYN_UNITS))
