@@ -10,9 +10,15 @@ export JOBS
 BUILDS := $(basename $(notdir $(wildcard rtl/*.f)))
 MACROS := $(wildcard rtl/sim/fakeram7_*.sv)
 
-# Tests: each dv/<area>/test.mk adds its targets to TESTS
+# Tests: each dv/<area>/test.mk adds its targets to TESTS and the simulation builds they share
+# to SIM_BUILDS
 TESTS :=
+SIM_BUILDS :=
 include $(sort $(wildcard dv/*/test.mk))
+
+# The longest tests and builds start first, in this order
+LONG_TESTS := test-top-isolation test-top-cm-range test-top-failures test-top-tx-stall test-pace-odu3 test-fecd
+LONG_BUILDS := sim-top sim-fecd
 
 # Proofs (make formal) and the same properties as SVA in simulation
 include dv/formal/formal.mk
@@ -23,33 +29,47 @@ include dv/mutants/mutants.mk
 # Synthesis and timing on ASAP7: syn-<unit> for each rtl/am_<unit>.f, synth for the whole block
 include syn/syn.mk
 
-.PHONY: all lint lint-verilator lint-slang test elab synth clean
+.PHONY: all ci lint lint-verilator lint-slang test elab synth clean
+.PHONY: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
 
 all: lint test elab
 
-lint: lint-verilator lint-slang
+# The builds are linted in parallel, one per job, with the whole block first because it takes longest
+LINT_ORDER := $(filter am_top,$(BUILDS)) $(filter-out am_top,$(BUILDS))
 
-lint-verilator:
-	@set -e; for b in $(BUILDS); do \
-	  macros=$$(grep -q am_ram_sp rtl/$$b.f && echo "$(MACROS)" || true); \
-	  echo "verilator -Wall $$b"; \
-	  verilator --lint-only -Wall --top-module $$b -f rtl/$$b.f $$macros rtl/lint.vlt; \
-	done
+lint:
+	@$(MAKE) --no-print-directory -j $(JOBS) -O lint-verilator lint-slang
+
+lint-verilator: $(addprefix lint-verilator-,$(LINT_ORDER))
+
+lint-slang: $(addprefix lint-slang-,$(LINT_ORDER))
+
+lint_macros = $(if $(shell grep -l am_ram_sp rtl/$(1).f),$(MACROS))
+
+$(addprefix lint-verilator-,$(BUILDS)): lint-verilator-%:
+	@echo "verilator -Wall $*"
+	@verilator --lint-only -Wall --top-module $* -f rtl/$*.f $(call lint_macros,$*) rtl/lint.vlt
 
 # The shared package serves every unit, so a build that uses part of it is not at fault.
 # An output connected to nothing is written that way on purpose (a ready that is constant by role).
 SLANG_WAIVERS := -Wno-unused-package-parameter -Wno-unused-package-typedef -Wno-unused-package-subroutine
 SLANG_WAIVERS += -Wno-empty-output-connection
 
-lint-slang:
-	@set -e; for b in $(BUILDS); do \
-	  macros=$$(grep -q am_ram_sp rtl/$$b.f && echo "$(MACROS)" || true); \
-	  echo "slang $$b"; \
-	  slang --top $$b -f rtl/$$b.f $$macros -Weverything -Werror $(SLANG_WAIVERS) --error-limit 50 -q; \
-	done
+$(addprefix lint-slang-,$(BUILDS)): lint-slang-%:
+	@echo "slang $*"
+	@slang --top $* -f rtl/$*.f $(call lint_macros,$*) -Weverything -Werror $(SLANG_WAIVERS) --error-limit 50 -q
+
+TEST_ORDER = $(filter $(TESTS),$(LONG_TESTS)) $(filter-out $(LONG_TESTS),$(TESTS))
+BUILD_ORDER = $(filter $(SIM_BUILDS),$(LONG_BUILDS)) $(filter-out $(LONG_BUILDS),$(SIM_BUILDS))
 
 test:
-	@scripts/run_tests $(TESTS)
+	@scripts/run_tests $(addprefix -b ,$(BUILD_ORDER)) $(TEST_ORDER)
+
+# Continuous integration: every check in one pool of jobs, with the longest first
+CI_ORDER = elab lint $(MUTANT_LONG) $(TEST_ORDER) $(MUTANT_SHORT)
+
+ci:
+	@JOBS=2 scripts/run_tests $(addprefix -b ,$(BUILD_ORDER)) $(CI_ORDER)
 
 elab:
 	@set -e; for b in $(filter am_top,$(BUILDS)) ; do scripts/elab $$b; done

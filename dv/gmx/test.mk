@@ -1,16 +1,22 @@
 TESTS += test-gmx-mixed test-gmx-flex80 test-gmx-cmrange test-gdm-bank
 TESTS += test-gdm-reset test-gdm-bank-ais
+SIM_BUILDS += sim-gmx
 
-.PHONY: test-gmx-mixed test-gmx-flex80 test-gmx-cmrange test-gdm-bank test-gdm-reset test-gdm-bank-ais
-test-gmx-mixed:
-	@VSIM_SHARED=gmx scripts/vsim gmx-mixed tb_gmx -f dv/gmx/tb_gmx.f -- +test=mixed
-test-gmx-flex80:
-	@VSIM_SHARED=gmx scripts/vsim gmx-flex80 tb_gmx -f dv/gmx/tb_gmx.f -- +test=flex80
-test-gmx-cmrange:
-	@VSIM_SHARED=gmx scripts/vsim gmx-cmrange tb_gmx -f dv/gmx/tb_gmx.f -- +test=cmrange
-test-gdm-bank:
-	@VSIM_SHARED=gmx scripts/vsim gdm-bank tb_gmx -f dv/gmx/tb_gmx.f -- +test=bank
-test-gdm-reset:
-	@VSIM_SHARED=gmx scripts/vsim gdm-reset tb_gmx -f dv/gmx/tb_gmx.f -- +test=gdm_reset
-test-gdm-bank-ais:
-	@VSIM_SHARED=gmx scripts/vsim gdm-bank-ais tb_gmx -f dv/gmx/tb_gmx.f -- +test=bank_ais
+GMX_SIM := tb_gmx -f dv/gmx/tb_gmx.f
+
+.PHONY: sim-gmx test-gmx-mixed test-gmx-flex80 test-gmx-cmrange test-gdm-bank test-gdm-reset test-gdm-bank-ais
+sim-gmx:
+	@VSIM_BUILD_ONLY=1 scripts/vsim sim-gmx $(GMX_SIM)
+
+test-gmx-mixed: sim-gmx
+	@scripts/vsim gmx-mixed $(GMX_SIM) -- +test=mixed
+test-gmx-flex80: sim-gmx
+	@scripts/vsim gmx-flex80 $(GMX_SIM) -- +test=flex80
+test-gmx-cmrange: sim-gmx
+	@scripts/vsim gmx-cmrange $(GMX_SIM) -- +test=cmrange
+test-gdm-bank: sim-gmx
+	@scripts/vsim gdm-bank $(GMX_SIM) -- +test=bank
+test-gdm-reset: sim-gmx
+	@scripts/vsim gdm-reset $(GMX_SIM) -- +test=gdm_reset
+test-gdm-bank-ais: sim-gmx
+	@scripts/vsim gdm-bank-ais $(GMX_SIM) -- +test=bank_ais

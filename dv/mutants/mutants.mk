@@ -1,14 +1,17 @@
 MUTANT_PROOFS := $(sort $(basename $(notdir $(wildcard dv/mutants/M*.eqy))))
 MUTANT_EQUIV_DIR := build/mutants/equiv
 
-# Every row whose test column names a make target; each runs on its own copy of the tree
-MUTANT_ROWS := $(shell awk -F'\t' '$$8 ~ /^test-/ {print $$1}' dv/mutants.tsv)
-MUTANT_TARGETS := $(addprefix mutant-,$(MUTANT_ROWS))
+# Every row whose test column names a make target; each runs on its own copy of the tree.
+# Rows caught by a long test go first.
+mutant_rows = $(shell awk -F'\t' -v long=" $(LONG_TESTS) " '$$8 ~ /^test-/ && $(1)index(long, " " $$8 " ") {print $$1}' dv/mutants.tsv)
+MUTANT_LONG := $(addprefix mutant-,$(call mutant_rows,))
+MUTANT_SHORT := $(addprefix mutant-,$(call mutant_rows,!))
+MUTANT_TARGETS := $(MUTANT_LONG) $(MUTANT_SHORT)
 
 .PHONY: mutants mutants-equiv $(MUTANT_TARGETS) $(addprefix mutants-equiv-,$(MUTANT_PROOFS))
 
 mutants:
-	@JOBS=2 PARALLEL=$$(( $$(nproc) > 3 ? $$(nproc) / 2 : 1 )) scripts/run_tests $(MUTANT_TARGETS)
+	@JOBS=2 scripts/run_tests $(MUTANT_TARGETS)
 
 $(MUTANT_TARGETS): mutant-%:
 	@scripts/mutant_run $*

@@ -1,9 +1,15 @@
 PACE_CASES := ppm flex odu3 stress
 TESTS += $(addprefix test-pace-,$(PACE_CASES))
+SIM_BUILDS += sim-pace
 
-.PHONY: $(addprefix test-pace-,$(PACE_CASES))
-$(addprefix test-pace-,$(PACE_CASES)): test-pace-%:
+PACE_SIM := tb_pace -f rtl/am_pace.f dv/pace/am_pace_chk.sv dv/pace/am_pace_sched_chk.sv dv/pace/tb_pace.sv
+
+.PHONY: sim-pace $(addprefix test-pace-,$(PACE_CASES))
+sim-pace:
+	@VSIM_BUILD_ONLY=1 scripts/vsim sim-pace $(PACE_SIM)
+
+$(addprefix test-pace-,$(PACE_CASES)): test-pace-%: sim-pace
 	@mkdir -p build/pace/$*
 	@python3 dv/pace/pace_model.py $* build/pace/$*
-	@VSIM_SHARED=pace scripts/vsim pace-$* tb_pace -f rtl/am_pace.f dv/pace/am_pace_chk.sv dv/pace/am_pace_sched_chk.sv \
-	  dv/pace/tb_pace.sv -- +stim=$(ROOT)/build/pace/$*/stim.txt +expect=$(ROOT)/build/pace/$*/expect.txt
+	@scripts/vsim pace-$* $(PACE_SIM) -- \
+	  +stim=$(ROOT)/build/pace/$*/stim.txt +expect=$(ROOT)/build/pace/$*/expect.txt

@@ -1,34 +1,43 @@
 TESTS += test-tbuf-random test-tbuf-offsets test-tbuf-aligned test-tbuf-egress-random test-tbuf-egress-aligned test-tbuf-egress
 TESTS += test-tbuf-switch test-tbuf-sub test-tbuf-egress-switch
+SIM_BUILDS += sim-tbuf-ingress sim-tbuf-egress
 
-# The ingress and egress cases each share one build
-TBUF_ARGS := -f dv/tbuf/tbuf.f -Idv/tbuf
+TBUF_SIM := tb_tbuf -f dv/tbuf/tbuf.f -Idv/tbuf
+TBUF_EGRESS_SIM := $(TBUF_SIM) -GEGRESS=1
 
-test-tbuf-random:
-	@VSIM_SHARED=tbuf_ing scripts/vsim tbuf_random tb_tbuf $(TBUF_ARGS) -- +scenario=random
+.PHONY: sim-tbuf-ingress sim-tbuf-egress
+sim-tbuf-ingress:
+	@VSIM_BUILD_ONLY=1 scripts/vsim sim-tbuf-ingress $(TBUF_SIM)
 
-test-tbuf-offsets:
-	@VSIM_SHARED=tbuf_ing scripts/vsim tbuf_offsets tb_tbuf $(TBUF_ARGS) -- +scenario=offsets
+sim-tbuf-egress:
+	@VSIM_BUILD_ONLY=1 scripts/vsim sim-tbuf-egress $(TBUF_EGRESS_SIM)
 
-test-tbuf-aligned:
-	@VSIM_SHARED=tbuf_ing scripts/vsim tbuf_aligned tb_tbuf $(TBUF_ARGS) -- +scenario=aligned
+test-tbuf-random: sim-tbuf-ingress
+	@scripts/vsim tbuf_random $(TBUF_SIM) -- +scenario=random
 
-test-tbuf-egress-random:
-	@VSIM_SHARED=tbuf_egr scripts/vsim tbuf_egress_random tb_tbuf $(TBUF_ARGS) -GEGRESS=1 -- +scenario=random
+test-tbuf-offsets: sim-tbuf-ingress
+	@scripts/vsim tbuf_offsets $(TBUF_SIM) -- +scenario=offsets
 
-test-tbuf-egress-aligned:
-	@VSIM_SHARED=tbuf_egr scripts/vsim tbuf_egress_aligned tb_tbuf $(TBUF_ARGS) -GEGRESS=1 -- +scenario=aligned
+test-tbuf-aligned: sim-tbuf-ingress
+	@scripts/vsim tbuf_aligned $(TBUF_SIM) -- +scenario=aligned
 
-test-tbuf-egress:
-	@VSIM_SHARED=tbuf_egr scripts/vsim tbuf_egress tb_tbuf $(TBUF_ARGS) -GEGRESS=1 -- +scenario=egress
+test-tbuf-egress-random: sim-tbuf-egress
+	@scripts/vsim tbuf_egress_random $(TBUF_EGRESS_SIM) -- +scenario=random
 
-test-tbuf-switch:
-	@VSIM_SHARED=tbuf_ing scripts/vsim tbuf_switch tb_tbuf $(TBUF_ARGS) -- +scenario=switch
+test-tbuf-egress-aligned: sim-tbuf-egress
+	@scripts/vsim tbuf_egress_aligned $(TBUF_EGRESS_SIM) -- +scenario=aligned
 
-test-tbuf-sub:
-	@VSIM_SHARED=tbuf_ing scripts/vsim tbuf_sub tb_tbuf $(TBUF_ARGS) -- +scenario=sub
+test-tbuf-egress: sim-tbuf-egress
+	@scripts/vsim tbuf_egress $(TBUF_EGRESS_SIM) -- +scenario=egress
 
-test-tbuf-egress-switch:
-	@VSIM_SHARED=tbuf_egr scripts/vsim tbuf_egress_switch tb_tbuf $(TBUF_ARGS) -GEGRESS=1 -- +scenario=switch
+test-tbuf-switch: sim-tbuf-ingress
+	@scripts/vsim tbuf_switch $(TBUF_SIM) -- +scenario=switch
 
-.PHONY: test-tbuf-random test-tbuf-offsets test-tbuf-aligned test-tbuf-egress-random test-tbuf-egress-aligned test-tbuf-egress test-tbuf-switch test-tbuf-sub test-tbuf-egress-switch
+test-tbuf-sub: sim-tbuf-ingress
+	@scripts/vsim tbuf_sub $(TBUF_SIM) -- +scenario=sub
+
+test-tbuf-egress-switch: sim-tbuf-egress
+	@scripts/vsim tbuf_egress_switch $(TBUF_EGRESS_SIM) -- +scenario=switch
+
+.PHONY: test-tbuf-random test-tbuf-offsets test-tbuf-aligned test-tbuf-egress-random test-tbuf-egress-aligned test-tbuf-egress
+.PHONY: test-tbuf-switch test-tbuf-sub test-tbuf-egress-switch
