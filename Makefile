@@ -17,7 +17,7 @@ SIM_BUILDS :=
 include $(sort $(wildcard dv/*/test.mk))
 
 # The longest tests and builds start first, in this order
-LONG_TESTS := test-top-isolation test-top-cm-range test-top-failures test-top-tx-stall test-pace-odu3 test-fecd
+LONG_TESTS := test-top-isolation test-top-cm-range test-top-tx-stall test-top-failures test-pace-odu3 test-fecd
 LONG_BUILDS := sim-top sim-fecd
 
 # Proofs (make formal) and the same properties as SVA in simulation
