@@ -2,20 +2,20 @@ TESTS += test-amp-odu3-odu1 test-amp-odu3-mixed test-amp-stress
 
 .PHONY: test-amp-odu3-odu1 test-amp-odu3-mixed test-amp-stress
 test-amp-odu3-odu1:
-	@VSIM_SHARED=amp scripts/vsim amp-odu3-odu1 tb_amp -f dv/amp/tb_amp.f -- +test=odu3_odu1
+	@scripts/vsim amp-odu3-odu1 tb_amp -f dv/amp/tb_amp.f -- +test=odu3_odu1
 test-amp-odu3-mixed:
-	@VSIM_SHARED=amp scripts/vsim amp-odu3-mixed tb_amp -f dv/amp/tb_amp.f -- +test=odu3_mixed
+	@scripts/vsim amp-odu3-mixed tb_amp -f dv/amp/tb_amp.f -- +test=odu3_mixed
 test-amp-stress:
-	@VSIM_SHARED=amp scripts/vsim amp-stress tb_amp -f dv/amp/tb_amp.f -- +test=stress
+	@scripts/vsim amp-stress tb_amp -f dv/amp/tb_amp.f -- +test=stress
 
 TESTS += test-amp-reslot test-amp-loss test-amp-lck test-amp-tap
 
 .PHONY: test-amp-reslot test-amp-loss test-amp-lck test-amp-tap
 test-amp-reslot:
-	@VSIM_SHARED=amp scripts/vsim amp-reslot tb_amp -f dv/amp/tb_amp.f -- +test=reslot
+	@scripts/vsim amp-reslot tb_amp -f dv/amp/tb_amp.f -- +test=reslot
 test-amp-loss:
-	@VSIM_SHARED=amp scripts/vsim amp-loss tb_amp -f dv/amp/tb_amp.f -- +test=loss
+	@scripts/vsim amp-loss tb_amp -f dv/amp/tb_amp.f -- +test=loss
 test-amp-lck:
-	@VSIM_SHARED=amp scripts/vsim amp-lck tb_amp -f dv/amp/tb_amp.f -- +test=lck
+	@scripts/vsim amp-lck tb_amp -f dv/amp/tb_amp.f -- +test=lck
 test-amp-tap:
-	@VSIM_SHARED=amp scripts/vsim amp-tap tb_amp -f dv/amp/tb_amp.f -- +test=tap
+	@scripts/vsim amp-tap tb_amp -f dv/amp/tb_amp.f -- +test=tap

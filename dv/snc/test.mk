@@ -4,7 +4,7 @@ TESTS += test-snc test-snc-timing
 
 .PHONY: test-snc test-snc-timing
 test-snc:
-	@VSIM_SHARED=snc SEED=3 scripts/vsim snc tb_snc $(SNC_BENCH) -- +TEST=random +FRAMES=400
+	@SEED=3 scripts/vsim snc tb_snc $(SNC_BENCH) -- +TEST=random +FRAMES=400
 
 test-snc-timing:
-	@VSIM_SHARED=snc SEED=5 scripts/vsim snc-timing tb_snc $(SNC_BENCH) -- +TEST=timing
+	@SEED=5 scripts/vsim snc-timing tb_snc $(SNC_BENCH) -- +TEST=timing

@@ -6,6 +6,7 @@ TOP_RTL := -f rtl/am_top.f $(wildcard rtl/sim/*.sv) +define+AM_TB_TBUF_PROBE +de
 
 TOP_TESTS := dv/top/am_top_tests.sv dv/top/am_top_line_tests.sv dv/top/am_top_prot_tests.sv
 TOP_BENCH := $(TOP_RTL) $(TOP_TB) $(TOP_TESTS) dv/tb/tb_top.sv
+TOP_SIM := tb_top $(TOP_BENCH)
 
 TESTS += test-top-tb-selftest test-top-odu0-p0 test-top-odu0-p1 test-top-tx-stall test-top-failures
 TESTS += test-top-isolation test-top-cm-range test-top-protection
@@ -16,46 +17,56 @@ TESTS += test-top-facing
 # Two chips facing each other need their own build
 FACING_BENCH := $(TOP_RTL) $(TOP_TB) $(TOP_TESTS) dv/tb/tb_facing.sv
 
+# Tests of one bench share its build, which runs_tests starts ahead of them
+SIM_BUILDS += sim-top sim-top-facing
+
+.PHONY: sim-top sim-top-facing
+sim-top:
+	@VSIM_BUILD_ONLY=1 scripts/vsim sim-top $(TOP_SIM)
+
+sim-top-facing:
+	@VSIM_BUILD_ONLY=1 scripts/vsim sim-top-facing tb_facing $(FACING_BENCH)
+
 test-top-tb-selftest:
 	@mkdir -p build/sim/top-tb-selftest
 	@python3 dv/top/rs_vectors.py build/sim/top-tb-selftest/rs_vectors.hex 8
 	@scripts/vsim top-tb-selftest tb_selftest rtl/common/am_pkg.sv $(TOP_TB) dv/tb/tb_selftest.sv
 
 test-top-odu0-p0:
-	@VSIM_SHARED=top SEED=3 scripts/vsim top-odu0-p0 tb_top $(TOP_BENCH) -- +TEST=odu0 +PORT=0
+	@SEED=3 scripts/vsim top-odu0-p0 $(TOP_SIM) -- +TEST=odu0 +PORT=0
 
 test-top-odu0-p1:
-	@VSIM_SHARED=top SEED=5 scripts/vsim top-odu0-p1 tb_top $(TOP_BENCH) -- +TEST=odu0 +PORT=1
+	@SEED=5 scripts/vsim top-odu0-p1 $(TOP_SIM) -- +TEST=odu0 +PORT=1
 
 test-top-tx-stall:
-	@VSIM_SHARED=top SEED=7 scripts/vsim top-tx-stall tb_top $(TOP_BENCH) -- +TEST=tx_stall +PORT=0
+	@SEED=7 scripts/vsim top-tx-stall $(TOP_SIM) -- +TEST=tx_stall +PORT=0
 
 test-top-failures:
-	@VSIM_SHARED=top SEED=11 scripts/vsim top-failures tb_top $(TOP_BENCH) -- +TEST=failures
+	@SEED=11 scripts/vsim top-failures $(TOP_SIM) -- +TEST=failures
 
 test-top-isolation:
-	@VSIM_SHARED=top SEED=17 scripts/vsim top-isolation tb_top $(TOP_BENCH) -- +TEST=isolation +FRAMES=2000
+	@SEED=17 scripts/vsim top-isolation $(TOP_SIM) -- +TEST=isolation +FRAMES=2000
 
 test-top-cm-range:
-	@VSIM_SHARED=top SEED=19 scripts/vsim top-cm-range tb_top $(TOP_BENCH) -- +TEST=cm_range +FRAMES=240
+	@SEED=19 scripts/vsim top-cm-range $(TOP_SIM) -- +TEST=cm_range +FRAMES=240
 
 test-top-ohm:
-	@VSIM_SHARED=top SEED=23 scripts/vsim top-ohm tb_top $(TOP_BENCH) -- +TEST=ohm
+	@SEED=23 scripts/vsim top-ohm $(TOP_SIM) -- +TEST=ohm
 
 test-top-isolation-odu0:
-	@VSIM_SHARED=top SEED=29 scripts/vsim top-isolation-odu0 tb_top $(TOP_BENCH) -- +TEST=isolation_odu0 +FRAMES=2000
+	@SEED=29 scripts/vsim top-isolation-odu0 $(TOP_SIM) -- +TEST=isolation_odu0 +FRAMES=2000
 
 test-top-isolation-mix:
-	@VSIM_SHARED=top SEED=31 scripts/vsim top-isolation-mix tb_top $(TOP_BENCH) -- +TEST=isolation_mix +FRAMES=2000
+	@SEED=31 scripts/vsim top-isolation-mix $(TOP_SIM) -- +TEST=isolation_mix +FRAMES=2000
 
 test-top-facing:
-	@VSIM_SHARED=facing SEED=37 scripts/vsim top-facing tb_facing $(FACING_BENCH)
+	@SEED=37 scripts/vsim top-facing tb_facing $(FACING_BENCH)
 
 .PHONY: test-top-tb-selftest test-top-odu0-p0 test-top-odu0-p1 test-top-tx-stall test-top-failures
 .PHONY: test-top-isolation test-top-cm-range test-top-protection
 
 test-top-protection:
-	@VSIM_SHARED=top SEED=23 scripts/vsim top-protection tb_top $(TOP_BENCH) -- +TEST=protection
+	@SEED=23 scripts/vsim top-protection $(TOP_SIM) -- +TEST=protection
 
 .PHONY: test-top-ohm test-top-isolation-odu0 test-top-isolation-mix test-top-facing
 
@@ -68,42 +79,42 @@ LOOH_TESTS += test-top-looh-counters
 TESTS += test-top-prot-model $(PROT_TESTS) $(LOOH_TESTS)
 
 test-top-prot-model:
-	@VSIM_SHARED=top SEED=23 scripts/vsim top-prot-model tb_top $(TOP_BENCH) -- +TEST=prot_model
+	@SEED=23 scripts/vsim top-prot-model $(TOP_SIM) -- +TEST=prot_model
 
 test-top-prot-switch:
-	@VSIM_SHARED=top SEED=29 scripts/vsim top-prot-switch tb_top $(TOP_BENCH) -- +TEST=prot_switch
+	@SEED=29 scripts/vsim top-prot-switch $(TOP_SIM) -- +TEST=prot_switch
 
 test-top-prot-holdoff:
-	@VSIM_SHARED=top SEED=31 scripts/vsim top-prot-holdoff tb_top $(TOP_BENCH) -- +TEST=prot_holdoff
+	@SEED=31 scripts/vsim top-prot-holdoff $(TOP_SIM) -- +TEST=prot_holdoff
 
 test-top-prot-wtr:
-	@VSIM_SHARED=top SEED=37 scripts/vsim top-prot-wtr tb_top $(TOP_BENCH) -- +TEST=prot_wtr
+	@SEED=37 scripts/vsim top-prot-wtr $(TOP_SIM) -- +TEST=prot_wtr
 
 test-top-prot-commands:
-	@VSIM_SHARED=top SEED=41 scripts/vsim top-prot-commands tb_top $(TOP_BENCH) -- +TEST=prot_commands
+	@SEED=41 scripts/vsim top-prot-commands $(TOP_SIM) -- +TEST=prot_commands
 
 test-top-prot-both:
-	@VSIM_SHARED=top SEED=43 scripts/vsim top-prot-both tb_top $(TOP_BENCH) -- +TEST=prot_both
+	@SEED=43 scripts/vsim top-prot-both $(TOP_SIM) -- +TEST=prot_both
 
 test-top-prot-isolation:
-	@VSIM_SHARED=top SEED=47 scripts/vsim top-prot-isolation tb_top $(TOP_BENCH) -- +TEST=prot_isolation
+	@SEED=47 scripts/vsim top-prot-isolation $(TOP_SIM) -- +TEST=prot_isolation
 
 test-top-prot-defect:
-	@VSIM_SHARED=top SEED=53 scripts/vsim top-prot-defect tb_top $(TOP_BENCH) -- +TEST=prot_defect
+	@SEED=53 scripts/vsim top-prot-defect $(TOP_SIM) -- +TEST=prot_defect
 
 test-top-looh-clean:
-	@VSIM_SHARED=top SEED=59 scripts/vsim top-looh-clean tb_top $(TOP_BENCH) -- +TEST=looh_clean +MIX=full
+	@SEED=59 scripts/vsim top-looh-clean $(TOP_SIM) -- +TEST=looh_clean +MIX=full
 
 test-top-looh-clean-mix:
-	@VSIM_SHARED=top SEED=61 scripts/vsim top-looh-clean-mix tb_top $(TOP_BENCH) -- +TEST=looh_clean +MIX=wide
+	@SEED=61 scripts/vsim top-looh-clean-mix $(TOP_SIM) -- +TEST=looh_clean +MIX=wide
 
 test-top-looh-bip:
-	@VSIM_SHARED=top SEED=67 scripts/vsim top-looh-bip tb_top $(TOP_BENCH) -- +TEST=looh_bip
+	@SEED=67 scripts/vsim top-looh-bip $(TOP_SIM) -- +TEST=looh_bip
 
 test-top-looh-defects:
-	@VSIM_SHARED=top SEED=71 scripts/vsim top-looh-defects tb_top $(TOP_BENCH) -- +TEST=looh_defects
+	@SEED=71 scripts/vsim top-looh-defects $(TOP_SIM) -- +TEST=looh_defects
 
 test-top-looh-counters:
-	@VSIM_SHARED=top SEED=73 scripts/vsim top-looh-counters tb_top $(TOP_BENCH) -- +TEST=looh_counters
+	@SEED=73 scripts/vsim top-looh-counters $(TOP_SIM) -- +TEST=looh_counters
 
 .PHONY: test-top-prot-model test-top-prot-defect $(PROT_TESTS) $(LOOH_TESTS)
