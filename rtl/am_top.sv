@@ -534,8 +534,9 @@ module am_top
         direct_valid_q[p] <= '0;
         gdm_mf_q[p] <= '0;
       end else begin
-        direct_valid_q[p] <= {direct_valid_q[p][AMP_DMX_LATENCY-2:0],
-                              gdm_tbuf_valid[p] && !carrier_word};
+        direct_valid_q[p] <= {
+          direct_valid_q[p][AMP_DMX_LATENCY-2:0], gdm_tbuf_valid[p] && !carrier_word
+        };
         gdm_mf_q[p] <= gdm_status[p].mf_index;
       end
     end

@@ -2,19 +2,19 @@
 module am_amp_chk
   import am_pkg::*;
 (
-    input logic                                    clk,
-    input logic                                    rst_n,
-    input logic                                    gmx_amp_rd_valid,
-    input am_amp_rd_t                              gmx_amp_rd,
-    input logic                                    amp_gmx_rd_valid,
-    input am_ctx_word_t                            amp_gmx_rd_word,
-    input logic                                    amp_tbuf_rd_valid,
-    input logic         [   CTX_W-1:0]             amp_tbuf_rd_ctx,
-    input logic         [CONTEXTS-1:0][FILL_W-1:0] tbuf_amp_fill,
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic                                      gmx_amp_rd_valid,
+    input am_amp_rd_t                                gmx_amp_rd,
+    input logic                                      amp_gmx_rd_valid,
+    input am_ctx_word_t                              amp_gmx_rd_word,
+    input logic                                      amp_tbuf_rd_valid,
+    input logic         [   CTX_W-1:0]               amp_tbuf_rd_ctx,
+    input logic         [CONTEXTS-1:0][  FILL_W-1:0] tbuf_amp_fill,
     input logic         [         1:0][CONTEXTS-1:0] amp_carrier,
-    input logic         [   PORTS-1:0]             amp_egr_valid,
-    input am_ctx_word_t [   PORTS-1:0]             amp_egr_word,
-    input logic                                    amp_looh_tap_valid
+    input logic         [   PORTS-1:0]               amp_egr_valid,
+    input am_ctx_word_t [   PORTS-1:0]               amp_egr_word,
+    input logic                                      amp_looh_tap_valid
 );
 
   int unsigned cycles_since_reset;
@@ -31,12 +31,14 @@ module am_amp_chk
   a_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
       (cycles_since_reset > AMP_MUX_LATENCY) |-> (amp_gmx_rd_valid == $past(
-      gmx_amp_rd_valid, AMP_MUX_LATENCY)));
+      gmx_amp_rd_valid, AMP_MUX_LATENCY
+  )));
 
   a_same_ctx :
   assert property (@(posedge clk) disable iff (!rst_n)
       (cycles_since_reset > AMP_MUX_LATENCY) && amp_gmx_rd_valid |-> (amp_gmx_rd_word.ctx == $past(
-      gmx_amp_rd.ctx, AMP_MUX_LATENCY)));
+      gmx_amp_rd.ctx, AMP_MUX_LATENCY
+  )));
 
   // BUFFER READS
   // A carrier holds no pages, so the buffer is never read for one

@@ -167,8 +167,8 @@ module tb_amp;
     if (tolerant[point][ctx] && (seq == -2 || resync[point][ctx])) begin
       tolerated[point][ctx]++;
       if (seq >= 0 && seq % ODU_WORDS == 0) begin
-        resync[point][ctx] = 1'b0;
-        started[point][ctx] = 1'b1;
+        resync[point][ctx]   = 1'b0;
+        started[point][ctx]  = 1'b1;
         next_seq[point][ctx] = seq + 1;
       end
       return;
@@ -195,16 +195,17 @@ module tb_amp;
         return;
       end
       started[point][ctx] = 1'b1;
-      resync[point][ctx] = 1'b0;
+      resync[point][ctx]  = 1'b0;
     end else if (seq != next_seq[point][ctx]) begin
       stream_errors[point][ctx]++;
-      fail_check($sformatf("point %0d ctx %0d: seq %0d, expected %0d", point, ctx, seq,
-                           next_seq[point][ctx]));
+      fail_check($sformatf(
+                 "point %0d ctx %0d: seq %0d, expected %0d", point, ctx, seq, next_seq[point][ctx]
+                 ));
     end
     if (sof >= 0 && (sof == 1) != (seq % ODU_WORDS == 0)) begin
       stream_errors[point][ctx]++;
-      fail_check($sformatf("point %0d ctx %0d: frame start flag %0d at seq %0d", point, ctx, sof,
-                           seq));
+      fail_check($sformatf(
+                 "point %0d ctx %0d: frame start flag %0d at seq %0d", point, ctx, sof, seq));
     end
     next_seq[point][ctx] = seq + 1;
     words_seen[point][ctx]++;
@@ -233,9 +234,9 @@ module tb_amp;
           fail_check($sformatf("read of empty buffer, ctx %0d", amp_tbuf_rd_ctx));
           rd_pipe[0] = '0;
         end else begin
-          rd_pipe[0].ctx = amp_tbuf_rd_ctx;
+          rd_pipe[0].ctx  = amp_tbuf_rd_ctx;
           rd_pipe[0].data = fifo_data[amp_tbuf_rd_ctx].pop_front();
-          rd_pipe[0].sof = (rd_pipe[0].data[255:232] == FAS_PATTERN);
+          rd_pipe[0].sof  = (rd_pipe[0].data[255:232] == FAS_PATTERN);
         end
         rd_pipe_valid[0] = 1'b1;
       end
@@ -347,12 +348,12 @@ module tb_amp;
     end
     car_last_mfas[car] = mfas;
     f = mfas % slots;
-    if (int'(oh[3][6:0]) != f) fail_check($sformatf("carrier %0d: index %0d in frame %0d", car,
-                                                     oh[3][6:0], f));
+    if (int'(oh[3][6:0]) != f)
+      fail_check($sformatf("carrier %0d: index %0d in frame %0d", car, oh[3][6:0], f));
     if (oh[0][7:0] != oh[1][7:0] || oh[0][7:0] != oh[2][7:0] || oh[0][7:2] != 0
         || oh[0][1:0] == JC_UNUSED) begin
-      fail_check($sformatf("carrier %0d: JC bytes %h %h %h", car, oh[0][7:0], oh[1][7:0],
-                           oh[2][7:0]));
+      fail_check($sformatf("carrier %0d: JC bytes %h %h %h", car, oh[0][7:0], oh[1][7:0], oh[2][7:0]
+                 ));
     end
 
     // A new multiframe takes the bank announced in the last one
@@ -388,7 +389,7 @@ module tb_amp;
         lane++;
       end
       if (car_bank[car] < 0) continue;
-      slot = (PAYLOAD_WORDS * f + w) % slots;
+      slot  = (PAYLOAD_WORDS * f + w) % slots;
       owner = -1;
       for (int c = 0; c < CONTEXTS; c++) begin
         if (desc[car_bank[car]][c].enable && desc[car_bank[car]][c].sub
@@ -466,9 +467,9 @@ module tb_amp;
             model_frame(ctx);
           end
           gdm_amp_valid[0] <= 1'b1;
-          gdm_amp_word[0] <= amp_gmx_rd_word;
+          gdm_amp_word[0]  <= amp_gmx_rd_word;
           gdm_amp_valid[1] <= !(ctx == fault_ctx && fault_mode == FAULT_LOSS);
-          gdm_amp_word[1] <= amp_gmx_rd_word;
+          gdm_amp_word[1]  <= amp_gmx_rd_word;
           if (ctx == fault_ctx && fault_mode == FAULT_LCK) begin
             gdm_amp_word[1].data <= lck_word(amp_gmx_rd_word.data, car_k[ctx] == 1);
           end
@@ -644,10 +645,10 @@ module tb_amp;
   // A fault on carrier 0 at port 1 only, optionally with a table switch inside it
   task automatic port1_fault(input fault_e mode, input bit with_switch);
     for (int c = 1; c <= 16; c++) begin
-      resync[2][c] = 1'b1;
+      resync[2][c]   = 1'b1;
       tolerant[2][c] = 1'b1;
     end
-    fault_ctx = 0;
+    fault_ctx  = 0;
     fault_mode = mode;
     run_frames(0, 6);
     for (int c = 0; c < CONTEXTS; c++) begin
@@ -684,8 +685,13 @@ module tb_amp;
       for (int c = 0; c < CONTEXTS; c++) begin
         if (!desc[0][c].sub || !client_on[c] || touched[c]) continue;
         if (cm_reported[p][c] == 0 || cm_reported[p][c] > words_delivered[p][c]) begin
-          fail_check($sformatf("port %0d ctx %0d: %0d words reported, %0d delivered", p, c,
-                               cm_reported[p][c], words_delivered[p][c]));
+          fail_check($sformatf(
+                     "port %0d ctx %0d: %0d words reported, %0d delivered",
+                     p,
+                     c,
+                     cm_reported[p][c],
+                     words_delivered[p][c]
+                     ));
         end
       end
     end
@@ -707,9 +713,9 @@ module tb_amp;
       if (!client_on[c]) continue;
       $write("RESULT ctx %0d: line %0d words, egress %0d and %0d, tap %0d,", c, words_seen[0][c],
              words_seen[1][c], words_seen[2][c], words_seen[3][c]);
-      $display(" errors %0d %0d %0d %0d, tolerated on port 1 %0d, fill max %0d", stream_errors[0][c],
-               stream_errors[1][c], stream_errors[2][c], stream_errors[3][c], tolerated[2][c],
-               fill_max[c]);
+      $display(" errors %0d %0d %0d %0d, tolerated on port 1 %0d, fill max %0d",
+               stream_errors[0][c], stream_errors[1][c], stream_errors[2][c], stream_errors[3][c],
+               tolerated[2][c], fill_max[c]);
       if (words_seen[1][c] == 0 && !touched[c]) fail_check($sformatf("ctx %0d never delivered", c));
       if (fill_max[c] > page_share(c) + 64) begin
         fail_check($sformatf("ctx %0d: fill %0d beyond its pages and pool cap", c, fill_max[c]));
@@ -753,7 +759,8 @@ module tb_amp;
       // A new carrier entry starts in the transmit bank in force
       car_bank[c] = -1;
       car_announce[c] = 0;
-      for (int b = 0; b < 2; b++) desc[b][c] = '{enable: 0, sub: 0, kind: ODU0, parent: 0, slots: 0};
+      for (int b = 0; b < 2; b++)
+      desc[b][c] = '{enable: 0, sub: 0, kind: ODU0, parent: 0, slots: 0};
     end
     desc[0][direct_ctx] = '{enable: 1, sub: 0, kind: ODU0, parent: 0, slots: 0};
     desc[1][direct_ctx] = desc[0][direct_ctx];

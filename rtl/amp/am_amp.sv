@@ -6,17 +6,17 @@ module am_amp
     input logic rst_n,
 
     // TABLES
-    input  logic                                 csr_tbl_wr_valid,
-    input  am_tbl_wr_t                           csr_tbl_wr,
-    input  logic                                 gmx_tx_bank,
-    output logic       [         1:0][CONTEXTS-1:0] amp_carrier,
+    input  logic                           csr_tbl_wr_valid,
+    input  am_tbl_wr_t                     csr_tbl_wr,
+    input  logic                           gmx_tx_bank,
+    output logic       [1:0][CONTEXTS-1:0] amp_carrier,
 
     // MAPPER READS
-    input  logic                         gmx_amp_rd_valid,
-    input  am_amp_rd_t                   gmx_amp_rd,
-    input  logic         [CONTEXTS-1:0]  gmx_amp_idle,
-    output logic                         amp_gmx_rd_valid,
-    output am_ctx_word_t                 amp_gmx_rd_word,
+    input  logic                        gmx_amp_rd_valid,
+    input  am_amp_rd_t                  gmx_amp_rd,
+    input  logic         [CONTEXTS-1:0] gmx_amp_idle,
+    output logic                        amp_gmx_rd_valid,
+    output am_ctx_word_t                amp_gmx_rd_word,
 
     // INGRESS BUFFER
     output logic                                    amp_tbuf_rd_valid,

@@ -137,7 +137,7 @@ module am_amp_dmx
   logic jc_differ;
   car_t x1_car;
 
-  assign st = car_q[x1_entry_q];
+  assign st   = car_q[x1_entry_q];
   assign prev = prev_q[x1_entry_q];
   assign data = x1_q.data;
 
@@ -160,7 +160,7 @@ module am_amp_dmx
 
     // Lane shift back around the four overhead lanes
     if (k == '0) begin
-      oh_lane = data[255:192];
+      oh_lane  = data[255:192];
       prev_new = data[191:0];
     end else if (k < ROW2_WORD) begin
       x1_car.word = {prev[191:0], data[255:192]};
@@ -198,8 +198,8 @@ module am_amp_dmx
         if (rx_mfas == expected_mfas) begin
           st_new.misses = '0;
         end else if (st.misses == MISS_LIMIT - 1'b1) begin
-          st_new.in_mf = 1'b0;
-          st_new.hits = '0;
+          st_new.in_mf  = 1'b0;
+          st_new.hits   = '0;
           st_new.misses = '0;
         end else begin
           st_new.misses = st.misses + 1'b1;
@@ -209,8 +209,8 @@ module am_amp_dmx
         if (rx_mfas == expected_mfas) begin
           st_new.hits = st.hits + 1'b1;
           if (st.hits == MF_HITS - 1'b1) begin
-            st_new.in_mf = 1'b1;
-            st_new.hits = '0;
+            st_new.in_mf  = 1'b1;
+            st_new.hits   = '0;
             st_new.misses = '0;
           end
         end else begin
@@ -221,7 +221,7 @@ module am_amp_dmx
       st_new.jc1 = oh_lane[1:0];
       x1_car.mf_start = (st_new.f == '0);
       if (x1_car.mf_start && st.accepted) begin
-        st_new.bank = st.accepted_bank;
+        st_new.bank   = st.accepted_bank;
         st_new.locked = 1'b1;
       end
     end
@@ -264,8 +264,8 @@ module am_amp_dmx
     end
 
     if (x1_fail_q) begin
-      st_new.in_mf = 1'b0;
-      st_new.hits = '0;
+      st_new.in_mf  = 1'b0;
+      st_new.hits   = '0;
       st_new.misses = '0;
     end
 
@@ -315,10 +315,10 @@ module am_amp_dmx
       end
     end
 
-    assign dmx_status[e].bank = car_q[e].bank;
+    assign dmx_status[e].bank   = car_q[e].bank;
     assign dmx_status[e].locked = car_q[e].locked;
-    assign dmx_status[e].in_mf = car_q[e].in_mf;
-    assign dmx_status[e].fail = car_fail[e] || !car_q[e].in_mf || car_q[e].maint;
+    assign dmx_status[e].in_mf  = car_q[e].in_mf;
+    assign dmx_status[e].fail   = car_fail[e] || !car_q[e].in_mf || car_q[e].maint;
   end
 
   // STAGE X2 SLOT OWNER SEARCH
@@ -334,7 +334,7 @@ module am_amp_dmx
       x2_q <= '0;
       jc_differ_q <= 1'b0;
     end else begin
-      x2_valid_q <= x1_valid_q;
+      x2_valid_q  <= x1_valid_q;
       jc_differ_q <= x1_valid_q && jc_differ;
       if (x1_valid_q) begin
         x2_q <= x1_car;
@@ -471,7 +471,7 @@ module am_amp_dmx
   logic sof;
 
   assign x4_write = x4_valid_q && x4_sub_hit_q;
-  assign pos_new = x4_pos_q + 1'b1;
+  assign pos_new  = x4_pos_q + 1'b1;
 
   always_comb begin
     data_position = x4_sub_hit_q;

@@ -6,20 +6,20 @@ module am_amp_mux
     input logic rst_n,
 
     // TABLES
-    input am_amp_ctx_t [         1:0][ CONTEXTS-1:0] tbl_ctx,
-    input logic        [CONTEXTS-1:0][AMP_CAR_W-1:0] ctx_entry,
-    input logic        [AMP_CARRIERS-1:0][CTX_W-1:0] entry_ctx,
-    input logic        [AMP_CARRIERS-1:0]            entry_used,
-    input logic                                      alloc_valid,
-    input logic        [AMP_CAR_W-1:0]               alloc_entry,
-    input logic                                      gmx_tx_bank,
+    input am_amp_ctx_t [             1:0][ CONTEXTS-1:0] tbl_ctx,
+    input logic        [    CONTEXTS-1:0][AMP_CAR_W-1:0] ctx_entry,
+    input logic        [AMP_CARRIERS-1:0][    CTX_W-1:0] entry_ctx,
+    input logic        [AMP_CARRIERS-1:0]                entry_used,
+    input logic                                          alloc_valid,
+    input logic        [   AMP_CAR_W-1:0]                alloc_entry,
+    input logic                                          gmx_tx_bank,
 
     // MAPPER READS
-    input  logic                                 gmx_amp_rd_valid,
-    input  am_amp_rd_t                           gmx_amp_rd,
-    input  logic         [CONTEXTS-1:0]          gmx_amp_idle,
-    output logic                                 amp_gmx_rd_valid,
-    output am_ctx_word_t                         amp_gmx_rd_word,
+    input  logic                        gmx_amp_rd_valid,
+    input  am_amp_rd_t                  gmx_amp_rd,
+    input  logic         [CONTEXTS-1:0] gmx_amp_idle,
+    output logic                        amp_gmx_rd_valid,
+    output am_ctx_word_t                amp_gmx_rd_word,
 
     // INGRESS BUFFER
     output logic                                    amp_tbuf_rd_valid,
@@ -36,10 +36,10 @@ module am_amp_mux
     input  logic         [WORD_BITS-1:0] looh_amp_tap_data,
 
     // STATUS
-    output logic [AMP_CARRIERS-1:0]      mux_bank,
-    output logic [AMP_CARRIERS-1:0]      mux_announce,
-    output logic [    CONTEXTS-1:0][1:0] mux_jc,
-    output logic                         mux_empty  // a carrier word was taken before it was decided
+    output logic [AMP_CARRIERS-1:0] mux_bank,
+    output logic [AMP_CARRIERS-1:0] mux_announce,
+    output logic [CONTEXTS-1:0][1:0] mux_jc,
+    output logic mux_empty  // a carrier word was taken before it was decided
 );
 
   localparam logic [WORD_W-1:0] LAST_WORD = WORD_W'(ODU_WORDS - 1);
@@ -210,8 +210,7 @@ module am_amp_mux
         : a_car.k[AMP_SLOT_W-1:0];
 
     // Payload word w of frame f sits in carrier slot (477 f + w) mod S, and 477 is 13 mod 16
-    a_car.slot = (a_payload_word + {a_car.f[0], 3'b000} + {a_car.f[1:0], 2'b00} + a_car.f)
-        & a_mask;
+    a_car.slot = (a_payload_word + {a_car.f[0], 3'b000} + {a_car.f[1:0], 2'b00} + a_car.f) & a_mask;
   end
 
   for (genvar e = 0; e < AMP_CARRIERS; e++) begin : g_carrier
@@ -304,7 +303,7 @@ module am_amp_mux
       c_jc_sub = c_jc_sub | (c_jc_hit_q[c] ? CTX_W'(c) : '0);
     end
     c_sub_hit = |c_slot_hit_q;
-    c_jc_any = |c_jc_hit_q;
+    c_jc_any  = |c_jc_hit_q;
   end
 
   // Per sub-tributary state
@@ -343,7 +342,7 @@ module am_amp_mux
   logic [7:0] lo_mfas_op;
   logic found_op;
 
-  assign forward = d_write && (d_sub_q == c_sub);
+  assign forward   = d_write && (d_sub_q == c_sub);
 
   // A multiframe start one stage ahead has not yet marked this carrier's positions stale
   assign d_mf_same = d_valid_q && d_q.carrier && d_q.mf_start && (d_q.ctx == c_q.ctx);
@@ -462,7 +461,7 @@ module am_amp_mux
 
   assign d_entry = d_q.entry;
   assign d_write = d_valid_q && d_sub_hit_q;
-  assign d_push = d_valid_q;
+  assign d_push  = d_valid_q;
 
   // Positions 0 to F-1 are fixed stuff, F is NJO and F+1 is PJO
   always_comb begin
@@ -674,7 +673,7 @@ module am_amp_mux
     logic pop_here;
 
     assign push_here = d_push && (d_q.entry == ENTRY);
-    assign pop_here = pop && head_valid && (pop_entry == ENTRY);
+    assign pop_here  = pop && head_valid && (pop_entry == ENTRY);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -779,7 +778,7 @@ module am_amp_mux
           late_q[k] <= late_q[k-1];
         end
       end
-      issued_valid_q <= {issued_valid_q[FILL_LAG-2:0], pop && head_valid && head.read};
+      issued_valid_q  <= {issued_valid_q[FILL_LAG-2:0], pop && head_valid && head.read};
       issued_sub_q[0] <= head.sub;
       for (int unsigned k = 1; k < FILL_LAG; k++) begin
         issued_sub_q[k] <= issued_sub_q[k-1];
@@ -870,7 +869,7 @@ module am_amp_mux
       s_tap_q <= 1'b0;
     end else begin
       s_q.valid <= r_q.valid;
-      s_tap_q <= r_q.valid && r_tap_q;
+      s_tap_q   <= r_q.valid && r_tap_q;
       if (r_q.valid) begin
         s_q <= r_q;
         s_payload_q <= r_payload_q;

@@ -142,10 +142,10 @@ module am_amp_tbl
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         entry_used[e] <= 1'b0;
-        entry_ctx[e] <= '0;
+        entry_ctx[e]  <= '0;
       end else if (take && (free_entry == ENTRY)) begin
         entry_used[e] <= 1'b1;
-        entry_ctx[e] <= sweep_q;
+        entry_ctx[e]  <= sweep_q;
       end else if (release_entry && (ctx_entry[sweep_q] == ENTRY)) begin
         entry_used[e] <= 1'b0;
       end
@@ -166,8 +166,8 @@ module am_amp_tbl
       full_q <= 1'b0;
       tbl_full_rise <= 1'b0;
     end else begin
-      alloc_valid <= take;
-      alloc_entry <= free_entry;
+      alloc_valid   <= take;
+      alloc_entry   <= free_entry;
       tbl_full_rise <= 1'b0;
       if (sweep_q == LAST_CTX) begin
         starved_seen_q <= 1'b0;

@@ -354,9 +354,9 @@ package am_pkg;
   localparam int unsigned AMP_POS_W = 11;  // sub-tributary position, up to 1907
 
   typedef enum logic [1:0] {
-    JC_NOMINAL  = 2'b00,
+    JC_NOMINAL = 2'b00,
     JC_NJO_DATA = 2'b01,
-    JC_UNUSED   = 2'b10,
+    JC_UNUSED = 2'b10,
     JC_PJO_STUFF = 2'b11
   } am_jc_e;
 

@@ -879,7 +879,8 @@ module am_csr
       region_data[REGION_COUNT] = ctx_snap[read_decode_q.index][read_decode_q.word[1:0]];
     end
     case (read_decode_q.word[1:0])
-      2'd0: region_data[REGION_AMP] = {20'd0, amp_carrier_word(amp_csr_carrier[read_decode_q.index])};
+      2'd0:
+      region_data[REGION_AMP] = {20'd0, amp_carrier_word(amp_csr_carrier[read_decode_q.index])};
       2'd1: region_data[REGION_AMP] = {26'd0, amp_csr_jc[read_decode_q.index]};
       default: region_data[REGION_AMP] = {23'd0, amp_csr_status.full, 3'd0, amp_csr_status.used};
     endcase

@@ -23,8 +23,8 @@ module am_gmx
     input  logic         [CONTEXTS-1:0][FILL_W-1:0] tbuf_gmx_fill,
 
     // AMP CARRIERS
-    input  logic [1:0][CONTEXTS-1:0] amp_gmx_carrier,
-    output logic      [CONTEXTS-1:0] gmx_amp_idle,
+    input  logic [         1:0][CONTEXTS-1:0] amp_gmx_carrier,
+    output logic [CONTEXTS-1:0]               gmx_amp_idle,
 
     // LINE TRANSMIT
     input  logic         [PORTS-1:0] ltx_gmx_pull,
@@ -613,7 +613,7 @@ module am_gmx
         ais_req_q[c] <= (idle_q[c] > csr_gmx_cfg.ais_idle_cycles);
       end
     end
-    assign ctx_ais[c] = (mode_q[c] == MODE_AIS);
+    assign ctx_ais[c]  = (mode_q[c] == MODE_AIS);
     assign ctx_data[c] = (mode_q[c] == MODE_DATA);
   end
 
@@ -647,7 +647,7 @@ module am_gmx
         end
       end
       gmx_tbuf_rd_valid <= s3_q.valid && read;
-      gmx_tbuf_rd_ctx   <= s3_ctx_q;
+      gmx_tbuf_rd_ctx <= s3_ctx_q;
       gmx_amp_rd_carrier <= s3_carrier_q;
     end
   end

@@ -16,12 +16,12 @@ module am_pace
     input logic       gmx_pace_bank,
 
     // RATE INPUTS
-    input logic       [   PORTS-1:0]             gdm_pace_cm_valid,
-    input am_cm_evt_t [   PORTS-1:0]             gdm_pace_cm,
-    input logic       [CONTEXTS-1:0]             sel_pace_port,
-    input logic       [CONTEXTS-1:0]             sf_pace_ctx,
+    input logic       [   PORTS-1:0]               gdm_pace_cm_valid,
+    input am_cm_evt_t [   PORTS-1:0]               gdm_pace_cm,
+    input logic       [CONTEXTS-1:0]               sel_pace_port,
+    input logic       [CONTEXTS-1:0]               sf_pace_ctx,
     input logic       [         1:0][CONTEXTS-1:0] amp_pace_carrier,
-    input logic       [CONTEXTS-1:0][FILL_W-1:0] tbuf_pace_fill,
+    input logic       [CONTEXTS-1:0][  FILL_W-1:0] tbuf_pace_fill,
 
     // EGRESS BUFFER
     output logic                     pace_tbuf_rd_valid,
