@@ -1184,19 +1184,21 @@ am_looh            counters, BIP-8 and BEI x 2 banks, 160 rows of 7 x 32 bits ea
 am_looh            job queues, 6 x 256 jobs                                          6 x 256x256
 =================  ================================================================  =======================
 
-The prepared transmit overhead of am_looh (per context the TTI byte of 7
-levels, BDI and a 5-bit BEI account per level, 7,840 bits) is in flops.
-The transmit tap reads it combinationally in the cycle its word arrives from
-the ingress buffer, the engine and the tap both update the BEI accumulators in
-one cycle, and the buffer read rate leaves no guaranteed free cycle for a
-one-port RAM.
+Everything under 4,096 bits is in flops. The arrays below are larger and are
+in flops too, because their access forbids a one-port RAM:
 
-Everything under 4,096 bits is in flops, and so are two larger groups whose
-access forbids a one-port RAM. The table copies of am_amp (33 bits per context
-and bank, 5,280 bits) are searched by all 80 contexts at once to find the
-owner of a carrier slot. The carrier state of the AMP mux and of each demux
-(three leftover lanes and counters for each of the 20 carrier entries, about
-4,300 bits) and the mux's queues of decided carrier words (8 per entry, about
-4,800 bits) are read and written in every cycle for different carriers. RAMs are reached only through
-``am_ram_sp``, which maps a 256 x 256 or 64 x 256 array to the ASAP7 fakeram
-macro of that size and has a behavioural model for simulation.
+* The prepared transmit overhead of am_looh (per context the TTI byte of 7
+  levels, BDI and a 5-bit BEI account per level, 7,840 bits). The transmit tap
+  reads it combinationally in the cycle its word arrives from the ingress
+  buffer, the engine and the tap both update the BEI accumulators in one cycle,
+  and the buffer read rate leaves no guaranteed free cycle for a one-port RAM.
+* The table copies of am_amp (33 bits per context and bank, 5,280 bits). All 80
+  contexts are searched at once to find the owner of a carrier slot.
+* The carrier state of the AMP mux and of each demux (three leftover lanes and
+  counters for each of the 20 carrier entries, about 4,300 bits) and the mux's
+  queues of decided carrier words (8 per entry, about 4,800 bits). They are read
+  and written in every cycle for different carriers.
+
+RAMs are reached only through ``am_ram_sp``, which maps a 256 x 256 or 64 x 256
+array to the ASAP7 fakeram macro of that size and has a behavioural model for
+simulation.
