@@ -354,9 +354,8 @@ The raw defect of context c on port p is set when any of the following holds:
 * with SNCP set (SNC/P), TSF of the context's TCM level given by TCM (1 to 6)
   on port p. The TCM values 0 and 7 add no term.
 
-The PM and TCM terms come from the LO overhead engine. It is not built yet, so
-these two terms are always clear for now, and only server failure and LO frame
-loss move a selector. A change of SNC_CFG changes the raw defect in the next
+The PM and TCM terms come from the LO overhead engine (``looh_snc_sf``). A
+change of SNC_CFG changes the raw defect in the next
 cycle.
 
 Visits and hold-off
@@ -592,7 +591,8 @@ LO overhead behaviour
 
 These rules hold for every enabled context, seen at the line and egress ports.
 They apply from the first frame start of the context after ENABLE. The
-selected port of a context is the one that EGR_SEL names.
+selected port of a context is the one that its selector chooses (SELECTED in
+SNC_STATUS).
 
 Toward the line, every level in source or both mode has, in each LO frame:
 

@@ -694,8 +694,8 @@ cycle stays idle rather than send a word that is not there.
 * After 200 ODU4 frames of settling, the egress word count of every context
   stays within 2 words of an ideal clock at its true rate.
 
-Monitoring (LO levels not built yet)
-------------------------------------
+Monitoring
+----------
 
 On every tributary and on the ODU4, PM and TCM1 to TCM6 are each set to source,
 sink, both or transparent. A sink level detects BIP-8 errors, BEI, BDI, STAT,
