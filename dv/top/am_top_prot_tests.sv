@@ -412,7 +412,7 @@ package am_top_prot_tests;
       end
     endtask
 
-    function void start_injectors();
+    task start_injectors();
       for (int p = 0; p < PORTS; p++) begin
         injector[p] = new(env, sb, p);
         env.channel[p].delay = am_tb_looh_injector::CHANNEL_DELAY;
@@ -421,7 +421,7 @@ package am_top_prot_tests;
         injector[0].run();
         injector[1].run();
       join_none
-    endfunction
+    endtask
 
     task report_prot();
       int unsigned jumps;
