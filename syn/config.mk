@@ -14,11 +14,8 @@ export SYNTH_ARGS = -noabc
 
 # The whole block is mapped one unit at a time, because ABC does not finish on the
 # flattened block. Units above the platform's minimum keep size stay separate modules.
-# The speed script of ABC took about 25 minutes on am_csr alone, so the whole block uses
-# the area script, which mapped am_csr and am_lrx 2 to 3.5 times faster with more slack.
 ifeq ($(DESIGN_NAME),am_top)
 export SYNTH_HIERARCHICAL = 1
-export ABC_AREA = 1
 endif
 
 # MEMORY MACROS
