@@ -1198,6 +1198,18 @@ in flops too, because their access forbids a one-port RAM:
   counters for each of the 20 carrier entries, about 4,300 bits) and the mux's
   queues of decided carrier words (8 per entry, about 4,800 bits). They are read
   and written in every cycle for different carriers.
+* The per-context state of each am_tbuf (80 x 124 bits, 9,920 bits) and its
+  table copy (2 x 80 x 26 bits, 4,160 bits). The writers, the reader and the
+  table walk each read and write a different context's row in the same cycle.
+* The skew FIFO of each am_ltx (32 x 264 bits, 8,448 bits), which is written
+  by the mapper and read by the line in the same cycle.
+* The context table copies of am_gmx and of each am_gdm (2 x 80 x 48 bits,
+  7,680 bits) and of am_pace (2 x 80 x 47 bits, 7,520 bits). The slot walk reads
+  one entry in every cycle while table writes arrive, and the pacer compares
+  every context's entry in both banks at once when the bank flips.
+* The context table of am_csr (2 x 80 x 74 bits, 11,840 bits). Nothing in its
+  access forbids a one-port RAM, because software reads and writes one entry at
+  a time. It is still in flops and is listed as a known issue.
 
 RAMs are reached only through ``am_ram_sp``, which maps a 256 x 256 or 64 x 256
 array to the ASAP7 fakeram macro of that size and has a behavioural model for
