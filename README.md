@@ -2,19 +2,22 @@
 
 Allemande-MXP is a dual-port OTU4 multiplexing processor in synthesizable
 SystemVerilog. It grooms up to 80 lower-order ODUs (ODU0, ODU1, ODU2, ODU2e, ODU3
-and ODUflex) by GMP into one ODU4, carries it on two OTU4 lines with RS(255,239)
-FEC, and delivers each tributary back out at its own rate. The block runs on one
-450 MHz clock and targets ASAP7.
+and ODUflex) by GMP into one ODU4, with a second AMP stage for ODU1 and ODU2
+inside ODU2 and ODU3 carriers. It carries the ODU4 on two OTU4 lines with
+RS(255,239) FEC, monitors PM and TCM1 to TCM6 on the ODU4 and on every LO ODU,
+selects each tributary from either line, and delivers each tributary back out
+at its own rate. The block runs on one 450 MHz clock and targets ASAP7.
 
 ```
-                 +--------------------------------------------------------------+
- AXI-S ingress ->| tbuf (ingress) -> gmx (GMP, timebase) --+--> ltx0 ------------|-> line 0 tx
-                 |                                         +--> ltx1 ------------|-> line 1 tx
- line 0 rx ----->| lrx0 -> fecd0 -> ohm0 -> gdm0 --+                            |
- line 1 rx ----->| lrx1 -> fecd1 -> ohm1 -> gdm1 --+-> select -> tbuf (egress)  |
-                 |                                             -> pace ---------|-> AXI-S egress
- AXI4-Lite ----->| csr (registers, tables, counters, irq)                       |
-                 +--------------------------------------------------------------+
+                 +------------------------------------------------------------------+
+ AXI-S ingress ->| tbuf (ingress) -> amp mux -> [looh tap] -> gmx --+--> ltx0 ------|-> line 0 tx
+                 |                                                  +--> ltx1 ------|-> line 1 tx
+ line 0 rx ----->| lrx0 -> fecd0 -> ohm0 -> gdm0 -+-> [looh tap] -+                 |
+ line 1 rx ----->| lrx1 -> fecd1 -> ohm1 -> gdm1 -+-> amp demux --+-> tbuf (egress) |
+                 |                                  snc selects --^   -> pace       |
+                 |                                                 -> [looh egress]-|-> AXI-S egress
+ AXI4-Lite ----->| csr (registers, tables, counter RAM, irq)   looh engine (SRAM)   |
+                 +------------------------------------------------------------------+
 ```
 
 The design is specified in `doc/spec.rst`, the ports and registers in
@@ -23,48 +26,59 @@ The design is specified in `doc/spec.rst`, the ports and registers in
 
 ## Features
 
-Built and tested at unit level:
+Every unit is built, wired into `am_top` and tested in its own testbench:
 
 - Frame hunt at any of the 256 bit offsets, OOF/LOF, OOM/LOM and LOS, and the
   frame-synchronous descrambler (`am_lrx`).
 - A 16-way interleaved RS(255,239) decoder with one pipelined key-equation
-  solver, Chien search and Forney correction ahead of a RAM delay line, and the
-  bounded-distance failure rule (`am_fecd`).
+  solver, Chien search and Forney correction ahead of a RAM delay line, the
+  bounded-distance failure rule, and corrections kept with their own row after
+  an index jump (`am_fecd`).
 - FEC strip, SM termination and ODU4 PM and TCM1 to TCM6 monitoring with
-  persistence, server failure and ODU4-AIS, and backward BDI and BEI (`am_ohm`).
+  persistence, IAE and BIAE suppression, server failure and ODU4-AIS, and
+  backward BDI and BEI (`am_ohm`).
 - The line transmitter with its skew FIFO, lane expansion, overhead insertion,
   BIP-8, RS encoder, scrambler and maintenance signals (`am_ltx`).
-- GMP mapping of 80 contexts over 80 slots with Cm from buffer fill, JC with
-  CRC-8, ODU-AIS for a stopped ingress and double-buffered tables switched at a
-  multiframe boundary (`am_gmx`), and the matching demapper with in-band bank
-  tracking and LO frame delineation per port (`am_gdm`).
+- GMP mapping of 80 contexts over 80 slots with Cm from buffer fill (a virtual
+  fill for AMP carriers), JC with CRC-8, ODU-AIS for a stopped ingress and
+  double-buffered tables switched at a multiframe boundary (`am_gmx`), and the
+  matching demapper, which decodes each frame with its own received multiframe
+  index, with in-band bank tracking and LO frame delineation per port
+  (`am_gdm`).
+- The AMP second stage: transmit mux for ODU1 in ODU3, ODU2 in ODU3 and ODU1 in
+  ODU2 with justification from buffer fill, and one demux per port with JC
+  majority vote and carrier bank acceptance (`am_amp`).
 - The shared tributary buffer with rings of 20n words, a capped pool, per-bank
   staging queues with generation numbers, overflow recentering and the
   sub-tributary page split (`am_tbuf`).
 - The egress pacer with a per-context rate loop, a pipelined largest-lag
-  scheduler and AIS for failed contexts (`am_pace`).
-- AXI4-Lite registers, table broadcast, counters with PM snapshot and the
-  interrupt (`am_csr`).
-
-Not built yet: the AMP second stage (`am_amp`), the LO ODU overhead engine
-(`am_looh`) and the protection selectors (`am_snc`). Until `am_snc` exists,
-each context takes its egress copy from the port named in EGR_SEL.
+  scheduler, a restart on every slot change and AIS for failed contexts
+  (`am_pace`).
+- The LO overhead engine: BIP-8, overhead capture and source rewrite taps on
+  the transmit, receive and egress streams, and one time-shared engine with its
+  state, TTI and counters in SRAM (`am_looh`).
+- Protection selectors for 1+1 and SNC/P with G.873.1 priorities without APS,
+  hold-off, WTR, revertive and non-revertive operation, and lockout, forced and
+  manual commands (`am_snc`).
+- AXI4-Lite registers, table broadcast, per-context counters in an SRAM counter
+  bank with a valid bitmap, and the interrupt (`am_csr`).
 
 ## Use
 
 ```
-make lint test elab mutants   # what CI runs (.ci/run installs the Python packages first)
+make ci                       # what CI runs: lint, elab, every test and the mutants in one pool
+make lint test elab mutants   # the same checks one after another
 make test-<name>              # one test, for example test-fecd
 make formal                   # SymbiYosys proofs
 make mutants-equiv            # equivalence proofs of the mutants that no test can see
 make syn-<unit>               # ORFS synthesis and slow-corner timing of one unit
-make synth                    # the same for the whole block
+make synth                    # the same for the whole block (hierarchical)
 ```
 
+`.ci/run` installs the Python packages into `build/venv` and runs `make ci`.
 Tests need Verilator 5.052, slang, Yosys, and the Python packages `reedsolo`
 and `numpy` from PyPI. Tests that fail for a reason listed in
 `dv/known_failures.txt` are reported but do not fail `make test`.
-
 ## Measured results
 
 Figures measured in this tree, each with the make target that produced it.
@@ -73,115 +87,136 @@ Timing figures come from synthesis and OpenSTA at the slow (WC) corner with a
 
 | target (requirement) | measured | make target |
 |---|---|---|
-| FEC: every pattern of up to 8 byte errors is corrected | 2,794 codewords with 0 to 8 errors (269 to 353 per weight, row edges, split beats and parity bytes included), 0 mismatching | `make test-fecd` |
-| FEC: 9 to 16 errors match the reference decoder | 1,446 codewords with 9 to 16 errors plus 266 drawn from a weight-17 codeword, every byte and the uncorrectable count equal to reedsolo's | `make test-fecd` |
-| Frame alignment at every bit offset | all 256 offsets acquired, 167,012 beats descrambled and checked | `make test-lrx` |
+| FEC: every pattern of up to 8 byte errors is corrected | 2,879 codewords with 0 to 8 errors (row edges, split beats and parity bytes included), 0 mismatching | `make test-fecd` |
+| FEC: 9 to 16 errors match the reference decoder | 1,473 codewords with 9 to 16 errors, every byte and the uncorrectable count equal to reedsolo's. After index jumps, 4,842 half-rows decoded and 1,288 passed unchanged, as the bench model predicts | `make test-fecd` |
+| Frame alignment at every bit offset | all 256 offsets acquired and descrambled | `make test-lrx` |
 | Pacing: within 2 words of an ideal clock after 200 frames | ODU0 at +100 and -100 ppm: 0.557 words; one 80-slot ODUflex: 1.404 words; an ODU3 among 49 ODU0: 1.291 words | `make test-pace-ppm`, `test-pace-flex`, `test-pace-odu3` |
-| Cm at both ends of its range in a full ODU4 | Cm = P = 19,080 and Cm = 0 carried and demapped, 152,640 words checked per port | `make test-gmx-cmrange` |
-| One ODU0 end to end through each port | bytes in order and unchanged, Cm 454 to 455, 0 BIP-8 or FEC errors on the clean line, 20 injected bit errors corrected | `make test-top-odu0-p0`, `test-top-odu0-p1` |
-| Transmit stall of 100 us on one port | 0 errors on the other line, 0 ingress overflows, one realignment on the stalled line | `make test-top-tx-stall` |
-| Isolation over 2,000 frames with 80 mixed tributaries | 17 untouched contexts in a mix of 28 on 76 slots at up to +-100 ppm: 0 byte errors and 0 BIP-8 errors over 2,001 ODU4 frames, during 5 adds, 5 removes, 5 re-slots and 5 client stops, and 0 byte errors on the touched contexts too. The mix is not yet 80 tributaries. | `make test-top-isolation` |
-| Protection moves within 3 frames | not measured, am_snc is not built | |
-| Timing at 450 MHz, per unit | every unit synthesized so far has no negative slack (table below) | `make syn-<unit>` |
-| Timing at 450 MHz, whole block | not finished: ABC mapping of the flattened block (about 1.6 million cells) was still running after two hours | `make synth` |
-| Formal: buffer isolation and ordering at 4 contexts, 64-bit word | isolation proved unbounded (k-induction) for the pointer state, isolation of pool pages to depth 10, order and no loss or duplication to depth 9 | `make formal` |
+| Cm at both ends of its range in a full ODU4 | Cm = P = 19,080 and Cm = 0 carried and demapped | `make test-gmx-cmrange`, `test-top-cm-range` |
+| One ODU0 end to end through each port | bytes in order and unchanged, 0 BIP-8 or FEC errors on the clean line | `make test-top-odu0-p0`, `test-top-odu0-p1` |
+| Transmit stall of 100 us on one port | 0 errors on the other line, 0 ingress overflows | `make test-top-tx-stall` |
+| Isolation over 2,000 frames with 80 tributaries | 80 ODU0 on 80 slots over 2,003 frames: 64 untouched contexts with 0 byte errors, 0 BIP-8 errors and 0 counter changes, during 4 adds, 5 removes, 10 re-slots, 5 client stops, 5 AIS rounds and 5 overflow rounds (20 overflows, each counted only on its own context) | `make test-top-isolation-odu0` |
+| Isolation with a mix of every direct type | **not met**: in 22 contexts of ODU0, ODU1, ODU2, ODU2e, ODU3 and ODUflex on 80 slots, an untouched ODU3 loses 634 words and 12 untouched contexts count an egress underflow (known issue) | `make test-top-isolation-mix` |
+| ODU4 overhead through the loop | 940 injected bit errors over 150 frames: for SM, PM and every TCM the BIP-8 count, the BEI sent back and the far-end BEI counter equal the model's; AIS, OCI, LCK, LTC, IAE and TIM declared and cleared after their persistence; BDI returned on the same port | `make test-top-ohm` |
+| Protection moves within 3 frames of the defect | port failure moving all 80 contexts (fibre cut and random data): 83 cycles (0.158 ODU4 frames) from the port failure to the last selector move; at most 0.86 frames from the cut to the status read back over AXI4-Lite; PM (1+1) 73 cycles and TCM (SNC/P) 68 cycles in the unit bench | `make test-top-protection`, `test-top-prot-switch`, `test-snc-timing` |
+| Hold-off and WTR | WTR of 30 frames reverts after 30.150 frames, hold-off of 40 frames expires after 39.448 frames, a defect inside hold-off does not switch | `make test-top-protection`, `test-top-prot-holdoff`, `test-top-prot-wtr` |
+| LO overhead engine | exact BIP-8 and BEI counts per level and port, every defect declared and cleared with its consequent action, counters zero from random RAM, 80 aligned contexts served every frame with a largest queue fill of 80 of 256 (unit bench only, see known issues) | `make test-looh-clean`, `-errors`, `-defects`, `-r10`, `-r12` |
+| AMP | 16 ODU1 in an ODU3 at +-100 ppm and 4 ODU1 in an ODU2, an ODU2 and 12 ODU1 in an ODU3, remove, re-slot and add inside a busy carrier: 0 errors on the other sub-tributaries (unit bench); carrier Cm held at 14,712 to 14,713 | `make test-amp-*`, `test-gmx-carrier` |
+| Counters from random RAM contents | every per-context counter reads zero after power-up and after a reset in traffic, with all 256 RAM words non-zero at power-up | `make test-csr` |
+| Timing at 450 MHz, per unit | see the table below | `make syn-<unit>` |
+| Timing at 450 MHz, whole block | **not finished**: the hierarchical run was killed for lack of memory after 84 minutes, with ABC done on 4 of 126 modules | `make synth` |
+| Formal: buffer isolation and ordering at 4 contexts, 64-bit word | isolation proved unbounded (k-induction) for the pointer state, isolation of pool pages to depth 10, order and no loss or duplication to depth 9, an ingress staging queue never above 4 entries (abc pdr) | `make formal` |
 | Formal: table-switch atomicity | not closed within the time limit, so the target fails | `make formal` |
-| Mutants | 30 drawn: 23 killed by the test named in `dv/mutants.tsv`, 4 proved equivalent with eqy (`make mutants-equiv`), 2 waived, 1 survivor (M26) | `make mutants` |
+| Mutants | MUTANT_SUMMARY | `make mutants` |
+| CI run time | CI_TIME | `.ci/run` |
 
-Slow-corner timing of each unit after synthesis (`make syn-<unit>`), with
-input and output delays from `syn/constraint.sdc`:
+Slow-corner timing after synthesis (`make syn-<unit>`), with input and output
+delays from `syn/constraint.sdc`. The first nine rows were measured on the
+tree before the defect fixes, the counter RAM and the AMP carrier paths, and
+have not been rerun since. am_amp, am_looh and am_snc have not been
+synthesized.
 
-| unit | worst slack (ps) | register to register (ps) | cells | flops | macros |
-|---|---|---|---|---|---|
-| am_lrx | 846 | 1,347 | 18,737 | 2,323 | 0 |
-| am_fecd | 1,203 | 1,288 | 184,814 | 20,311 | 4 |
-| am_ohm | 622 | 1,471 | 24,150 | 4,096 | 0 |
-| am_ltx | 949 | 1,380 | 113,211 | 19,423 | 0 |
-| am_gmx | 955 | 1,128 | 122,700 | 21,370 | 0 |
-| am_gdm | 1,102 | 1,102 | 85,921 | 15,447 | 0 |
-| am_tbuf | 706 | 706 | 301,585 | 36,195 | 8 |
-| am_pace | 614 | 614 | 151,217 | 22,355 | 0 |
-| am_csr | 1,183 | 1,183 | 241,750 | 37,923 | 0 |
+| build | worst slack (ps) | register to register (ps) | cells | flops | macros | make target |
+|---|---|---|---|---|---|---|
+| am_lrx | 846 | 1,347 | 18,737 | 2,323 | 0 | `make syn-lrx` |
+| am_fecd | 1,203 | 1,288 | 184,814 | 20,311 | 4 | `make syn-fecd` |
+| am_ohm | 622 | 1,471 | 24,150 | 4,096 | 0 | `make syn-ohm` |
+| am_ltx | 949 | 1,380 | 113,211 | 19,423 | 0 | `make syn-ltx` |
+| am_gmx | 955 | 1,128 | 122,700 | 21,370 | 0 | `make syn-gmx` |
+| am_gdm | 1,102 | 1,102 | 85,921 | 15,447 | 0 | `make syn-gdm` |
+| am_tbuf (ingress) | 706 | 706 | 301,585 | 36,195 | 8 | `make syn-tbuf` |
+| am_pace | 614 | 614 | 151,217 | 22,355 | 0 | `make syn-pace` |
+| am_csr (counters in flops) | 1,183 | 1,183 | 241,750 | 37,923 | 0 | `make syn-csr` |
+| am_csr (four context counters in RAM) | 847 | not reported | 143,283 | 20,620 | 1 | `make syn-csr` |
+| am_tbuf (egress) | 83 | 619 | 372,408 | 39,718 | 8 | `make syn-tbuf-egress` |
+
+The egress buffer's worst path is its read ready, from the pacer's context
+number to `tbuf_dst_rd_ready`, with 83 ps left inside the 0.3-period input and
+output budgets. The pacer's half of that loop is covered only by its own unit
+budget, so the loop across both units is not confirmed.
 
 ## Known issues
 
-Each line is a missed target, a failing test, a feature not yet built or a
+Each line is a missed target, a failing test, a feature not finished or a
 weakness found by a test, a probe or by reading. Failing tests are listed with
 their reason in `dv/known_failures.txt`, and `make test` reports them without
 failing.
 
-Features not built:
+Isolation and data faults found by the top-level tests:
 
-- The AMP second stage (`am_amp`), so no ODU1 or ODU2 can be carried inside a
-  carrier. The buffer's sub-tributary page split is built and tested alone.
-- The LO ODU overhead engine (`am_looh`). LO PM and TCM levels are not
-  monitored or sourced, LO overhead passes unchanged, and there are no
-  per-tributary BIP-8 or BEI counters.
-- The protection selectors (`am_snc`). Selection moving within 3 frames of a
-  defect is not measured.
-- The coverage target (`make coverage`) and the layout target (`make pnr`).
+- `test-top-isolation-mix` fails, so the isolation target is not met for a mix
+  of types. An untouched ODU3 fills its egress buffer to its cap (20n+64 words)
+  and loses 634 words about 59 frames after a switch request, twelve untouched
+  contexts count one egress underflow in the same window, and a re-added ODU2e
+  repeats 160 words. Both lines carry the words correctly, so the fault is on
+  the receive side (egress buffer or pacer). The cause is not found.
+- `test-top-prot-both` and `test-top-failures` (seed 11) fail: after both ports
+  fail and recover, a context back on working gets an all-zero word in place of
+  every 19th or 20th word. The lines are clean, so the demapper's GMP phase or
+  the egress buffer after recovery is suspected. The cause is not found.
+- `test-top-facing` fails: after the far chip is reset, the near chip delivers
+  about 11,400 words of the far chip's contexts that were never written, for
+  about 170 frames. The test was tightened after this run and has not been run
+  again. The management rules for a reset chip also clash ("load both banks
+  after reset" against "never rewrite a bank that a port uses").
+- Egress frame-start flags after a protection switch were wrong on 5 words in
+  `test-top-prot-commands` and `test-top-prot-switch`, which count them but do
+  not fail on them.
 
-Failing tests and unmet targets:
+Features not finished:
 
-- The isolation target asks for 80 mixed tributaries. `test-top-isolation`
-  runs 28 contexts on 76 slots (direct GMP tributaries only, since AMP is not
-  built), so the target is met only for that mix.
-- Mutant M26 (`am_tbuf`, one extra pass of a loop over the writers past the end
-  of the array) survives. No test sees it and its equivalence proof did not
-  finish. M21 and M30 are waived with the reasons given in `dv/mutants.tsv`.
+- The AMP transmit and receive inner taps of the LO overhead engine are built as
+  interfaces but not connected, so PM and TCM of AMP sub-tributaries are not
+  monitored or sourced.
+- No top-level test carries an AMP carrier. The carrier cases of the design
+  review (R4 at the top level, R6 on a carrier) and the corner case of one of
+  sixteen ODU1 inside an ODU3 going to AIS are covered only by the AMP unit
+  bench or not at all. The AMP register window is read by no test. During the
+  first carrier frame in LCK, OCI or AIS on one port, up to about 358 damaged
+  sub-tributary words can reach that port's egress buffer before row 4 is seen.
+- The LO overhead top-level tests (`test-top-looh-*`, `test-top-prot-defect`)
+  have not passed: they stopped at the watchdog or were not run to completion
+  when written, and their line error injector was changed since. PM and TCM
+  selector moves are therefore measured in the unit bench only.
+- The coverage target (`make coverage`) and the layout target (`make pnr`)
+  are not built.
+
+Unmet targets and open checks:
+
+- `make synth` did not finish in two attempts: ABC on the flattened block ran
+  over two hours and was stopped, and the hierarchical run was killed for lack
+  of memory after 84 minutes with 4 of 126 modules mapped. The unit figures above
+  are the only timing, most of them from before this tree's changes, and
+  am_amp, am_looh and am_snc have never been synthesized. The combinational
+  transmit tap of am_looh in front of am_gmx, the AMP mux output into am_gmx and
+  the AMP slot-owner search are paths to watch.
+- The read-ready loop between am_pace and the egress am_tbuf has 83 ps of slack
+  in the buffer's half alone and is not timed across both units.
 - `make formal`: the table-switch proof on `am_gmx` (`gmx_switch`) does not
-  close within its time limit, so the target fails. The buffer proofs pass.
-  The bank tracking of `am_gdm` has no proof.
-- `make synth` (the whole block at full size) did not finish. The units are timed one by one with `make syn-<unit>`. No layout (`make pnr`) has been run.
+  close within its time limit, so the target fails. The bank tracking of
+  `am_gdm` and the SRAM counter bank have no proof.
+- Mutants M26, M40 and M43 survive (no test sees them and no equivalence proof
+  finished). M21 and M30 are waived with the reasons given in
+  `dv/mutants.tsv`.
+- The egress staging queue depth of 4 is asserted in every egress test but not
+  derived. A bank flip before the egress buffer's table walk ends is applied
+  when the walk ends, which the register rules prevent inside one block.
+- The context table of `am_csr` (11,840 bits) is in flops although a one-port
+  RAM would serve it.
+- `.ci/run` takes longer than the ten-minute aim (figure above).
 
 Weaknesses:
 
-- Top-level tests use direct GMP tributaries only, and a touched context may
-  jump forward and miss frame-start flags for up to about seven LO frames after
-  a recenter, because LO delineation hunts again only after 5 misses.
-- The two-chip test with one end reset (management rule for both banks) is not
-  written.
-- The ODU4 PM and TCM source levels, injected BIP-8 and BEI counts and defect
-  persistence are tested in the unit testbenches of `am_ltx` and `am_ohm`, not
-  yet through the top level.
-- A client that holds back more words than half its reservation (an ingress
-  gap of 1,500 cycles for an ODU0) empties its ingress buffer, and the mapper
-  fills the hole with all-ones words inside the LO frame until the idle timeout
-  turns the context to ODU-AIS.
-- `am_ohm` does not let IAE suppress BIP-8 counting or BIAE suppress BEI
-  counting, detects IAE on the TCM levels only, and does not raise server
-  failure on TIM.
-- `am_gdm` predicts the multiframe index, so a frame received just as the
-  index realigns is decoded with the wrong slots.
-- `am_tbuf`: the ingress stall bound and the staging queue depth of 4 are not
-  derived or proved. A bank flip that comes before the table walk ends (about
-  400 cycles after the last table write) flushes a moved context late.
-- `am_fecd`: after an index jump, a row that ends while the solver is busy is
-  passed with the corrections of an older row.
+- A touched context may jump forward and miss frame-start flags for up to
+  about seven LO frames after a recenter, because LO delineation hunts again
+  only after 5 misses.
+- A client that holds back more words than half its reservation empties its
+  ingress buffer, and the mapper fills the hole with all-ones words inside the
+  LO frame until the idle timeout turns the context to ODU-AIS.
 - `am_pace`: the comparison with the NumPy model would not notice a fill gain
   off by a factor of 8, because both hold the fill at target.
-- `am_lrx`: the first three output beats after reset carry index 0 with every
-  alignment flag set.
-- `am_pace` restarts a context when its first slot or slot count changes, but
-  not when a multi-slot context keeps both and changes its other slots. The
-  egress buffer then empties the context and the pacer can read an empty
-  context, which sends an all-zero word. The 6-cycle hold after a bank flip
-  assumes the buffer has finished its table walk by then.
-- Data cut short by a switch to ODU-AIS costs about 5 LO frames of missing
-  frame-start flags before the demapper hunts again.
-- The egress build of `am_tbuf` (two writers, read ready from the bank state)
-  has not been timed. `make syn-tbuf` times the ingress build only, and the
-  read-ready loop from `am_pace` through `am_tbuf` and back has about 850 ps
-  for the buffer's part, which only a whole-block run can confirm.
-- Every timing figure is before placement. `am_pace` and `am_tbuf` have the
-  least margin, about 610 to 710 ps.
-- The counters of `am_csr` are flops (38,000 flops, 242,000 cells), not SRAM
-  banks behind a valid bitmap as planned.
-- The whole block is about 1.6 million cells before placement (sum of the unit
-  syntheses), far beyond a single layout run here.
-- `.ci/run` (lint, test, elab and the mutants) took 27 minutes on an 8-core
-  machine, against an aim of ten.
-
+- One FEC index jump can cost at most one whole row of correction.
+- `am_amp_mux.sv` and `am_amp_dmx.sv` are longer than the team's split size for
+  one module file.
 
 ## Layout
 
