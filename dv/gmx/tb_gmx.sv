@@ -1060,6 +1060,36 @@ module tb_gmx;
     for (int c = 0; c <= 3; c++) check_running(c);
   endtask
 
+  // Port 0 loses its line from frame 5 of one multiframe to frame 25 of the next, with no valid
+  // words in between, so no scan runs over the JC read before the loss. The first scan after
+  // lock-up must not take that JC as the Cm of the next multiframe. The client rate steps up
+  // during the outage so that the Cm of the two multiframes differ.
+  task automatic run_gdm_recover();
+    int flex[$];
+    for (int s = 1; s <= 20; s++) flex.push_back(s);
+    map_context(0, 33, flex, 9062.0);
+    map_context(0, 2, '{40}, 454.0);
+    set_rate(33, ppm(9062.0, -91.0));
+    set_rate(2, ppm(454.0, 100.0));
+    wait_multiframes(4);
+    check_running(33);
+    check_running(2);
+
+    @(posedge clk iff (gmx_ltx_valid && gmx_ltx_word.index == ODU_ROW_WORD[3]
+        && line_frame_mf == 4));
+    sf_force[0] = 1'b1;
+    drop_left[0] = 100;
+    set_rate(33, 9070.0);
+    @(posedge clk iff (drop_left[0] == 0 && !dropping[0]));
+    sf_force[0] = 1'b0;
+
+    wait_multiframes(4);
+    $display("RESULT port 0 back in multiframe %0d, Cm reports checked %0d",
+             gdm_csr_status[0].mf_index, cm_report_checks);
+    check_running(33);
+    check_running(2);
+  endtask
+
   initial begin
     csr_gmx_cfg = '0;
     csr_gmx_cfg.ais_idle_cycles = 16'd2000;
@@ -1101,6 +1131,7 @@ module tb_gmx;
       "gdm_reset": run_gdm_reset();
       "bank_ais": run_bank_ais();
       "gdm_realign": run_gdm_realign();
+      "gdm_recover": run_gdm_recover();
       "carrier": run_carrier();
       default: $fatal(1, "unknown test %s", test_name);
     endcase

@@ -1,11 +1,11 @@
 TESTS += test-gmx-mixed test-gmx-flex80 test-gmx-cmrange test-gdm-bank
-TESTS += test-gdm-reset test-gdm-bank-ais test-gdm-realign test-gmx-carrier
+TESTS += test-gdm-reset test-gdm-bank-ais test-gdm-realign test-gmx-carrier test-gdm-recover
 SIM_BUILDS += sim-gmx
 
 GMX_SIM := tb_gmx -f dv/gmx/tb_gmx.f
 
 .PHONY: sim-gmx test-gmx-mixed test-gmx-flex80 test-gmx-cmrange test-gdm-bank test-gdm-reset test-gdm-bank-ais
-.PHONY: test-gdm-realign test-gmx-carrier
+.PHONY: test-gdm-realign test-gmx-carrier test-gdm-recover
 sim-gmx:
 	@VSIM_BUILD_ONLY=1 scripts/vsim sim-gmx $(GMX_SIM)
 
@@ -25,3 +25,5 @@ test-gdm-realign: sim-gmx
 	@scripts/vsim gdm-realign $(GMX_SIM) -- +test=gdm_realign
 test-gmx-carrier: sim-gmx
 	@scripts/vsim gmx-carrier $(GMX_SIM) -- +test=carrier
+test-gdm-recover: sim-gmx
+	@scripts/vsim gdm-recover $(GMX_SIM) -- +test=gdm_recover
