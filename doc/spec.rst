@@ -651,7 +651,9 @@ Mapper and demapper details:
   79, once the next bank is settled, so the Cm reports to the pacer come as a
   burst at each multiframe end, at most one per cycle.
 * A recovered port delivers again from a multiframe start, once its bank is
-  confirmed and the context has a fresh Cm.
+  confirmed and the context has a fresh Cm. A fresh Cm is one whose JC was read
+  after the failure ended. A failure empties the JC store, because a line that
+  stops gets no scan at the end of its multiframe.
 * The multiframe byte comes late in its frame (word 358), so the demapper holds
   the payload in a delay line of 359 words and decodes every frame with its own
   received index. When the byte cannot be trusted (a failed frame, ODU4 AIS, OCI

@@ -263,6 +263,8 @@ module am_gdm
   logic scan_active_q;
   logic [MF_W-1:0] scan_frame_q;
 
+  // A line that stops during a failure gets no scan, so its JC would reach the first scan after
+  // recovery as the Cm of a later multiframe. A failure empties the store instead.
   for (genvar f = 0; f < MF_FRAMES; f++) begin : g_jc
     localparam logic [MF_W-1:0] FRAME = MF_W'(f);
 
@@ -273,7 +275,7 @@ module am_gdm
       end else if (at_mf_byte && (frame_index == FRAME)) begin
         jc_store_q[f] <= {jc1_q, jc2_q, jc3_q};
         jc_store_valid_q[f] <= frame_good;
-      end else if (scan_active_q && (scan_frame_q == FRAME)) begin
+      end else if (fail || (scan_active_q && (scan_frame_q == FRAME))) begin
         jc_store_valid_q[f] <= 1'b0;
       end
     end
