@@ -651,9 +651,11 @@ Mapper and demapper details:
   79, once the next bank is settled, so the Cm reports to the pacer come as a
   burst at each multiframe end, at most one per cycle.
 * A recovered port delivers again from a multiframe start, once its bank is
-  confirmed and the context has a fresh Cm. A fresh Cm is one whose JC was read
-  after the failure ended. A failure empties the JC store, because a line that
-  stops gets no scan at the end of its multiframe.
+  confirmed and the context has a fresh Cm, read from a JC of the multiframe
+  before it. A line that stops gets no JC scan for the multiframes it loses, so
+  the JC store is emptied when a failure has lasted 37,762 cycles (79 frames of
+  478 words) or when the port comes back with a lower multiframe index. A
+  shorter failure keeps the JC read earlier in its own multiframe.
 * The multiframe byte comes late in its frame (word 358), so the demapper holds
   the payload in a delay line of 359 words and decodes every frame with its own
   received index. When the byte cannot be trusted (a failed frame, ODU4 AIS, OCI

@@ -41,6 +41,7 @@ module am_gdm
   localparam logic [MF_W-1:0] LAST_MF = MF_W'(MF_FRAMES - 1);
   localparam logic [SLOT_W-1:0] LAST_SLOT = SLOT_W'(SLOTS - 1);
   localparam logic [1:0] AGREE_FRAMES = 2'd3;
+  localparam logic [15:0] STALE_JC_CYCLES = 16'((MF_FRAMES - 1) * ODU_WORDS);  // 79 frames
 
   // Slot of payload word 0 in each frame of the multiframe, (477 f) mod 80
   function automatic logic [MF_FRAMES-1:0][SLOT_W-1:0] frame_slot_table();
@@ -263,8 +264,24 @@ module am_gdm
   logic scan_active_q;
   logic [MF_W-1:0] scan_frame_q;
 
-  // A line that stops during a failure gets no scan, so its JC would reach the first scan after
-  // recovery as the Cm of a later multiframe. A failure empties the store instead.
+  logic [15:0] fail_cycles_q;
+  logic jc_flush;
+
+  // A line that stops for a multiframe, or comes back with a lower index, gets no scan for the
+  // frames it lost, so their JC would reach the next scan as the Cm of a later multiframe. The
+  // store is emptied instead. A shorter failure keeps the JC of its own multiframe.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fail_cycles_q <= '0;
+    end else if (!fail) begin
+      fail_cycles_q <= '0;
+    end else if (fail_cycles_q != STALE_JC_CYCLES) begin
+      fail_cycles_q <= fail_cycles_q + 1'b1;
+    end
+  end
+
+  assign jc_flush = (fail_cycles_q == STALE_JC_CYCLES) || (realign && (rx_index < mf_q));
+
   for (genvar f = 0; f < MF_FRAMES; f++) begin : g_jc
     localparam logic [MF_W-1:0] FRAME = MF_W'(f);
 
@@ -275,7 +292,7 @@ module am_gdm
       end else if (at_mf_byte && (frame_index == FRAME)) begin
         jc_store_q[f] <= {jc1_q, jc2_q, jc3_q};
         jc_store_valid_q[f] <= frame_good;
-      end else if (fail || (scan_active_q && (scan_frame_q == FRAME))) begin
+      end else if (jc_flush || (scan_active_q && (scan_frame_q == FRAME))) begin
         jc_store_valid_q[f] <= 1'b0;
       end
     end
