@@ -46,7 +46,8 @@ def scenario(name, rng):
     """Contexts, frames, settling frames and disturbances of one test case."""
     ctxs = []
     opts = {"frames": 450, "settle": 200, "refuse": 0.03, "drop": 0.02,
-            "stalls": [], "sf": [], "reset": None, "reslot": [], "measure": True}
+            "stalls": [], "sf": [], "reset": None, "reslot": [], "measure": True,
+            "burst": False, "skip": 0.0}
     if name == "ppm":
         ctxs.append(Context(0, "odu0", 0, 1, 454.00, +100, 0))
         ctxs.append(Context(1, "odu0", 40, 1, 454.00, -100, 1))
@@ -57,6 +58,14 @@ def scenario(name, rng):
         for i in range(49):
             ctxs.append(Context(1 + i, "odu0", 31 + i, 1, 454.00,
                                 rng.uniform(-100, 100), rng.randrange(2)))
+    elif name == "burst":
+        # Cm of every context comes in one burst per multiframe, one per cycle on each port,
+        # as the demapper reports them, and a few Cm are missing to change the burst
+        ctxs.append(Context(0, "odu3", 0, 31, NOMINAL["odu3"], -39, 1))
+        for i in range(19):
+            ctxs.append(Context(1 + i, "odu0", 31 + i, 1, 454.00,
+                                rng.uniform(-100, 100), rng.randrange(2)))
+        opts.update(frames=1200, settle=200, burst=True, skip=0.05)
     elif name == "stress":
         kinds = ["odu0", "odu1", "odu2", "odu0", "odu1", "odu0", "odu2", "odu0"]
         slot = 0
@@ -106,10 +115,26 @@ def arrivals(c, frames):
 def write_stimulus(path, ctxs, opts, rng):
     cycles = int(opts["frames"] * FRAME_CYCLES)
     lines = []
+    # A table switch reorders the burst, here at every multiframe
+    mfs = int(math.ceil(opts["frames"] / 80)) + 1
+    rank = []
+    for _ in range(mfs):
+        order = [c.ctx for c in ctxs]
+        if opts["burst"]:
+            rng.shuffle(order)
+        rank.append({ctx: k for k, ctx in enumerate(order)})
     for c in ctxs:
         events, words = arrivals(c, opts["frames"])
         for at, port, ctx, cm in events:
-            if at < cycles:
+            if opts["burst"]:
+                mf = int(at // MF_CYCLES)
+                at = int(mf * MF_CYCLES + 80 * FRAME_CYCLES + 100 + rank[mf][ctx])
+                if rng.random() < opts["skip"]:
+                    continue
+                if at < cycles:
+                    lines.append((at, 0, "C %d %d %d" % (port, ctx, cm)))
+                    lines.append((at, 0, "C %d %d %d" % (1 - port, ctx, (cm + 777) % 65536)))
+            elif at < cycles:
                 lines.append((at, 0, "C %d %d %d" % (port, ctx, cm)))
                 # The copy on the other port must be ignored
                 lines.append((at + 7, 0, "C %d %d %d" % (1 - port, ctx, (cm + 777) % 65536)))
