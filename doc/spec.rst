@@ -682,6 +682,12 @@ cycle stays idle rather than send a word that is not there.
   count, first slot or nominal Cm) or when the egress buffer reports it as
   moved, which covers a change of any of its slots. It also restarts when its
   selected port changes. The egress buffer flushes it in each case.
+* The Cm reports of a port come as a burst of one per cycle, and the rate
+  engine takes one every 35 cycles. Each context therefore holds its latest Cm
+  and its arrival time until the engine takes them, and no report is lost.
+* The multiframe period is one estimate shared by every context. The first Cm
+  after a context restarts only sets its arrival time, because the spacing
+  across the restart is not a period and could move the estimate for all.
 * No context leaves the wait for its target fill until the egress buffer
   reports the bank in force as applied, and not in the 6 cycles after a flip, a
   port change or that report, because a flush takes that long to reach the

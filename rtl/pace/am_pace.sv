@@ -151,26 +151,39 @@ module am_pace
   assign settled = (settle_q == '0) && (tbuf_pace_bank == bank_q);
 
   // CM CAPTURE
+  // The demapper reports Cm as a burst of one per cycle at each multiframe end, far faster than
+  // the rate engine takes jobs, so every context keeps its own last Cm and arrival time until the
+  // engine takes it.
   logic [TIME_W-1:0] time_q;
-  logic [PORTS-1:0] hold_valid_q;
-  am_cm_evt_t [PORTS-1:0] hold_q;
-  logic [PORTS-1:0][TIME_W-1:0] hold_time_q;
+  logic [CONTEXTS-1:0] cm_pending_q;
+  logic [CONTEXTS-1:0][CM_W-1:0] cm_value_q;
+  logic [CONTEXTS-1:0][TIME_W-1:0] cm_time_q;
+  logic [CONTEXTS-1:0] cm_restart_q;
   logic [CONTEXTS-1:0] nominal_pending_q;
   logic job_valid;
   logic job_ready;
   logic [CTX_W-1:0] job_ctx;
   logic [CMQ_W-1:0] job_cm;
   logic job_measure;
+  logic job_restart;
   logic [TIME_W-1:0] job_time;
-  logic [PORTS-1:0] job_take;
+  logic cm_take;
+  logic [CTX_W-1:0] cm_ctx;
+  logic cm_found;
   logic nominal_take;
   logic [CTX_W-1:0] nominal_ctx;
   logic nominal_found;
 
   always_comb begin
+    cm_found = 1'b0;
+    cm_ctx = '0;
     nominal_found = 1'b0;
-    nominal_ctx   = '0;
+    nominal_ctx = '0;
     for (int c = CONTEXTS - 1; c >= 0; c--) begin
+      if (cm_pending_q[c]) begin
+        cm_found = 1'b1;
+        cm_ctx   = c[CTX_W-1:0];
+      end
       if (nominal_pending_q[c]) begin
         nominal_found = 1'b1;
         nominal_ctx   = c[CTX_W-1:0];
@@ -178,25 +191,22 @@ module am_pace
     end
   end
 
-  // Port 0 first, then port 1, then nominal rates
+  // Received Cm first, then nominal rates
   always_comb begin
-    job_take = '0;
+    cm_take = 1'b0;
     nominal_take = 1'b0;
     job_valid = 1'b1;
     job_measure = 1'b1;
-    job_ctx = hold_q[0].ctx;
-    job_cm = {hold_q[0].cm, CM_FRAC_W'(0)};
-    job_time = hold_time_q[0];
-    if (hold_valid_q[0]) begin
-      job_take[0] = job_ready;
-    end else if (hold_valid_q[1]) begin
-      job_take[1] = job_ready;
-      job_ctx = hold_q[1].ctx;
-      job_cm = {hold_q[1].cm, CM_FRAC_W'(0)};
-      job_time = hold_time_q[1];
+    job_restart = cm_restart_q[cm_ctx];
+    job_ctx = cm_ctx;
+    job_cm = {cm_value_q[cm_ctx], CM_FRAC_W'(0)};
+    job_time = cm_time_q[cm_ctx];
+    if (cm_found) begin
+      cm_take = job_ready;
     end else begin
       job_valid = nominal_found;
       job_measure = 1'b0;
+      job_restart = 1'b0;
       nominal_take = nominal_found && job_ready;
       job_ctx = nominal_ctx;
       job_cm = cfg[nominal_ctx].cm_nominal;
@@ -207,23 +217,31 @@ module am_pace
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       time_q <= '0;
-      hold_valid_q <= '0;
-      hold_q <= '0;
-      hold_time_q <= '0;
+      cm_pending_q <= '0;
+      cm_value_q <= '0;
+      cm_time_q <= '0;
+      cm_restart_q <= '0;
       nominal_pending_q <= '0;
     end else begin
       time_q <= time_q + 1'b1;
+      if (cm_take) begin
+        cm_pending_q[cm_ctx] <= 1'b0;
+        cm_restart_q[cm_ctx] <= 1'b0;
+      end
       for (int unsigned p = 0; p < PORTS; p++) begin
         if (gdm_pace_cm_valid[p] && gdm_pace_cm[p].ctx < CTX_W'(CONTEXTS)
             && sel_pace_port[gdm_pace_cm[p].ctx] == 1'(p)) begin
-          hold_valid_q[p] <= 1'b1;
-          hold_q[p] <= gdm_pace_cm[p];
-          hold_time_q[p] <= time_q;
-        end else if (job_take[p]) begin
-          hold_valid_q[p] <= 1'b0;
+          cm_pending_q[gdm_pace_cm[p].ctx] <= 1'b1;
+          cm_value_q[gdm_pace_cm[p].ctx] <= gdm_pace_cm[p].cm;
+          cm_time_q[gdm_pace_cm[p].ctx] <= time_q;
         end
       end
+      // The Cm spacing of a context across its own restart would upset the shared period
+      // estimate, so its next Cm only restarts its arrival time.
       for (int unsigned c = 0; c < CONTEXTS; c++) begin
+        if (reconfig[c] || sel_change[c]) begin
+          cm_restart_q[c] <= 1'b1;
+        end
         if (reconfig[c] && table_q[gmx_pace_bank][c].enable) begin
           nominal_pending_q[c] <= 1'b1;
         end else if (nominal_take && nominal_ctx == CTX_W'(c)) begin
@@ -250,6 +268,7 @@ module am_pace
       .job_ctx    (job_ctx),
       .job_cm     (job_cm),
       .job_measure(job_measure),
+      .job_restart(job_restart),
       .job_time   (job_time),
       .rate_valid (rate_valid),
       .rate_ctx   (rate_ctx),

@@ -16,6 +16,7 @@ module am_pace_rate
     input  logic [ CTX_W-1:0] job_ctx,
     input  logic [ CMQ_W-1:0] job_cm,       // UQ16.16 words per multiframe
     input  logic              job_measure,  // Cm arrival, times the multiframe
+    input  logic              job_restart,  // first Cm since a restart, time kept only
     input  logic [TIME_W-1:0] job_time,
 
     // RESULTS
@@ -153,7 +154,7 @@ module am_pace_rate
             engine_q <= ENGINE_PERIOD;
             ctx_q <= job_ctx;
             cm_q <= job_cm;
-            measure_q <= job_measure && time_valid_q[job_ctx];
+            measure_q <= job_measure && !job_restart && time_valid_q[job_ctx];
             delta_q <= job_time - last_time_q[job_ctx];
             if (job_measure) begin
               last_time_q[job_ctx]  <= job_time;
