@@ -96,9 +96,9 @@ Timing figures come from synthesis and OpenSTA at the slow (WC) corner with a
 | Transmit stall of 100 us on one port | 0 errors on the other line, 0 ingress overflows | `make test-top-tx-stall` |
 | Isolation over 2,000 frames with 80 tributaries | 80 ODU0 on 80 slots over 2,003 frames: 64 untouched contexts with 0 byte errors, 0 BIP-8 errors and 0 counter changes, during 4 adds, 5 removes, 10 re-slots, 5 client stops, 5 AIS rounds and 5 overflow rounds (20 overflows, each counted only on its own context) | `make test-top-isolation-odu0` |
 | Isolation with a mix of every direct type | **not met**: in 22 contexts of ODU0, ODU1, ODU2, ODU2e, ODU3 and ODUflex on 80 slots, an untouched ODU3 loses 634 words and 12 untouched contexts count an egress underflow (known issue) | `make test-top-isolation-mix` |
-| ODU4 overhead through the loop | 940 injected bit errors over 150 frames: for SM, PM and every TCM the BIP-8 count, the BEI sent back and the far-end BEI counter equal the model's; AIS, OCI, LCK, LTC, IAE and TIM declared and cleared after their persistence; BDI returned on the same port | `make test-top-ohm` |
-| Protection moves within 3 frames of the defect | port failure moving all 80 contexts (fibre cut and random data): 83 cycles (0.158 ODU4 frames) from the port failure to the last selector move; at most 0.86 frames from the cut to the status read back over AXI4-Lite; PM (1+1) 73 cycles and TCM (SNC/P) 68 cycles in the unit bench | `make test-top-protection`, `test-top-prot-switch`, `test-snc-timing` |
-| Hold-off and WTR | WTR of 30 frames reverts after 30.150 frames, hold-off of 40 frames expires after 39.448 frames, a defect inside hold-off does not switch | `make test-top-protection`, `test-top-prot-holdoff`, `test-top-prot-wtr` |
+| ODU4 overhead through the loop | 916 injected bit errors over 150 frames: for SM, PM and every TCM the BIP-8 count, the BEI sent back and the far-end BEI counter all equal the model's 446; AIS, OCI and LCK by command, TIM, LTC and IAE declared and cleared within their persistence; BDI returned on the same port. The test still **fails** on egress words of its ODU0 and on 407 BIP-8 mismatches of TCM4 to TCM6 on line 1 in the clean part (known issue) | `make test-top-ohm` |
+| Protection moves within 3 frames of the defect | port failure moving all 80 contexts (fibre cut and random data): 83 cycles (0.158 ODU4 frames) from the port failure to the last selector move; at most 0.85 frames from the cut to the status read back over AXI4-Lite; PM (1+1) 73 cycles and TCM (SNC/P) 68 cycles in the unit bench | `make test-top-protection`, `test-top-prot-switch`, `test-snc-timing` |
+| Hold-off and WTR | WTR of 30 frames reverts after 30.150 frames, hold-off of 40 frames expires after 39.446 frames, a defect inside hold-off does not switch. `test-top-prot-wtr` fails in this tree (known issue) | `make test-top-protection`, `test-top-prot-holdoff` |
 | LO overhead engine | exact BIP-8 and BEI counts per level and port, every defect declared and cleared with its consequent action, counters zero from random RAM, 80 aligned contexts served every frame with a largest queue fill of 80 of 256 (unit bench only, see known issues) | `make test-looh-clean`, `-errors`, `-defects`, `-r10`, `-r12` |
 | AMP | 16 ODU1 in an ODU3 at +-100 ppm and 4 ODU1 in an ODU2, an ODU2 and 12 ODU1 in an ODU3, remove, re-slot and add inside a busy carrier: 0 errors on the other sub-tributaries (unit bench); carrier Cm held at 14,712 to 14,713 | `make test-amp-*`, `test-gmx-carrier` |
 | Counters from random RAM contents | every per-context counter reads zero after power-up and after a reset in traffic, with all 256 RAM words non-zero at power-up | `make test-csr` |
