@@ -95,7 +95,7 @@ Timing figures come from synthesis and OpenSTA at the slow (WC) corner with a
 | One ODU0 end to end through each port | bytes in order and unchanged, 0 BIP-8 or FEC errors on the clean line | `make test-top-odu0-p0`, `test-top-odu0-p1` |
 | Transmit stall of 100 us on one port | 0 errors on the other line, 0 ingress overflows | `make test-top-tx-stall` |
 | Isolation over 2,000 frames with 80 tributaries | 80 ODU0 on 80 slots over 2,003 frames: 64 untouched contexts with 0 byte errors, 0 BIP-8 errors and 0 counter changes, during 4 adds, 5 removes, 10 re-slots, 5 client stops, 5 AIS rounds and 5 overflow rounds (20 overflows, each counted only on its own context) | `make test-top-isolation-odu0` |
-| Isolation with a mix of every direct type | **not met**: in 22 contexts of ODU0, ODU1, ODU2, ODU2e, ODU3 and ODUflex on 80 slots, an untouched ODU3 loses 634 words and 12 untouched contexts count an egress underflow (known issue) | `make test-top-isolation-mix` |
+| Isolation with a mix of every direct type | **not met**: 22 contexts of ODU0, ODU1, ODU2, ODU2e, ODU3 and ODUflex on 80 slots over 2,001 frames give 0 byte errors and 0 BIP-8 errors on the untouched contexts, but 12 untouched contexts each count one egress underflow and the ODU3's egress fill peaks at 612 words against a target of 248 (known issue) | `make test-top-isolation-mix` |
 | ODU4 overhead through the loop | 916 injected bit errors over 150 frames: for SM, PM and every TCM the BIP-8 count, the BEI sent back and the far-end BEI counter all equal the model's 446; AIS, OCI and LCK by command, TIM, LTC and IAE declared and cleared within their persistence; BDI returned on the same port. The test still **fails** on egress words of its ODU0 and on 407 BIP-8 mismatches of TCM4 to TCM6 on line 1 in the clean part (known issue) | `make test-top-ohm` |
 | Protection moves within 3 frames of the defect | port failure moving all 80 contexts (fibre cut and random data): 83 cycles (0.158 ODU4 frames) from the port failure to the last selector move; at most 0.85 frames from the cut to the status read back over AXI4-Lite; PM (1+1) 73 cycles and TCM (SNC/P) 68 cycles in the unit bench | `make test-top-protection`, `test-top-prot-switch`, `test-snc-timing` |
 | Hold-off and WTR | WTR of 30 frames reverts after 30.150 frames, hold-off of 40 frames expires after 39.446 frames, a defect inside hold-off does not switch. `test-top-prot-wtr` fails in this tree (known issue) | `make test-top-protection`, `test-top-prot-holdoff` |
@@ -144,20 +144,25 @@ failing.
 Isolation and data faults found by the top-level tests:
 
 - `test-top-isolation-mix` fails, so the isolation target is not met for a mix
-  of types. An untouched ODU3 fills its egress buffer to its cap (20n+64 words)
-  and loses 634 words about 59 frames after a switch request, twelve untouched
-  contexts count one egress underflow in the same window, and a re-added ODU2e
-  repeats 160 words. Both lines carry the words correctly, so the fault is on
-  the receive side (egress buffer or pacer). The cause is not found.
-- `test-top-prot-both` and `test-top-failures` (seed 11) fail: after both ports
-  fail and recover, a context back on working gets an all-zero word in place of
-  every 19th or 20th word. The lines are clean, so the demapper's GMP phase or
-  the egress buffer after recovery is suspected. The cause is not found.
-- `test-top-facing` fails: after the far chip is reset, the near chip delivers
-  about 11,400 words of the far chip's contexts that were never written, for
-  about 170 frames. The test was tightened after this run and has not been run
-  again. The management rules for a reset chip also clash ("load both banks
-  after reset" against "never rewrite a bank that a port uses").
+  of types. No untouched context loses or repeats a word, but twelve untouched
+  contexts count one egress underflow each in the window around a table switch,
+  and the ODU3's egress fill rises to 612 words against a target of 248. The
+  cause is not found.
+- `test-top-facing` fails. In the tree with every unit connected, egress words
+  of several contexts jump forward early in the run (for example seq 471 to
+  479), as in `test-top-ohm`. On the branch it was written on, the near chip
+  delivered about 11,400 words of the far chip's contexts that were never
+  written, for about 170 frames after the far chip was reset. The management
+  rules for a reset chip also clash ("load both banks after reset" against
+  "never rewrite a bank that a port uses").
+- `test-top-ohm`, `test-top-prot-commands`, `test-top-prot-wtr` and
+  `test-top-prot-defect` fail in the tree with every unit connected, although
+  the first three passed on the branches they were written on: egress words of
+  a context lost or late, a WTR that does not end within 50 frames, and zeros
+  in the TCM3 to TCM6 columns of words in the middle of a LO frame after
+  protection switches (the egress stage of the LO overhead engine losing the
+  frame position is suspected). `test-top-ohm` also counts BIP-8 mismatches on
+  TCM4 to TCM6 of line 1 on a clean line. The causes are not found.
 - Egress frame-start flags after a protection switch were wrong on 5 words in
   `test-top-prot-commands` and `test-top-prot-switch`, which count them but do
   not fail on them.
