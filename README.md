@@ -178,10 +178,13 @@ Features not finished:
   bench or not at all. The AMP register window is read by no test. During the
   first carrier frame in LCK, OCI or AIS on one port, up to about 358 damaged
   sub-tributary words can reach that port's egress buffer before row 4 is seen.
-- The LO overhead top-level tests (`test-top-looh-*`, `test-top-prot-defect`)
-  have not passed: they stopped at the watchdog or were not run to completion
-  when written, and their line error injector was changed since. PM and TCM
-  selector moves are therefore measured in the unit bench only.
+- The LO overhead top-level tests (`test-top-looh-*`) fail in this tree. Two
+  stop at the bench watchdog, `test-top-looh-clean-mix` sees one context's
+  egress jump forward by about 670 words twice on a clean loop, and
+  `test-top-looh-counters` sees a context fall about 1,000 words behind its
+  line. Per-level BIP-8, BEI and defect behaviour of the LO engine is therefore
+  checked in its unit bench only, and PM and TCM selector moves are measured in
+  the selector unit bench only.
 - The coverage target (`make coverage`) and the layout target (`make pnr`)
   are not built.
 
