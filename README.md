@@ -106,8 +106,8 @@ Timing figures come from synthesis and OpenSTA at the slow (WC) corner with a
 | Timing at 450 MHz, whole block | **not finished**: the hierarchical run was killed for lack of memory after 84 minutes, with ABC done on 4 of 126 modules | `make synth` |
 | Formal: buffer isolation and ordering at 4 contexts, 64-bit word | isolation proved unbounded (k-induction) for the pointer state, isolation of pool pages to depth 10, order and no loss or duplication to depth 9, an ingress staging queue never above 4 entries (abc pdr) | `make formal` |
 | Formal: table-switch atomicity | not closed within the time limit, so the target fails | `make formal` |
-| Mutants | MUTANT_SUMMARY | `make mutants` |
-| CI run time | CI_TIME | `.ci/run` |
+| Mutants | 44 drawn (30 over the first nine units, 14 over am_snc, am_looh and am_amp): 35 killed by the test named in `dv/mutants.tsv`, 4 proved equivalent with eqy (`make mutants-equiv`, not rerun this time), 2 waived, 3 survivors (M26, M40, M43) | `make mutants` |
+| CI run time (aim: ten minutes) | CI_TIME | `.ci/run` |
 
 Slow-corner timing after synthesis (`make syn-<unit>`), with input and output
 delays from `syn/constraint.sdc`. The first nine rows were measured on the
