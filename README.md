@@ -107,7 +107,7 @@ Timing figures come from synthesis and OpenSTA at the slow (WC) corner with a
 | Formal: buffer isolation and ordering at 4 contexts, 64-bit word | isolation proved unbounded (k-induction) for the pointer state, isolation of pool pages to depth 10, order and no loss or duplication to depth 9, an ingress staging queue never above 4 entries (abc pdr) | `make formal` |
 | Formal: table-switch atomicity | not closed within the time limit, so the target fails | `make formal` |
 | Mutants | 44 drawn (30 over the first nine units, 14 over am_snc, am_looh and am_amp): 35 killed by the test named in `dv/mutants.tsv`, 4 proved equivalent with eqy (`make mutants-equiv`, not rerun this time), 2 waived, 3 survivors (M26, M40, M43) | `make mutants` |
-| CI run time (aim: ten minutes) | CI_TIME | `.ci/run` |
+| CI run time (aim: ten minutes) | **missed**: 3,439 s (57 minutes) on this 8-core machine with other builds running, 97 checks passed and 15 listed known issues failed; the longest items are the top-level tests of 15 to 25 minutes each | `.ci/run` |
 
 Slow-corner timing after synthesis (`make syn-<unit>`), with input and output
 delays from `syn/constraint.sdc`. The first nine rows were measured on the
@@ -184,7 +184,10 @@ Features not finished:
   `test-top-looh-counters` sees a context fall about 1,000 words behind its
   line. Per-level BIP-8, BEI and defect behaviour of the LO engine is therefore
   checked in its unit bench only, and PM and TCM selector moves are measured in
-  the selector unit bench only.
+  the selector unit bench only. `test-top-looh-defects` ran for more than 28
+  CPU-minutes with no output and without reaching the cycle watchdog, so
+  `scripts/vsim` now stops every simulation at a wall-clock limit of 2,400 s
+  (`VSIM_TIMEOUT`) and fails it.
 - The coverage target (`make coverage`) and the layout target (`make pnr`)
   are not built.
 
@@ -210,7 +213,7 @@ Unmet targets and open checks:
   when the walk ends, which the register rules prevent inside one block.
 - The context table of `am_csr` (11,840 bits) is in flops although a one-port
   RAM would serve it.
-- `.ci/run` takes longer than the ten-minute aim (figure above).
+- `.ci/run` takes about an hour against the ten-minute aim (figure above).
 
 Weaknesses:
 
