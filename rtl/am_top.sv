@@ -221,9 +221,6 @@ module am_top
   // COPY STATUS WITH CARRIER FAILURE
   logic [PORTS-1:0][CONTEXTS-1:0] copy_ctx_sf;
 
-  assign copy_ctx_sf[0] = gdm_ctx_sf_0 | amp_ctx_sf[0];
-  assign copy_ctx_sf[1] = gdm_ctx_sf_1 | amp_ctx_sf[1];
-
   am_csr u_csr (
       .clk                   (clk),
       .rst_n                 (rst_core_n),
@@ -559,6 +556,7 @@ module am_top
 
   assign gdm_status = {gdm_csr_status_1, gdm_csr_status_0};
   assign gdm_ctx_sf = {gdm_ctx_sf_1, gdm_ctx_sf_0};
+  assign copy_ctx_sf = gdm_ctx_sf | amp_ctx_sf;
 
   for (genvar p = 0; p < PORTS; p++) begin : g_amp_port
     logic carrier_word;

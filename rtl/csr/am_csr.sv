@@ -110,7 +110,6 @@ module am_csr
   localparam int unsigned COUNTER_SEL_W = $clog2(CTX_COUNTERS);
   localparam int unsigned INC_W = 9;
   localparam int unsigned IRQ_BITS = 21;
-  localparam logic [IRQ_BITS-1:0] IRQ_USED = 21'h1F_FFFF;
   localparam int unsigned CTX_WORDS = 3;
   localparam int unsigned TTI_BYTES_PER_WORD = 4;
   localparam int unsigned REGIONS = 8;
@@ -536,9 +535,9 @@ module am_csr
     irq_set[15] = tx_bank_flip;
     irq_set[16] = pm_tick_q;
     irq_set[17] = snc_evt_valid_q;
+    irq_set[18] = amp_csr_evt;
     irq_set[19] = looh_defect_q;
     irq_set[20] = looh_overflow_q;
-    irq_set[18] = amp_csr_evt;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -566,7 +565,7 @@ module am_csr
       if (write_global) begin
         case (write_decode.word[5:0])
           GW_CTRL: tx_enable_q <= w_data_q[PORTS-1:0];
-          GW_IRQ_MASK: irq_mask_q <= w_data_q[IRQ_BITS-1:0] & IRQ_USED;
+          GW_IRQ_MASK: irq_mask_q <= w_data_q[IRQ_BITS-1:0];
           GW_TABLE_CTRL: wbank_q <= w_data_q[4];
           GW_GMX_CFG: ais_idle_cycles_q <= w_data_q[15:0];
           default: ;

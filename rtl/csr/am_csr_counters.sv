@@ -57,11 +57,17 @@ module am_csr_counters
   end
 
   // CONTEXT COUNTER LAYOUT
-  localparam int unsigned CTX_PER_ROW = 256 / (CTX_COUNTERS * AXIL_DATA_W);
+  localparam int unsigned RAM_BITS = 256;
+  localparam int unsigned CTX_PER_ROW = RAM_BITS / (CTX_COUNTERS * AXIL_DATA_W);
+  localparam int unsigned PER_ROW_SHIFT = $clog2(CTX_PER_ROW);
   localparam int unsigned ROW_COUNTERS = CTX_PER_ROW * CTX_COUNTERS;
   localparam int unsigned CTX_ROWS = CONTEXTS / CTX_PER_ROW;
   localparam int unsigned ROW_W = $clog2(CTX_ROWS);
   localparam int unsigned COUNTER_W = $clog2(CTX_COUNTERS);
+
+  if (CTX_PER_ROW == 0 || (1 << PER_ROW_SHIFT) != CTX_PER_ROW) begin : g_bad_layout
+    $error("am_csr_counters: a RAM row must hold a power-of-two number of contexts");
+  end
 
   typedef logic [CTX_COUNTERS-1:0][PENDING_W-1:0] ctx_pending_t;
 
@@ -246,14 +252,15 @@ module am_csr_counters
   end
 
   assign ctx_rd_done = ram_rd_data_valid;
+  // A row holds a power-of-two number of contexts, so row and column are a shift and a mask.
   logic [CTX_W-1:0] rd_ctx_row;
   logic [ROW_W-1:0] rd_row;
   logic [$clog2(ROW_COUNTERS)-1:0] rd_column;
 
-  assign rd_ctx_row = rd_ctx_q / CTX_W'(CTX_PER_ROW);
+  assign rd_ctx_row = rd_ctx_q >> PER_ROW_SHIFT;
   assign rd_row = rd_ctx_row[ROW_W-1:0];
   assign rd_column = $clog2(ROW_COUNTERS)'(
-      (rd_ctx_q % CTX_W'(CTX_PER_ROW)) * CTX_W'(CTX_COUNTERS) + CTX_W'(rd_counter_q));
+      (rd_ctx_q & CTX_W'(CTX_PER_ROW - 1)) * CTX_W'(CTX_COUNTERS) + CTX_W'(rd_counter_q));
   assign ctx_rd_data = ram_rd_data[rd_column] + AXIL_DATA_W'(rd_pending_q);
 
   am_cnt_sram #(
