@@ -15,7 +15,7 @@ define syn_run
 	@echo "synthesizing $(2) (log build/syn/$(1)/synth.log)"
 	@$(call syn_orfs,$(1),$(2),$(3)) synth >$(SYN_ROOT)/build/syn/$(1)/synth.log 2>&1 || \
 	  { tail -n 30 $(SYN_ROOT)/build/syn/$(1)/synth.log; exit 1; }
-	@SYN_LIBS="$$$$($(call syn_orfs,$(1),$(2),$(3)) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+	@SYN_LIBS="$$($(call syn_orfs,$(1),$(2),$(3)) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
 	  SYN_NETLIST=$(SYN_ROOT)/build/syn/$(1)/results/asap7/$(2)/base/1_2_yosys.v \
 	  SYN_SDC=$(SYN_ROOT)/syn/constraint.sdc DESIGN_NAME=$(2) \
 	  sta -no_init -no_splash -exit $(SYN_ROOT)/syn/timing.tcl >$(SYN_ROOT)/build/syn/$(1)/timing.rpt 2>&1
