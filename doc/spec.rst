@@ -1220,6 +1220,12 @@ in flops too, because their access forbids a one-port RAM:
 * The context table of am_csr (2 x 80 x 74 bits, 11,840 bits). Nothing in its
   access forbids a one-port RAM, because software reads and writes one entry at
   a time. It is still in flops and is listed as a known issue.
+* The selector settings and state of am_snc (hold-off, WTR, command, state and
+  the hold-off and WTR counts, 151 bits per context, 12,080 bits). The sweep
+  reads one context and writes back another in every cycle, and the register
+  block reads any context within the cycle. A one-port RAM would still serve it
+  if the sweep alternated reads and write-backs, because a round of 160 cycles
+  is far inside the switch time. It is in flops and is listed as a known issue.
 
 RAMs are reached only through ``am_ram_sp``, which maps a 256 x 256 or 64 x 256
 array to the ASAP7 fakeram macro of that size and has a behavioural model for
