@@ -346,6 +346,14 @@ Management rules:
 ``am_csr`` broadcasts table writes, and each consumer keeps its own
 double-buffered copy of the fields it needs.
 
+The register block keeps both banks of the context table for readback in one
+RAM, with a valid bit per entry in flops that reset clears, so an entry never
+written reads as zero whatever the RAM holds. A write of a whole context word
+reads the entry in one cycle and writes it in the next, because the other
+fields of the entry go out in the same broadcast. A read address is not taken
+in the cycle of that table read, so a register read and a table write never
+meet on the RAM port.
+
 Units and data flow
 -------------------
 
@@ -1187,6 +1195,7 @@ am_tbuf x2         tributary data                                               
 am_fecd x2         row delay line                                                    banked 64x256
 am_gdm x2          payload delay line                                                2 x 256x256 each
 am_csr             per-context counters, both banks                                  1 x 256x256 (160 words)
+am_csr             context table, both banks, 160 x 74 bits                          1 x 256x256 (160 words)
 am_looh            state rows, 160 x 245                                             1 x 256x256
 am_looh            transmit TTI, 1280 rows of 4 bytes x 7 levels                     5 x 256x256
 am_looh            expected SAPI/DAPI, 640 rows of 4 bytes x 7 levels                3 x 256x256
@@ -1217,9 +1226,6 @@ in flops too, because their access forbids a one-port RAM:
   7,680 bits) and of am_pace (2 x 80 x 47 bits, 7,520 bits). The slot walk reads
   one entry in every cycle while table writes arrive, and the pacer compares
   every context's entry in both banks at once when the bank flips.
-* The context table of am_csr (2 x 80 x 74 bits, 11,840 bits). Nothing in its
-  access forbids a one-port RAM, because software reads and writes one entry at
-  a time. It is still in flops and is listed as a known issue.
 
 RAMs are reached only through ``am_ram_sp``, which maps a 256 x 256 or 64 x 256
 array to the ASAP7 fakeram macro of that size and has a behavioural model for

@@ -273,7 +273,7 @@ module tb_csr;
                model.tbl_expected.size());
     end else begin
       foreach (tbl_seen[i])
-      check($sformatf("broadcast %0d", i), 32'(tbl_seen[i] ^ model.tbl_expected[i]), 0);
+      check($sformatf("broadcast %0d bits", i), $countones(tbl_seen[i] ^ model.tbl_expected[i]), 0);
     end
     tbl_seen.delete();
     model.tbl_expected.delete();

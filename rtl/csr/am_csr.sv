@@ -361,6 +361,10 @@ module am_csr
     end
   end
 
+  // READ STAGE 1
+  logic read_s1_q;
+  logic [AXIL_ADDR_W-1:2] ar_addr_q;
+
   // WRITE CHANNEL
   logic aw_held_q;
   logic [AXIL_ADDR_W-1:2] aw_addr_q;
@@ -388,13 +392,22 @@ module am_csr
   logic [LOOH_ADDR_W+1:2] looh_read_addr_q;
 
   assign s_axil_awready = active_q && !aw_held_q && !bvalid_q && !tti_busy_q && !looh_write_busy_q;
-  assign s_axil_wready = active_q && !w_held_q && !bvalid_q && !tti_busy_q && !looh_write_busy_q;
-  assign s_axil_bvalid = bvalid_q;
-  assign s_axil_bresp = bresp_q;
+  assign s_axil_wready  = active_q && !w_held_q && !bvalid_q && !tti_busy_q && !looh_write_busy_q;
+  assign s_axil_bvalid  = bvalid_q;
+  assign s_axil_bresp   = bresp_q;
 
   // A write to the LO overhead window waits while a read of the window is on its bus.
-  assign write_exec = aw_held_q && w_held_q
+  // A whole context word first reads its entry from the table RAM and executes a cycle later.
+  logic write_ready;
+  logic ctx_rmw_read;
+  logic ctx_old_valid_q;
+
+  assign write_ready = aw_held_q && w_held_q
       && !(write_decode.region == REGION_LOOH && looh_read_busy_q);
+  assign ctx_rmw_read = write_ready && write_full && write_decode.region == REGION_CTX
+      && !ctx_old_valid_q && !read_s1_q;
+  assign write_exec = write_ready
+      && !(write_full && write_decode.region == REGION_CTX && !ctx_old_valid_q);
   assign write_full = &w_strb_q;
   assign write_decode = decode_address(aw_addr_q[AXIL_ADDR_W-1:2]);
   assign tti_last = tti_busy_q && tti_byte_q == 2'(TTI_BYTES_PER_WORD - 1);
@@ -650,15 +663,62 @@ module am_csr
   assign csr_ltx_cfg_1  = ltx_cfg[1];
 
   // TABLES
-  // Both banks are kept here for readback; every consumer holds its own copy.
+  // Both banks are kept here for readback; every consumer holds its own copy. The context
+  // table sits in RAM behind a valid bit per entry, so an entry never written reads as zero.
+  localparam int unsigned CTX_RAM_DEPTH = 256;
+  localparam int unsigned CTX_RAM_WIDTH = 256;
+  localparam int unsigned CTX_RAM_ADDR_W = $clog2(CTX_RAM_DEPTH);
+
   am_slot_entry_t [1:0][SLOTS-1:0] slot_table_q;
-  am_ctx_cfg_t [1:0][CONTEXTS-1:0] ctx_table_q;
+  logic [1:0][CONTEXTS-1:0] ctx_valid_q;
   am_ctx_cfg_t ctx_entry_old;
   am_ctx_cfg_t ctx_entry_new;
+  am_ctx_cfg_t ctx_ram_entry;
   logic tbl_wr_valid_q;
   am_tbl_wr_t tbl_wr_q;
+  logic [CTX_W-1:0] read_index_s1;
+  logic read_bank_q;
+  logic ctx_ram_en;
+  logic ctx_ram_we;
+  logic [CTX_RAM_ADDR_W-1:0] ctx_ram_addr;
+  logic [CTX_RAM_WIDTH-1:0] ctx_ram_wdata;
+  logic [CTX_RAM_WIDTH-1:0] ctx_ram_rdata;
 
-  assign ctx_entry_old = ctx_table_q[wbank_q][write_decode.index];
+  assign read_index_s1 = decode_address(ar_addr_q[AXIL_ADDR_W-1:2]).index;
+  assign ctx_ram_entry = am_ctx_cfg_t'(ctx_ram_rdata[$bits(am_ctx_cfg_t)-1:0]);
+  assign ctx_entry_old = ctx_valid_q[wbank_q][write_decode.index] ? ctx_ram_entry : '0;
+
+  // Context table RAM port
+  // The write path reads in ctx_rmw_read and writes in the next cycle, and a register read
+  // reads in stage 1. The read handshake is held off in ctx_rmw_read, so they never meet.
+  always_comb begin
+    ctx_ram_en = 1'b0;
+    ctx_ram_we = 1'b0;
+    ctx_ram_addr = {wbank_q, read_index_s1};
+    ctx_ram_wdata = CTX_RAM_WIDTH'(ctx_entry_new);
+    if (ctx_rmw_read) begin
+      ctx_ram_en   = 1'b1;
+      ctx_ram_addr = {wbank_q, write_decode.index};
+    end else if (write_table && write_ctx) begin
+      ctx_ram_en   = 1'b1;
+      ctx_ram_we   = 1'b1;
+      ctx_ram_addr = {wbank_q, write_decode.index};
+    end else if (read_s1_q) begin
+      ctx_ram_en = 1'b1;
+    end
+  end
+
+  am_ram_sp #(
+      .DEPTH(CTX_RAM_DEPTH),
+      .WIDTH(CTX_RAM_WIDTH)
+  ) u_ctx_ram (
+      .clk      (clk),
+      .ram_en   (ctx_ram_en),
+      .ram_we   (ctx_ram_we),
+      .ram_addr (ctx_ram_addr),
+      .ram_wdata(ctx_ram_wdata),
+      .ram_rdata(ctx_ram_rdata)
+  );
 
   always_comb begin
     ctx_entry_new = ctx_entry_old;
@@ -679,14 +739,16 @@ module am_csr
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_table_q <= '0;
-      for (int unsigned b = 0; b < 2; b++) begin
-        for (int unsigned c = 0; c < CONTEXTS; c++) begin
-          ctx_table_q[b][c] <= '0;
-        end
-      end
+      ctx_valid_q <= '0;
+      ctx_old_valid_q <= 1'b0;
+      read_bank_q <= 1'b0;
       tbl_wr_valid_q <= 1'b0;
       tbl_wr_q <= '0;
     end else begin
+      ctx_old_valid_q <= ctx_rmw_read;
+      if (read_s1_q) begin
+        read_bank_q <= wbank_q;
+      end
       tbl_wr_valid_q <= write_table;
       if (write_table) begin
         tbl_wr_q.bank <= wbank_q;
@@ -699,7 +761,7 @@ module am_csr
         slot_table_q[wbank_q][write_decode.index] <= am_slot_entry_t'(w_data_q[7:0]);
       end
       if (write_table && write_ctx) begin
-        ctx_table_q[wbank_q][write_decode.index] <= ctx_entry_new;
+        ctx_valid_q[wbank_q][write_decode.index] <= 1'b1;
       end
     end
   end
@@ -803,10 +865,8 @@ module am_csr
   // READ PIPELINE
   // Stage 1 decodes the address, stage 2 muxes inside each region, stage 3 picks the region.
   logic ar_busy_q;
-  logic read_s1_q;
   logic read_s2_q;
   logic read_s3_q;
-  logic [AXIL_ADDR_W-1:2] ar_addr_q;
   decode_t read_decode_q;
   region_e read_region_s3_q;
   logic [REGIONS-1:0][AXIL_DATA_W-1:0] region_data_q;
@@ -816,7 +876,8 @@ module am_csr
 
   assign looh_read_start = read_s2_q && read_decode_q.region == REGION_LOOH;
 
-  assign s_axil_arready = active_q && !ar_busy_q;
+  // A read taken in the cycle of a context table read would meet the table write that follows.
+  assign s_axil_arready = active_q && !ar_busy_q && !ctx_rmw_read;
   assign s_axil_rvalid = rvalid_q;
   assign s_axil_rdata = rdata_q;
   assign s_axil_rresp = RESP_OKAY;
@@ -918,7 +979,7 @@ module am_csr
     end
   end
 
-  assign read_ctx_entry = ctx_table_q[wbank_q][read_decode_q.index];
+  assign read_ctx_entry = ctx_valid_q[read_bank_q][read_decode_q.index] ? ctx_ram_entry : '0;
 
   always_comb begin
     region_data = '0;
