@@ -17,6 +17,7 @@ rtl/tbuf/am_tbuf_bank.sv
 rtl/tbuf/am_tbuf_tables.sv
 rtl/tbuf/am_tbuf.sv
 rtl/csr/am_csr_counters.sv
+rtl/csr/am_csr_tables.sv
 rtl/csr/am_csr.sv
 rtl/lrx/am_lrx_hunt.sv
 rtl/lrx/am_lrx_shift.sv

@@ -60,4 +60,4 @@ lint_off -rule UNUSEDSIGNAL -file "*/looh/am_looh_engine.sv" -match "*s_opd_q*"
 // am_looh_mem: a single-macro memory has no bank select flop to reset.
 lint_off -rule UNUSEDSIGNAL -file "*/looh/am_looh_mem.sv" -match "*rst_n*"
 // The context table entry fills the low bits of the 256-bit macro word
-lint_off -rule UNUSEDSIGNAL -file "*/csr/am_csr.sv" -match "*ctx_ram_rdata*"
+lint_off -rule UNUSEDSIGNAL -file "*/csr/am_csr_tables.sv" -match "*ctx_ram_rdata*"

@@ -364,6 +364,7 @@ module am_csr
   // READ STAGE 1
   logic read_s1_q;
   logic [AXIL_ADDR_W-1:2] ar_addr_q;
+  decode_t read_decode_q;
 
   // WRITE CHANNEL
   logic aw_held_q;
@@ -663,111 +664,40 @@ module am_csr
   assign csr_ltx_cfg_1  = ltx_cfg[1];
 
   // TABLES
-  // Both banks are kept here for readback; every consumer holds its own copy. The context
-  // table sits in RAM behind a valid bit per entry, so an entry never written reads as zero.
-  localparam int unsigned CTX_RAM_DEPTH = 256;
-  localparam int unsigned CTX_RAM_WIDTH = 256;
-  localparam int unsigned CTX_RAM_ADDR_W = $clog2(CTX_RAM_DEPTH);
-
-  am_slot_entry_t [1:0][SLOTS-1:0] slot_table_q;
-  logic [1:0][CONTEXTS-1:0] ctx_valid_q;
-  am_ctx_cfg_t ctx_entry_old;
-  am_ctx_cfg_t ctx_entry_new;
-  am_ctx_cfg_t ctx_ram_entry;
-  logic tbl_wr_valid_q;
-  am_tbl_wr_t tbl_wr_q;
+  // Both banks are kept here for readback; every consumer holds its own copy.
   logic [CTX_W-1:0] read_index_s1;
-  logic read_bank_q;
-  logic ctx_ram_en;
-  logic ctx_ram_we;
-  logic [CTX_RAM_ADDR_W-1:0] ctx_ram_addr;
-  logic [CTX_RAM_WIDTH-1:0] ctx_ram_wdata;
-  logic [CTX_RAM_WIDTH-1:0] ctx_ram_rdata;
+  am_slot_entry_t read_slot_entry;
+  am_ctx_cfg_t read_ctx_entry;
 
   assign read_index_s1 = decode_address(ar_addr_q[AXIL_ADDR_W-1:2]).index;
-  assign ctx_ram_entry = am_ctx_cfg_t'(ctx_ram_rdata[$bits(am_ctx_cfg_t)-1:0]);
-  assign ctx_entry_old = ctx_valid_q[wbank_q][write_decode.index] ? ctx_ram_entry : '0;
-
-  // Context table RAM port
-  // The write path reads in ctx_rmw_read and writes in the next cycle, and a register read
-  // reads in stage 1. The read handshake is held off in ctx_rmw_read, so they never meet.
-  always_comb begin
-    ctx_ram_en = 1'b0;
-    ctx_ram_we = 1'b0;
-    ctx_ram_addr = {wbank_q, read_index_s1};
-    ctx_ram_wdata = CTX_RAM_WIDTH'(ctx_entry_new);
-    if (ctx_rmw_read) begin
-      ctx_ram_en   = 1'b1;
-      ctx_ram_addr = {wbank_q, write_decode.index};
-    end else if (write_table && write_ctx) begin
-      ctx_ram_en   = 1'b1;
-      ctx_ram_we   = 1'b1;
-      ctx_ram_addr = {wbank_q, write_decode.index};
-    end else if (read_s1_q) begin
-      ctx_ram_en = 1'b1;
-    end
-  end
-
-  am_ram_sp #(
-      .DEPTH(CTX_RAM_DEPTH),
-      .WIDTH(CTX_RAM_WIDTH)
-  ) u_ctx_ram (
-      .clk      (clk),
-      .ram_en   (ctx_ram_en),
-      .ram_we   (ctx_ram_we),
-      .ram_addr (ctx_ram_addr),
-      .ram_wdata(ctx_ram_wdata),
-      .ram_rdata(ctx_ram_rdata)
-  );
-
-  always_comb begin
-    ctx_entry_new = ctx_entry_old;
-    case (write_decode.word[1:0])
-      2'd0: begin
-        ctx_entry_new.enable = w_data_q[0];
-        ctx_entry_new.kind = am_odu_kind_e'(w_data_q[3:1]);
-        ctx_entry_new.sub = w_data_q[4];
-        ctx_entry_new.parent = w_data_q[14:8];
-        ctx_entry_new.slot_count = w_data_q[22:16];
-        ctx_entry_new.first_slot = w_data_q[30:24];
-      end
-      2'd1: ctx_entry_new.carrier_slots = w_data_q[CARRIER_SLOTS_MAX-1:0];
-      default: ctx_entry_new.cm_nominal = w_data_q;
-    endcase
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_table_q <= '0;
-      ctx_valid_q <= '0;
       ctx_old_valid_q <= 1'b0;
-      read_bank_q <= 1'b0;
-      tbl_wr_valid_q <= 1'b0;
-      tbl_wr_q <= '0;
     end else begin
       ctx_old_valid_q <= ctx_rmw_read;
-      if (read_s1_q) begin
-        read_bank_q <= wbank_q;
-      end
-      tbl_wr_valid_q <= write_table;
-      if (write_table) begin
-        tbl_wr_q.bank <= wbank_q;
-        tbl_wr_q.is_ctx <= write_ctx;
-        tbl_wr_q.index <= write_decode.index;
-        tbl_wr_q.slot <= write_ctx ? '0 : am_slot_entry_t'(w_data_q[7:0]);
-        tbl_wr_q.cfg <= write_ctx ? ctx_entry_new : '0;
-      end
-      if (write_table && write_slot) begin
-        slot_table_q[wbank_q][write_decode.index] <= am_slot_entry_t'(w_data_q[7:0]);
-      end
-      if (write_table && write_ctx) begin
-        ctx_valid_q[wbank_q][write_decode.index] <= 1'b1;
-      end
     end
   end
 
-  assign csr_tbl_wr_valid = tbl_wr_valid_q;
-  assign csr_tbl_wr = tbl_wr_q;
+  am_csr_tables u_tables (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .wbank           (wbank_q),
+      .write_table     (write_table),
+      .write_slot      (write_slot),
+      .write_ctx       (write_ctx),
+      .ctx_rmw_read    (ctx_rmw_read),
+      .write_index     (write_decode.index),
+      .write_word      (write_decode.word[1:0]),
+      .write_data      (w_data_q),
+      .read_s1         (read_s1_q),
+      .read_index_s1   (read_index_s1),
+      .read_index_s2   (read_decode_q.index),
+      .read_slot_entry (read_slot_entry),
+      .read_ctx_entry  (read_ctx_entry),
+      .csr_tbl_wr_valid(csr_tbl_wr_valid),
+      .csr_tbl_wr      (csr_tbl_wr)
+  );
 
   // COUNTERS
   logic [PORTS-1:0][PORT_COUNTERS-1:0][INC_W-1:0] port_inc;
@@ -867,7 +797,6 @@ module am_csr
   logic ar_busy_q;
   logic read_s2_q;
   logic read_s3_q;
-  decode_t read_decode_q;
   region_e read_region_s3_q;
   logic [REGIONS-1:0][AXIL_DATA_W-1:0] region_data_q;
   logic [REGIONS-1:0][AXIL_DATA_W-1:0] region_data;
@@ -901,7 +830,6 @@ module am_csr
   port_regs_t read_port_regs;
   am_lrx_status_t read_lrx_status;
   am_ohm_status_t read_ohm_status;
-  am_ctx_cfg_t read_ctx_entry;
   logic [2:0] read_level;
 
   assign ctx_sf_padded = {16'd0, ctx_sf_q};
@@ -979,13 +907,11 @@ module am_csr
     end
   end
 
-  assign read_ctx_entry = ctx_valid_q[read_bank_q][read_decode_q.index] ? ctx_ram_entry : '0;
-
   always_comb begin
     region_data = '0;
     region_data[REGION_GLOBAL] = global_word;
     region_data[REGION_PORT] = port_word;
-    region_data[REGION_SLOT] = {24'd0, slot_table_q[wbank_q][read_decode_q.index]};
+    region_data[REGION_SLOT] = {24'd0, read_slot_entry};
     case (read_decode_q.word[1:0])
       2'd0: begin
         region_data[REGION_CTX] = {
