@@ -27,11 +27,13 @@ module tb_looh;
   logic [PORTS-1:0] gdm_looh_valid = '0;
   am_ctx_word_t [PORTS-1:0] gdm_looh_word = '0;
   logic [PORTS-1:0][CONTEXTS-1:0] gdm_looh_ctx_sf = '0;
-  logic amp_looh_tx_job_valid = 1'b0;
-  am_looh_job_t amp_looh_tx_job = '0;
-  am_looh_prep_t looh_amp_prep;
-  logic [PORTS-1:0] amp_looh_rx_job_valid = '0;
-  am_looh_job_t [PORTS-1:0] amp_looh_rx_job = '0;
+  logic amp_looh_tap_valid = 1'b0;
+  am_ctx_word_t amp_looh_tap_word = '0;
+  logic looh_amp_tap_valid;
+  logic [WORD_BITS-1:0] looh_amp_tap_data;
+  logic [PORTS-1:0] amp_looh_rx_valid = '0;
+  am_ctx_word_t [PORTS-1:0] amp_looh_rx_word = '0;
+  logic [PORTS-1:0][CONTEXTS-1:0] amp_looh_rx_sf = '1;
   logic [WORD_BITS-1:0] pace_looh_tdata = '0;
   logic pace_looh_tvalid = 1'b0;
   logic looh_pace_tready;
@@ -66,14 +68,13 @@ module tb_looh;
       .gdm_looh_valid        (gdm_looh_valid),
       .gdm_looh_word         (gdm_looh_word),
       .gdm_looh_ctx_sf       (gdm_looh_ctx_sf),
-      .amp_looh_tx_job_valid (amp_looh_tx_job_valid),
-      .amp_looh_tx_job       (amp_looh_tx_job),
-      .amp_looh_lookup_ctx   ('0),
-      .looh_amp_prep         (looh_amp_prep),
-      .amp_looh_sent_valid   (1'b0),
-      .amp_looh_sent_ctx     ('0),
-      .amp_looh_rx_job_valid (amp_looh_rx_job_valid),
-      .amp_looh_rx_job       (amp_looh_rx_job),
+      .amp_looh_tap_valid    (amp_looh_tap_valid),
+      .amp_looh_tap_word     (amp_looh_tap_word),
+      .looh_amp_tap_valid    (looh_amp_tap_valid),
+      .looh_amp_tap_data     (looh_amp_tap_data),
+      .amp_looh_rx_valid     (amp_looh_rx_valid),
+      .amp_looh_rx_word      (amp_looh_rx_word),
+      .amp_looh_rx_sf        (amp_looh_rx_sf),
       .pace_looh_tdata       (pace_looh_tdata),
       .pace_looh_tvalid      (pace_looh_tvalid),
       .looh_pace_tready      (looh_pace_tready),
@@ -135,7 +136,6 @@ module tb_looh;
       drive_word = 0;
       for (int w = 0; w < WORDS; w++) begin
         for (int c = round_first; c < round_first + round_count; c++) begin
-          am_looh_job_t job;
           @(posedge clk);
           if (tbuf_looh_valid) m.tx_out[drive_ctx][drive_word] = looh_gmx_word.data;
           drive_ctx  = c;
@@ -147,25 +147,23 @@ module tb_looh;
           tbuf_looh_valid <= drive_tx;
           tbuf_looh_word  <= '{ctx: CTX_W'(c), sof: w == 0, data: m.tx_in[c][w]};
 
-          // Inner taps in the aligned test: a job per context at each row word, not monitored
-          job = '0;
-          job.ctx = CTX_W'(c);
-          job.mfas = m.mfas[c];
-          job.kind = w == ROW2 ? LOOH_JOB_ROW2 : (w == ROW3 ? LOOH_JOB_ROW3 : LOOH_JOB_ROW4);
-          amp_looh_rx_job_valid <= (drive_inner_jobs && (w == ROW2 || w == ROW3 || w == ROW4))
-              ? '1 : '0;
-          amp_looh_rx_job <= {job, job};
-          job.kind = LOOH_JOB_TX;
-          amp_looh_tx_job_valid <= drive_inner_jobs && w == ROW2;
-          amp_looh_tx_job <= job;
+          // Inner taps in the aligned test: the same frames under server failure, so every row
+          // word makes a job that is not monitored. The transmit inner tap takes the sink-only
+          // contexts, whose words it does not rewrite and whose BEI is never sent.
+          amp_looh_rx_valid <= drive_inner_jobs ? '1 : '0;
+          for (int p = 0; p < PORTS; p++) begin
+            amp_looh_rx_word[p] <= '{ctx: CTX_W'(c), sof: w == 0, data: rx_frames[c][p][w]};
+          end
+          amp_looh_tap_valid <= drive_inner_jobs && c >= 4;
+          amp_looh_tap_word  <= '{ctx: CTX_W'(c), sof: w == 0, data: m.tx_in[c][w]};
         end
       end
       @(posedge clk);
       if (tbuf_looh_valid) m.tx_out[drive_ctx][drive_word] = looh_gmx_word.data;
       gdm_looh_valid <= '0;
       tbuf_looh_valid <= 1'b0;
-      amp_looh_rx_job_valid <= '0;
-      amp_looh_tx_job_valid <= 1'b0;
+      amp_looh_rx_valid <= '0;
+      amp_looh_tap_valid <= 1'b0;
       for (int c = round_first; c < round_first + round_count; c++) begin
         if (drive_tx && check_bdi) m.check_tx_bdi(c);
         for (int p = 0; p < PORTS; p++) m.receive(c, p, rx_frames[c][p]);

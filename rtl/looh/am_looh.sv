@@ -16,15 +16,14 @@ module am_looh
     input am_ctx_word_t [PORTS-1:0]               gdm_looh_word,
     input logic         [PORTS-1:0][CONTEXTS-1:0] gdm_looh_ctx_sf,
 
-    // INNER TAPS, instantiated inside the AMP unit
-    input  logic                      amp_looh_tx_job_valid,
-    input  am_looh_job_t              amp_looh_tx_job,
-    input  logic          [CTX_W-1:0] amp_looh_lookup_ctx,
-    output am_looh_prep_t             looh_amp_prep,
-    input  logic                      amp_looh_sent_valid,
-    input  logic          [CTX_W-1:0] amp_looh_sent_ctx,
-    input  logic          [PORTS-1:0] amp_looh_rx_job_valid,
-    input  am_looh_job_t  [PORTS-1:0] amp_looh_rx_job,
+    // INNER TAPS, on the AMP sub-tributary streams
+    input  logic                                       amp_looh_tap_valid,
+    input  am_ctx_word_t                               amp_looh_tap_word,
+    output logic                                       looh_amp_tap_valid,
+    output logic         [WORD_BITS-1:0]               looh_amp_tap_data,
+    input  logic         [    PORTS-1:0]               amp_looh_rx_valid,
+    input  am_ctx_word_t [    PORTS-1:0]               amp_looh_rx_word,
+    input  logic         [    PORTS-1:0][CONTEXTS-1:0] amp_looh_rx_sf,
 
     // EGRESS STAGE
     input  logic [WORD_BITS-1:0] pace_looh_tdata,
@@ -115,16 +114,57 @@ module am_looh
         .tap_looh_job       (job[LOOH_TAP_RX_OUTER+p])
     );
 
-    assign job_valid[LOOH_TAP_RX_INNER+p] = amp_looh_rx_job_valid[p];
-    assign job[LOOH_TAP_RX_INNER+p] = amp_looh_rx_job[p];
+    am_looh_tap #(
+        .TX(1'b0)
+    ) u_tap_rx_inner (
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .cfg_ctx_enable     (ctx_enable),
+        .src_tap_ctx_sf     (amp_looh_rx_sf[p]),
+        .src_tap_valid      (amp_looh_rx_valid[p]),
+        .src_tap_word       (amp_looh_rx_word[p]),
+        .tap_dst_data       (),
+        .tap_looh_lookup_ctx(),
+        .looh_tap_prep      ('0),
+        .tap_looh_sent_valid(),
+        .tap_looh_sent_ctx  (),
+        .tap_looh_job_valid (job_valid[LOOH_TAP_RX_INNER+p]),
+        .tap_looh_job       (job[LOOH_TAP_RX_INNER+p])
+    );
   end
 
-  assign job_valid[LOOH_TAP_TX_INNER] = amp_looh_tx_job_valid;
-  assign job[LOOH_TAP_TX_INNER] = amp_looh_tx_job;
-  assign lookup_ctx[1] = amp_looh_lookup_ctx;
-  assign looh_amp_prep = prep[1];
-  assign sent_valid[1] = amp_looh_sent_valid;
-  assign sent_ctx[1] = amp_looh_sent_ctx;
+  // The mux places the answer one cycle after it shows the word, so the rewrite is registered
+  logic [WORD_BITS-1:0] inner_tx_data;
+
+  am_looh_tap #(
+      .TX(1'b1)
+  ) u_tap_tx_inner (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cfg_ctx_enable     (ctx_enable),
+      .src_tap_ctx_sf     ('0),
+      .src_tap_valid      (amp_looh_tap_valid),
+      .src_tap_word       (amp_looh_tap_word),
+      .tap_dst_data       (inner_tx_data),
+      .tap_looh_lookup_ctx(lookup_ctx[1]),
+      .looh_tap_prep      (prep[1]),
+      .tap_looh_sent_valid(sent_valid[1]),
+      .tap_looh_sent_ctx  (sent_ctx[1]),
+      .tap_looh_job_valid (job_valid[LOOH_TAP_TX_INNER]),
+      .tap_looh_job       (job[LOOH_TAP_TX_INNER])
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      looh_amp_tap_valid <= 1'b0;
+      looh_amp_tap_data  <= '0;
+    end else begin
+      looh_amp_tap_valid <= amp_looh_tap_valid;
+      if (amp_looh_tap_valid) begin
+        looh_amp_tap_data <= inner_tx_data;
+      end
+    end
+  end
 
   // JOB QUEUES
   logic [LOOH_TAPS-1:0] head_valid;
