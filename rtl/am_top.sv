@@ -172,6 +172,10 @@ module am_top
   am_amp_status_t amp_csr_status;
   logic amp_csr_evt;
   am_amp_rd_t gmx_amp_rd;
+  logic amp_looh_tap_valid;
+  am_ctx_word_t amp_looh_tap_word;
+  logic looh_amp_tap_valid;
+  logic [WORD_BITS-1:0] looh_amp_tap_data;
   logic [PORTS-1:0] egr_wr_valid;
   am_ctx_word_t [PORTS-1:0] egr_wr_word;
   logic [PORTS-1:0] pace_cm_valid;
@@ -613,11 +617,11 @@ module am_top
       .tbuf_amp_rd_valid(tbuf_amp_rd_valid),
       .tbuf_amp_rd_word(tbuf_amp_rd_word),
       .tbuf_amp_fill(tbuf_gmx_fill),
-      .amp_looh_tap_valid(),
-      .amp_looh_tap_word(),
+      .amp_looh_tap_valid(amp_looh_tap_valid),
+      .amp_looh_tap_word(amp_looh_tap_word),
       .amp_looh_tap_carrier(),
-      .looh_amp_tap_valid(1'b0),
-      .looh_amp_tap_data('0),
+      .looh_amp_tap_valid(looh_amp_tap_valid),
+      .looh_amp_tap_data(looh_amp_tap_data),
       .gdm_amp_valid(gdm_amp_valid),
       .gdm_amp_word(gdm_amp_word),
       .gdm_amp_sf(gdm_amp_sf),
@@ -723,14 +727,13 @@ module am_top
       .gdm_looh_valid        (gdm_tbuf_valid),
       .gdm_looh_word         (gdm_tbuf_word),
       .gdm_looh_ctx_sf       (copy_ctx_sf),
-      .amp_looh_tx_job_valid (1'b0),
-      .amp_looh_tx_job       ('0),
-      .amp_looh_lookup_ctx   ('0),
-      .looh_amp_prep         (),
-      .amp_looh_sent_valid   (1'b0),
-      .amp_looh_sent_ctx     ('0),
-      .amp_looh_rx_job_valid ('0),
-      .amp_looh_rx_job       ('0),
+      .amp_looh_tap_valid    (amp_looh_tap_valid),
+      .amp_looh_tap_word     (amp_looh_tap_word),
+      .looh_amp_tap_valid    (looh_amp_tap_valid),
+      .looh_amp_tap_data     (looh_amp_tap_data),
+      .amp_looh_rx_valid     (amp_egr_valid),
+      .amp_looh_rx_word      (amp_egr_word),
+      .amp_looh_rx_sf        (copy_ctx_sf),
       .pace_looh_tdata       (pace_looh_tdata),
       .pace_looh_tvalid      (pace_looh_tvalid),
       .looh_pace_tready      (looh_pace_tready),
