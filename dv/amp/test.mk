@@ -19,3 +19,11 @@ test-amp-lck:
 	@scripts/vsim amp-lck tb_amp -f dv/amp/tb_amp.f -- +test=lck
 test-amp-tap:
 	@scripts/vsim amp-tap tb_amp -f dv/amp/tb_amp.f -- +test=tap
+
+TESTS += test-amp-looh-clean test-amp-looh-errors
+
+.PHONY: test-amp-looh-clean test-amp-looh-errors
+test-amp-looh-clean:
+	@scripts/vsim amp-looh-clean tb_amp_looh -f dv/amp/tb_amp_looh.f -- +test=clean
+test-amp-looh-errors:
+	@scripts/vsim amp-looh-errors tb_amp_looh -f dv/amp/tb_amp_looh.f -- +test=errors

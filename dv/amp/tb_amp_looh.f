@@ -1,0 +1,8 @@
+-f rtl/am_looh.f
+rtl/amp/am_amp_tbl.sv
+rtl/amp/am_amp_mux.sv
+rtl/amp/am_amp_dmx.sv
+rtl/amp/am_amp.sv
+rtl/sim/fakeram7_256x256.sv
+dv/amp/am_amp_chk.sv
+dv/amp/tb_amp_looh.sv
