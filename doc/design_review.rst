@@ -126,8 +126,7 @@ First review
      - Memory table corrected (19 macros in am_looh). Job queues of 256 jobs,
        sized for every context's frames aligned on all six taps.
      - test-looh-r12 (80 contexts aligned on the three outer taps and on the
-       three inner job inputs, no overflow, every context counted every
-       frame). No synthesis report of the memory count has been run.
+       three inner taps, no overflow, every context counted every frame). No synthesis report of the memory count has been run.
 
 Second review
 -------------

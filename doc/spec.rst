@@ -285,11 +285,16 @@ Receive demux (one per port):
   count to the pacer as that sub-tributary's Cm, one per cycle after the
   demapper's own Cm reports.
 
-Transmit inner tap:
+Inner taps:
 
-am_amp presents every sub-tributary word as it is placed, for the overhead
-engine. The engine may replace the word in the next cycle. While no engine is
-connected, ``looh_amp_tap_valid`` is tied low and the words pass unchanged.
+The overhead engine monitors and sources a sub-tributary as it does a direct
+context. Its transmit inner tap sees every sub-tributary word that the mux
+places, as read from the ingress buffer, which is where a direct context's
+transmit tap sits. am_looh answers in the next cycle with the word to place,
+rewritten for the source levels of that context or unchanged, and the mux
+places the answer. The receive inner tap of each port takes the demux output,
+with the server failure of that copy of the context. Stuff, fixed stuff, fill
+and ODU-AIS words of a sub-tributary are not shown to the transmit tap.
 
 ============================  ===  ==============================================
 signal                        dir  meaning
@@ -298,12 +303,17 @@ signal                        dir  meaning
 ``amp_looh_tap_word``         out  ``am_ctx_word_t``: the sub-tributary context,
                                    its frame start flag and the word
 ``amp_looh_tap_carrier``      out  context number of the carrier
-``looh_amp_tap_valid``        in   one cycle after a tap word: replace it
-``looh_amp_tap_data``         in   the replacement word
+``looh_amp_tap_valid``        in   the answer to the tap word of the cycle before
+``looh_amp_tap_data``         in   the word to place
+``amp_egr_valid``             out  a demux word of port p, also taken by the
+                                   receive inner tap of port p
+``amp_egr_word``              out  ``am_ctx_word_t`` of that word
 ============================  ===  ==============================================
 
-The replacement is taken only in the cycle right after the tap word. Words that
-are stuff, fixed stuff or ODU-AIS of a sub-tributary are not presented.
+The answer is taken only in the cycle right after the tap word. am_looh drives
+it from a register, because the mux passes the placed word through the carrier
+assembly to the mapper's capture register without a stage of its own. Without
+an answer the word is placed unchanged.
 
 Contexts and tables
 -------------------
@@ -851,8 +861,8 @@ egress          egress words between am_pace and the AXI       none        sink 
 The outer taps and the egress stage are placed on the streams between units in
 am_top, so no other unit changes. The tx outer tap is combinational, because
 am_gmx expects its buffer data a fixed number of cycles after the request. The
-egress stage is one register slice. Until am_amp exists the three inner job
-inputs are tied off.
+egress stage is one register slice. The inner taps are in am_looh as well, on
+the streams that am_amp shows them (see the AMP second stage).
 
 Every tap keeps, per context, the word index inside the LO frame (set to 0 by
 the frame-start flag, counting every word after it), a BIP-8 accumulator and
@@ -895,10 +905,8 @@ bip        8     BIP-8 computed over the previous frame (ROW3 only)
 bytes      56    bytes 0 to 6 of the overhead lane, level l in byte l
 =========  ====  ============================================================
 
-The type is ``am_looh_job_t`` in the package. The inner taps of am_amp will
-instantiate the same tap module, ``am_looh_tap``, and connect its job output to
-the inner job input of am_looh, and its lookup port (below) to the inner
-lookup port.
+The type is ``am_looh_job_t`` in the package. All six taps are instances of
+one module, ``am_looh_tap``.
 
 Transmit lookup
 ~~~~~~~~~~~~~~~
