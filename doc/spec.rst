@@ -389,7 +389,7 @@ am_pace    1          per-context rate loop, largest-lag-first scheduler,
 am_csr     1          AXI4-Lite registers, table broadcast, counters,
                       interrupt
 am_amp     1          AMP mux, one AMP demux per port, carrier framing,
-                      JC, transmit inner tap
+                      JC, words for the inner overhead taps
 am_looh    1          LO ODU overhead taps on every context stream and
                       one time-shared engine with its state in SRAM
 am_snc     1          protection selectors, hold-off and WTR timers,
@@ -397,7 +397,10 @@ am_snc     1          protection selectors, hold-off and WTR timers,
 =========  =========  ======================================================
 
 am_gdm runs per port, because 1+1 and SNC/P need the status of the standby copy
-of every tributary. The protection selectors of am_snc choose the copy that
+of every tributary. The GMP mapper and the AMP mux make the same
+placement decision for a position of a context (``am_place``), and the GMP
+demapper and the AMP demux delineate a LO frame with the same logic
+(``am_lo_delin``). Both modules sit in ``rtl/common``. The protection selectors of am_snc choose the copy that
 each context takes to egress, and a change of that choice flushes only that
 context's egress buffer.
 

@@ -2,6 +2,8 @@ rtl/common/am_pkg.sv
 rtl/common/am_rst_sync.sv
 rtl/common/am_ram_sp.sv
 rtl/common/am_cnt_sram.sv
+rtl/common/am_place.sv
+rtl/common/am_lo_delin.sv
 rtl/fecd/am_fecd_pkg.sv
 rtl/fecd/am_fecd_syn.sv
 rtl/fecd/am_fecd_ribm_stage.sv
@@ -52,6 +54,8 @@ rtl/looh/am_looh_egr.sv
 rtl/looh/am_looh_regs.sv
 rtl/looh/am_looh.sv
 rtl/amp/am_amp_tbl.sv
+rtl/amp/am_amp_owner.sv
+rtl/amp/am_amp_asm.sv
 rtl/amp/am_amp_mux.sv
 rtl/amp/am_amp_dmx.sv
 rtl/amp/am_amp.sv

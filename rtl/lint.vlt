@@ -39,10 +39,10 @@ lint_off -rule UNUSEDSIGNAL -file "*/pace/am_pace_rate.sv" -match "*div_remainde
 lint_off -rule UNUSEDSIGNAL -file "*/amp/am_amp_tbl.sv" -match "*csr_tbl_wr*"
 lint_off -rule UNUSEDSIGNAL -file "*/amp/am_amp_tbl.sv" -match "*old_entry*"
 // AMP read data returns at a fixed delay, so only the bound checker looks at its valid and context.
-lint_off -rule UNUSEDSIGNAL -file "*/amp/am_amp_mux.sv" -match "*tbuf_amp_rd_*"
+lint_off -rule UNUSEDSIGNAL -file "*/amp/am_amp_asm.sv" -match "*tbuf_amp_rd_*"
 // AMP pipeline records travel whole, and each stage reads the fields it needs.
 lint_off -rule UNUSEDSIGNAL -file "*/amp/am_amp_mux.sv" -match "*'d_q'*"
-lint_off -rule UNUSEDSIGNAL -file "*/amp/am_amp_mux.sv" -match "*'s_q'*"
+lint_off -rule UNUSEDSIGNAL -file "*/amp/am_amp_asm.sv" -match "*'s_q'*"
 lint_off -rule UNUSEDSIGNAL -file "*/amp/am_amp_dmx.sv" -match "*'x4_q'*"
 // The demux reads MFAS, JC, PM STAT and the multiframe byte from a carrier's overhead lane.
 lint_off -rule UNUSEDSIGNAL -file "*/amp/am_amp_dmx.sv" -match "*oh_lane*"

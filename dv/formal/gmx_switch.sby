@@ -12,6 +12,7 @@ chformal -lower
 [files]
 rtl/am_gmx.f ../../rtl/am_gmx.f
 rtl/common/am_pkg.sv ../../rtl/common/am_pkg.sv
+rtl/common/am_place.sv ../../rtl/common/am_place.sv
 rtl/gmx/am_gmx_tbl.sv ../../rtl/gmx/am_gmx_tbl.sv
 rtl/gmx/am_gmx_cm.sv ../../rtl/gmx/am_gmx_cm.sv
 rtl/gmx/am_gmx.sv ../../rtl/gmx/am_gmx.sv

@@ -2,6 +2,7 @@
 rtl/common/am_ram_sp.sv
 rtl/sim/fakeram7_256x256.sv
 rtl/sim/fakeram7_64x256.sv
+rtl/common/am_lo_delin.sv
 rtl/gdm/am_gdm_delay.sv
 rtl/gdm/am_gdm_dec.sv
 rtl/gdm/am_gdm.sv

@@ -1,9 +1,9 @@
 [gold]
-read_slang --top am_gdm_dec rtl/common/am_pkg.sv rtl/gdm/am_gdm_dec.sv
+read_slang --top am_gdm_dec rtl/common/am_pkg.sv rtl/common/am_lo_delin.sv rtl/gdm/am_gdm_dec.sv
 prep -top am_gdm_dec
 
 [gate]
-read_slang --top am_gdm_dec rtl/common/am_pkg.sv build/mutants/equiv/M20/am_gdm_dec.sv
+read_slang --top am_gdm_dec rtl/common/am_pkg.sv rtl/common/am_lo_delin.sv build/mutants/equiv/M20/am_gdm_dec.sv
 prep -top am_gdm_dec
 
 # Stage 3 flags differ only while stage 3 holds no word, so they are proved inside their readers

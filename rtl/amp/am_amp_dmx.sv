@@ -78,14 +78,6 @@ module am_amp_dmx
     logic [1:0] jc;
   } car_t;
 
-  typedef struct packed {
-    logic [WORD_W-1:0] pos;
-    logic [2:0] miss;
-    logic locked;
-    logic cand;
-    logic ais;
-  } lo_state_t;
-
   function automatic logic [AMP_POS_W-1:0] sub_fixed(input logic odu3,
                                                      input am_odu_kind_e sub_kind);
     if (!odu3) begin
@@ -279,8 +271,7 @@ module am_amp_dmx
     payload_index = k[AMP_SLOT_W-1:0] - 1'b1;
     x1_car.has_word = (k != '0);
     x1_car.f = st_new.f;
-    x1_car.slot = (payload_index + {st_new.f[0], 3'b000}
-        + {st_new.f[1:0], 2'b00} + st_new.f) & mask;
+    x1_car.slot = carrier_slot(payload_index, st_new.f, mask);
     x1_car.bank = st_new.bank;
     x1_car.bank_next = st_new.accepted ? st_new.accepted_bank : st_new.bank;
     x1_car.deliver = st_new.locked && !st_new.maint && !x1_fail_q;
@@ -324,8 +315,6 @@ module am_amp_dmx
   // STAGE X2 SLOT OWNER SEARCH
   logic x2_valid_q;
   car_t x2_q;
-  logic [CONTEXTS-1:0] x2_slot_hit;
-  logic [CONTEXTS-1:0] x2_jc_hit;
   logic jc_differ_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -342,51 +331,42 @@ module am_amp_dmx
     end
   end
 
-  for (genvar c = 0; c < CONTEXTS; c++) begin : g_search
-    assign x2_slot_hit[c] = x2_q.has_word && tbl_ctx[x2_q.bank][c].enable
-        && tbl_ctx[x2_q.bank][c].sub && (tbl_ctx[x2_q.bank][c].parent == x2_q.ctx)
-        && tbl_ctx[x2_q.bank][c].carrier_slots[x2_q.slot];
-    assign x2_jc_hit[c] = x2_q.jc_valid && tbl_ctx[x2_q.bank_next][c].enable
-        && tbl_ctx[x2_q.bank_next][c].sub && (tbl_ctx[x2_q.bank_next][c].parent == x2_q.ctx)
-        && (tbl_ctx[x2_q.bank_next][c].first_slot == x2_q.f);
-  end
-
   // STAGE X3 SUB-TRIBUTARY STATE READ
   logic x3_valid_q;
   car_t x3_q;
-  logic [CONTEXTS-1:0] x3_slot_hit_q;
-  logic [CONTEXTS-1:0] x3_jc_hit_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      x3_valid_q <= 1'b0;
-      x3_q <= '0;
-      x3_slot_hit_q <= '0;
-      x3_jc_hit_q <= '0;
-    end else begin
-      x3_valid_q <= x2_valid_q;
-      if (x2_valid_q) begin
-        x3_q <= x2_q;
-        x3_slot_hit_q <= x2_slot_hit;
-        x3_jc_hit_q <= x2_jc_hit;
-      end
-    end
-  end
-
   logic x3_sub_hit;
   logic [CTX_W-1:0] x3_sub;
   logic x3_jc_any;
   logic [CTX_W-1:0] x3_jc_sub;
 
-  always_comb begin
-    x3_sub = '0;
-    x3_jc_sub = '0;
-    for (int unsigned c = 0; c < CONTEXTS; c++) begin
-      x3_sub = x3_sub | (x3_slot_hit_q[c] ? CTX_W'(c) : '0);
-      x3_jc_sub = x3_jc_sub | (x3_jc_hit_q[c] ? CTX_W'(c) : '0);
+  am_amp_owner u_owner (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .tbl_ctx    (tbl_ctx),
+      .in_valid   (x2_valid_q),
+      .carrier_ctx(x2_q.ctx),
+      .slot_valid (x2_q.has_word),
+      .slot_bank  (x2_q.bank),
+      .slot       (x2_q.slot),
+      .jc_valid   (x2_q.jc_valid),
+      .jc_bank    (x2_q.bank_next),
+      .f          (x2_q.f),
+      .sub_hit    (x3_sub_hit),
+      .sub        (x3_sub),
+      .jc_any     (x3_jc_any),
+      .jc_sub     (x3_jc_sub)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      x3_valid_q <= 1'b0;
+      x3_q <= '0;
+    end else begin
+      x3_valid_q <= x2_valid_q;
+      if (x2_valid_q) begin
+        x3_q <= x2_q;
+      end
     end
-    x3_sub_hit = |x3_slot_hit_q;
-    x3_jc_any  = |x3_jc_hit_q;
   end
 
   // Per sub-tributary state
@@ -395,7 +375,7 @@ module am_amp_dmx
   // JC with a valid bit on top, so a sub-tributary whose JC was lost is held back
   logic [CONTEXTS-1:0][2:0] jc_cur_q;
   logic [CONTEXTS-1:0][2:0] jc_next_q;
-  lo_state_t [CONTEXTS-1:0] lo_q;
+  am_lo_frame_t [CONTEXTS-1:0] lo_q;
 
   logic x4_valid_q;
   car_t x4_q;
@@ -403,13 +383,13 @@ module am_amp_dmx
   logic [CTX_W-1:0] x4_sub_q;
   logic x4_write;
   logic [AMP_POS_W-1:0] pos_new;
-  lo_state_t lo_new;
+  am_lo_frame_t lo_new;
 
   logic forward;
   logic x4_mf_same;
   logic [AMP_POS_W-1:0] pos_op;
   logic [2:0] jc_op;
-  lo_state_t lo_op;
+  am_lo_frame_t lo_op;
 
   assign forward = x4_write && (x4_sub_q == x3_sub);
 
@@ -431,7 +411,7 @@ module am_amp_dmx
   // STAGE X4 POSITION AND LO FRAME
   logic [AMP_POS_W-1:0] x4_pos_q;
   logic [2:0] x4_jc_q;
-  lo_state_t x4_lo_q;
+  am_lo_frame_t x4_lo_q;
   logic [AMP_POS_W-1:0] x4_fixed_q;
   logic x4_jc_any_q;
   logic [CTX_W-1:0] x4_jc_sub_q;
@@ -465,9 +445,8 @@ module am_amp_dmx
   end
 
   logic data_position;
-  logic fas;
-  logic ais_start;
-  logic ais_word;
+  am_lo_frame_t delin_new;
+  logic delin_sof;
   logic sof;
 
   assign x4_write = x4_valid_q && x4_sub_hit_q;
@@ -484,56 +463,17 @@ module am_amp_dmx
     end
   end
 
-  assign fas = (x4_q.word[WORD_BITS-1-:FAS_BITS] == FAS_PATTERN);
-  assign ais_start = (x4_q.word[WORD_BITS-LANE_BITS-1:0] == '1);
-  assign ais_word = (x4_q.word == '1);
+  // LO frame of the sub-tributary, restarted while the carrier does not deliver
+  am_lo_delin u_delin (
+      .data_word(data_position),
+      .word     (x4_q.word),
+      .frame    (x4_lo_q),
+      .frame_new(delin_new),
+      .sof      (delin_sof)
+  );
 
-  // LO frame of the sub-tributary: 2 hits to lock, 5 misses to lose, and a FAS inside a frame
-  // that has been all AIS restarts the frame there
-  always_comb begin
-    lo_new = x4_lo_q;
-    sof = 1'b0;
-    if (!x4_q.deliver) begin
-      lo_new = '0;
-    end else if (data_position) begin
-      lo_new.pos = (x4_lo_q.pos == LAST_WORD) ? '0 : x4_lo_q.pos + 1'b1;
-      lo_new.ais = (x4_lo_q.pos != '0) && x4_lo_q.ais && ais_word;
-      if (x4_lo_q.locked) begin
-        if (x4_lo_q.pos == '0) begin
-          if (fas) begin
-            sof = 1'b1;
-            lo_new.miss = '0;
-            lo_new.ais = ais_start;
-          end else if (x4_lo_q.miss == MISS_LIMIT - 1'b1) begin
-            lo_new.locked = 1'b0;
-            lo_new.cand   = 1'b0;
-            lo_new.miss   = '0;
-          end else begin
-            lo_new.miss = x4_lo_q.miss + 1'b1;
-          end
-        end else if (fas && x4_lo_q.ais) begin
-          sof = 1'b1;
-          lo_new.pos = WORD_W'(1);
-          lo_new.miss = '0;
-          lo_new.ais = ais_start;
-        end
-      end else if (x4_lo_q.cand && (x4_lo_q.pos == '0)) begin
-        if (fas) begin
-          sof = 1'b1;
-          lo_new.locked = 1'b1;
-          lo_new.miss = '0;
-          lo_new.ais = ais_start;
-        end else begin
-          lo_new.cand = 1'b0;
-        end
-      end else if (fas) begin
-        sof = 1'b1;
-        lo_new.cand = 1'b1;
-        lo_new.pos = WORD_W'(1);
-        lo_new.ais = ais_start;
-      end
-    end
-  end
+  assign lo_new = x4_q.deliver ? delin_new : '0;
+  assign sof = x4_q.deliver && delin_sof;
 
   logic emit;
   logic x4_mf_event;

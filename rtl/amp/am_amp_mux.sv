@@ -43,8 +43,6 @@ module am_amp_mux
 );
 
   localparam logic [WORD_W-1:0] LAST_WORD = WORD_W'(ODU_WORDS - 1);
-  localparam logic [WORD_W-1:0] ROW2_WORD = ODU_ROW_WORD[1];
-  localparam logic [WORD_W-1:0] ROW3_WORD = ODU_ROW_WORD[2];
   localparam logic [WORD_W-1:0] ROW4_WORD = ODU_ROW_WORD[3];
   localparam int unsigned DELAY = TBUF_RD_LATENCY;
   localparam int unsigned FILL_LAG = 4;  // reads that the fill may not show yet
@@ -52,20 +50,6 @@ module am_amp_mux
   localparam int unsigned QUEUE_W = 3;
   localparam int unsigned QUEUE_LIMIT = 6;  // queued plus in generation
   localparam logic [FILL_W-1:0] MARGIN = FILL_W'(2);
-
-  typedef enum logic [1:0] {
-    MODE_DATA  = 2'd0,
-    MODE_AIS   = 2'd1,
-    MODE_PROBE = 2'd2
-  } mode_e;
-
-  typedef enum logic [2:0] {
-    KIND_STUFF = 3'd0,
-    KIND_DATA  = 3'd1,
-    KIND_FILL  = 3'd2,
-    KIND_AIS   = 3'd3,
-    KIND_PROBE = 3'd4
-  } kind_e;
 
   typedef struct packed {
     logic carrier;
@@ -85,7 +69,7 @@ module am_amp_mux
 
   // One decided carrier word, waiting for the mapper to take it
   typedef struct packed {
-    kind_e kind;
+    am_place_kind_e kind;
     logic read;
     logic [CTX_W-1:0] sub;
     logic [WORD_W-1:0] lo_word;
@@ -93,23 +77,6 @@ module am_amp_mux
     logic announce;
     logic odu3;
   } desc_t;
-
-  typedef struct packed {
-    logic valid;
-    logic carrier;
-    logic [CTX_W-1:0] ctx;
-    logic [AMP_CAR_W-1:0] entry;
-    logic [WORD_W-1:0] k;
-    logic [7:0] mfas;
-    logic [AMP_SLOT_W-1:0] f;
-    logic announce;
-    logic consume;
-    kind_e kind;
-    logic read;
-    logic [CTX_W-1:0] sub;
-    logic [WORD_W-1:0] lo_word;
-    logic [7:0] lo_mfas;
-  } late_t;
 
   // Target fill, half the page share, and fixed stuff per multiframe
   function automatic logic [FILL_W-1:0] sub_target(input logic odu3, input am_odu_kind_e sub_kind);
@@ -208,9 +175,7 @@ module am_amp_mux
     a_car.consume = (a_car.k != ROW4_WORD);
     a_payload_word = (a_car.k > ROW4_WORD) ? a_car.k[AMP_SLOT_W-1:0] - 1'b1
         : a_car.k[AMP_SLOT_W-1:0];
-
-    // Payload word w of frame f sits in carrier slot (477 f + w) mod S, and 477 is 13 mod 16
-    a_car.slot = (a_payload_word + {a_car.f[0], 3'b000} + {a_car.f[1:0], 2'b00} + a_car.f) & a_mask;
+    a_car.slot = carrier_slot(a_payload_word, a_car.f, a_mask);
   end
 
   for (genvar e = 0; e < AMP_CARRIERS; e++) begin : g_carrier
@@ -243,8 +208,6 @@ module am_amp_mux
 
   // STAGE B SLOT OWNER SEARCH
   car_t b_q;
-  logic [CONTEXTS-1:0] b_slot_hit;
-  logic [CONTEXTS-1:0] b_jc_hit;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -258,52 +221,43 @@ module am_amp_mux
     end
   end
 
-  for (genvar c = 0; c < CONTEXTS; c++) begin : g_search
-    assign b_slot_hit[c] = b_q.carrier && b_q.consume && tbl_ctx[b_q.bank][c].enable
-        && tbl_ctx[b_q.bank][c].sub && (tbl_ctx[b_q.bank][c].parent == b_q.ctx)
-        && tbl_ctx[b_q.bank][c].carrier_slots[b_q.slot];
-    assign b_jc_hit[c] = b_q.carrier && b_q.word0 && tbl_ctx[b_q.announce][c].enable
-        && tbl_ctx[b_q.announce][c].sub && (tbl_ctx[b_q.announce][c].parent == b_q.ctx)
-        && (tbl_ctx[b_q.announce][c].first_slot == b_q.f);
-  end
-
   assign b_entry = b_q.entry;
 
   // STAGE C SUB-TRIBUTARY STATE READ
   car_t c_q;
-  logic [CONTEXTS-1:0] c_slot_hit_q;
-  logic [CONTEXTS-1:0] c_jc_hit_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      c_valid_q <= 1'b0;
-      c_q <= '0;
-      c_slot_hit_q <= '0;
-      c_jc_hit_q <= '0;
-    end else begin
-      c_valid_q <= b_valid_q;
-      if (b_valid_q) begin
-        c_q <= b_q;
-        c_slot_hit_q <= b_slot_hit;
-        c_jc_hit_q <= b_jc_hit;
-      end
-    end
-  end
-
   logic c_sub_hit;
   logic [CTX_W-1:0] c_sub;
   logic c_jc_any;
   logic [CTX_W-1:0] c_jc_sub;
 
-  always_comb begin
-    c_sub = '0;
-    c_jc_sub = '0;
-    for (int unsigned c = 0; c < CONTEXTS; c++) begin
-      c_sub = c_sub | (c_slot_hit_q[c] ? CTX_W'(c) : '0);
-      c_jc_sub = c_jc_sub | (c_jc_hit_q[c] ? CTX_W'(c) : '0);
+  am_amp_owner u_owner (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .tbl_ctx    (tbl_ctx),
+      .in_valid   (b_valid_q),
+      .carrier_ctx(b_q.ctx),
+      .slot_valid (b_q.carrier && b_q.consume),
+      .slot_bank  (b_q.bank),
+      .slot       (b_q.slot),
+      .jc_valid   (b_q.carrier && b_q.word0),
+      .jc_bank    (b_q.announce),
+      .f          (b_q.f),
+      .sub_hit    (c_sub_hit),
+      .sub        (c_sub),
+      .jc_any     (c_jc_any),
+      .jc_sub     (c_jc_sub)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c_valid_q <= 1'b0;
+      c_q <= '0;
+    end else begin
+      c_valid_q <= b_valid_q;
+      if (b_valid_q) begin
+        c_q <= b_q;
+      end
     end
-    c_sub_hit = |c_slot_hit_q;
-    c_jc_any  = |c_jc_hit_q;
   end
 
   // Per sub-tributary state
@@ -311,7 +265,7 @@ module am_amp_mux
   logic [CONTEXTS-1:0] stale_q;
   logic [CONTEXTS-1:0][1:0] jc_cur_q;
   logic [CONTEXTS-1:0][1:0] jc_next_q;
-  mode_e [CONTEXTS-1:0] mode_q;
+  am_place_mode_e [CONTEXTS-1:0] mode_q;
   logic [CONTEXTS-1:0][WORD_W-1:0] lo_word_q;
   logic [CONTEXTS-1:0][7:0] lo_mfas_q;
   logic [CONTEXTS-1:0] found_q;
@@ -320,13 +274,13 @@ module am_amp_mux
 
   // Stage D results, forwarded to stage C
   car_t d_q;
-  kind_e kind;
+  am_place_kind_e kind;
   logic read;
   logic d_sub_hit_q;
   logic [CTX_W-1:0] d_sub_q;
   logic d_write;
   logic [AMP_POS_W-1:0] pos_new;
-  mode_e mode_new;
+  am_place_mode_e mode_new;
   logic [WORD_W-1:0] lo_word_new;
   logic [7:0] lo_mfas_new;
   logic found_clear;
@@ -337,7 +291,7 @@ module am_amp_mux
   logic d_mf_same;
   logic [AMP_POS_W-1:0] pos_op;
   logic [1:0] jc_op;
-  mode_e mode_op;
+  am_place_mode_e mode_op;
   logic [WORD_W-1:0] lo_word_op;
   logic [7:0] lo_mfas_op;
   logic found_op;
@@ -388,7 +342,7 @@ module am_amp_mux
   logic [3:0] d_queued_q;
   logic [AMP_POS_W-1:0] d_pos_q;
   logic [1:0] d_jc_q;
-  mode_e d_mode_q;
+  am_place_mode_e d_mode_q;
   logic [WORD_W-1:0] d_lo_word_q;
   logic [7:0] d_lo_mfas_q;
   logic d_found_q;
@@ -450,13 +404,11 @@ module am_amp_mux
     end
   end
 
-  late_t [DELAY-1:0] late_q;
+  am_amp_late_t [DELAY-1:0] late_q;
   logic [FILL_LAG-1:0] issued_valid_q;
   logic [FILL_LAG-1:0][CTX_W-1:0] issued_sub_q;
   logic data_position;
   logic [3:0] in_flight;
-  logic available;
-  logic surplus;
   logic [WORD_W-1:0] lo_word_use;
 
   assign d_entry = d_q.entry;
@@ -486,75 +438,25 @@ module am_amp_mux
     end
   end
 
-  assign available = (d_fill_q > FILL_W'(in_flight));
-  assign surplus   = (d_fill_q > d_target_q + FILL_W'(in_flight));
-
-  always_comb begin
-    mode_new = d_mode_q;
-    kind = KIND_STUFF;
-    read = 1'b0;
-    found_clear = 1'b0;
-    lo_word_use = d_lo_word_q;
-    if (data_position) begin
-      case (d_mode_q)
-        MODE_DATA: begin
-          if (d_ais_req_q) begin
-            mode_new = MODE_AIS;
-            kind = KIND_AIS;
-            lo_word_use = '0;
-          end else if (available) begin
-            kind = KIND_DATA;
-            read = 1'b1;
-          end else begin
-            kind = KIND_FILL;
-          end
-        end
-        MODE_PROBE: begin
-          if (d_found_q) begin
-            mode_new = MODE_DATA;
-            kind = available ? KIND_DATA : KIND_FILL;
-            read = available;
-          end else if (d_ais_req_q) begin
-            mode_new = MODE_AIS;
-            kind = KIND_AIS;
-          end else begin
-            kind = available ? KIND_PROBE : KIND_AIS;
-            read = available;
-          end
-        end
-        MODE_AIS: begin
-          if (!d_ais_req_q && (d_fill_q >= d_target_q)) begin
-            mode_new = MODE_PROBE;
-            found_clear = 1'b1;
-            kind = available ? KIND_PROBE : KIND_AIS;
-            read = available;
-          end else begin
-            kind = KIND_AIS;
-          end
-        end
-        default: begin
-          mode_new = MODE_AIS;
-          kind = KIND_AIS;
-        end
-      endcase
-    end
-
-    // An idle sub-tributary drains its surplus at any of its positions
-    if (d_sub_hit_q && (d_mode_q == MODE_AIS) && !read && surplus) begin
-      read = 1'b1;
-    end
-  end
-
-  always_comb begin
-    lo_word_new = d_lo_word_q;
-    lo_mfas_new = d_lo_mfas_q;
-    if (kind == KIND_AIS || kind == KIND_PROBE) begin
-      lo_word_new = (lo_word_use == LAST_WORD) ? '0 : lo_word_use + 1'b1;
-      if (lo_word_use == LAST_WORD) begin
-        lo_mfas_new = d_lo_mfas_q + 1'b1;
-      end
-    end
-  end
+  am_place u_place (
+      .data_position(data_position),
+      .owned        (d_sub_hit_q),
+      .mode         (d_mode_q),
+      .ais_req      (d_ais_req_q),
+      .found        (d_found_q),
+      .fill         (d_fill_q),
+      .target       (d_target_q),
+      .in_flight    (FILL_W'(in_flight)),
+      .lo_word      (d_lo_word_q),
+      .lo_mfas      (d_lo_mfas_q),
+      .mode_new     (mode_new),
+      .kind         (kind),
+      .read         (read),
+      .found_clear  (found_clear),
+      .lo_word_use  (lo_word_use),
+      .lo_word_new  (lo_word_new),
+      .lo_mfas_new  (lo_mfas_new)
+  );
 
   // JC for the next multiframe, nominal while the sub-tributary is in AIS
   logic [1:0] jc_decided;
@@ -786,159 +688,24 @@ module am_amp_mux
     end
   end
 
-  // DATA RETURN AND TAP
-  late_t back;
-  logic probe_hit;
-  logic sub_data;
-  logic [WORD_BITS-1:0] ais_word;
-  logic [WORD_BITS-1:0] payload;
-
-  assign back = late_q[DELAY-1];
-
-  // A probe turns into data at the first frame start read back
-  assign probe_hit = back.carrier && back.read && (back.kind == KIND_PROBE) && tbuf_amp_rd_valid
-      && (tbuf_amp_rd_word.sof || found_q[back.sub]);
-  assign found_set = back.valid && probe_hit;
-  assign found_set_ctx = back.sub;
-  assign sub_data = back.carrier && ((back.kind == KIND_DATA) || probe_hit);
-
-  always_comb begin
-    ais_word = '1;
-    if (back.lo_word == '0) begin
-      ais_word[WORD_BITS-1-:LANE_BITS] = {FAS_PATTERN, back.lo_mfas, 24'h000000, AIS_BYTE};
-    end
-  end
-
-  always_comb begin
-    if (!back.carrier) begin
-      payload = tbuf_amp_rd_word.data;
-    end else begin
-      case (back.kind)
-        KIND_STUFF: payload = '0;
-        KIND_DATA: payload = tbuf_amp_rd_word.data;
-        KIND_FILL: payload = '1;
-        KIND_AIS: payload = ais_word;
-        KIND_PROBE: payload = probe_hit ? tbuf_amp_rd_word.data : ais_word;
-        default: payload = '0;
-      endcase
-    end
-  end
-
-  // STAGE R TAP OUT
-  late_t r_q;
-  logic [WORD_BITS-1:0] r_payload_q;
-  logic r_sof_q;
-  logic r_tap_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      r_q <= '0;
-      r_payload_q <= '0;
-      r_sof_q <= 1'b0;
-      r_tap_q <= 1'b0;
-      amp_looh_tap_valid <= 1'b0;
-      amp_looh_tap_word <= '0;
-      amp_looh_tap_carrier <= '0;
-    end else begin
-      r_q.valid <= back.valid;
-      r_tap_q <= back.valid && sub_data;
-      amp_looh_tap_valid <= back.valid && sub_data;
-      if (back.valid) begin
-        r_q <= back;
-        r_payload_q <= payload;
-        r_sof_q <= tbuf_amp_rd_word.sof;
-        amp_looh_tap_word.ctx <= back.sub;
-        amp_looh_tap_word.sof <= tbuf_amp_rd_word.sof;
-        amp_looh_tap_word.data <= tbuf_amp_rd_word.data;
-        amp_looh_tap_carrier <= back.ctx;
-      end
-    end
-  end
-
-  // STAGE S ASSEMBLY, one cycle after the tap word so the engine can answer
-  late_t s_q;
-  logic [WORD_BITS-1:0] s_payload_q;
-  logic s_sof_q;
-  logic s_tap_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s_q <= '0;
-      s_payload_q <= '0;
-      s_sof_q <= 1'b0;
-      s_tap_q <= 1'b0;
-    end else begin
-      s_q.valid <= r_q.valid;
-      s_tap_q   <= r_q.valid && r_tap_q;
-      if (r_q.valid) begin
-        s_q <= r_q;
-        s_payload_q <= r_payload_q;
-        s_sof_q <= r_sof_q;
-      end
-    end
-  end
-
-  logic [WORD_BITS-1:0] placed;
-  logic [AMP_CARRIERS-1:0][WORD_BITS-LANE_BITS-1:0] prev_q;  // last three lanes of each carrier
-  logic [WORD_BITS-LANE_BITS-1:0] prev;
-  logic [LANE_BITS-1:0] oh_lane;
-  logic [WORD_BITS-1:0] line_data;
-  logic [WORD_W-1:0] idx;
-  logic [1:0] jc_frame;
-
-  assign placed = (s_tap_q && looh_amp_tap_valid) ? looh_amp_tap_data : s_payload_q;
-  assign prev = prev_q[s_q.entry];
-  assign idx = s_q.k;
-  assign jc_frame = jc_frame_q[s_q.entry];
-
-  // Carrier overhead lane: PM and TCM stay zero for the outer tap
-  always_comb begin
-    oh_lane = '0;
-    if (idx == '0) begin
-      oh_lane = {FAS_PATTERN, s_q.mfas, 24'h000000, 6'b000000, jc_frame};
-    end else if ((idx == ROW2_WORD) || (idx == ROW3_WORD)) begin
-      oh_lane[1:0] = jc_frame;
-    end else begin
-      oh_lane[7:0] = {s_q.announce, 3'b000, s_q.f};
-    end
-  end
-
-  always_comb begin
-    if (idx == '0) begin
-      line_data = {oh_lane, placed[255:64]};
-    end else if (idx < ROW2_WORD) begin
-      line_data = {prev[63:0], placed[255:64]};
-    end else if (idx == ROW2_WORD) begin
-      line_data = {prev[63:0], placed[255:192], oh_lane, placed[191:128]};
-    end else if (idx < ROW3_WORD) begin
-      line_data = {prev[127:0], placed[255:128]};
-    end else if (idx == ROW3_WORD) begin
-      line_data = {oh_lane, prev[127:0], placed[255:192]};
-    end else if (idx < ROW4_WORD) begin
-      line_data = {prev[191:0], placed[255:192]};
-    end else if (idx == ROW4_WORD) begin
-      line_data = {prev[191:64], oh_lane, prev[63:0]};
-    end else begin
-      line_data = placed;
-    end
-  end
-
-  for (genvar e = 0; e < AMP_CARRIERS; e++) begin : g_prev
-    localparam logic [AMP_CAR_W-1:0] ENTRY = AMP_CAR_W'(e);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        prev_q[e] <= '0;
-      end else if (s_q.valid && s_q.carrier && s_q.consume && (s_q.entry == ENTRY)) begin
-        prev_q[e] <= placed[WORD_BITS-LANE_BITS-1:0];
-      end
-    end
-  end
-
-  // The word goes to the mapper's own capture register without a stage of its own here
-  assign amp_gmx_rd_valid = s_q.valid;
-  assign amp_gmx_rd_word.ctx = s_q.ctx;
-  assign amp_gmx_rd_word.sof = s_q.carrier ? (idx == '0) : s_sof_q;
-  assign amp_gmx_rd_word.data = s_q.carrier ? line_data : s_payload_q;
+  // CARRIER WORD ASSEMBLY
+  am_amp_asm u_asm (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .back                (late_q[DELAY-1]),
+      .found               (found_q),
+      .entry_jc            (jc_frame_q),
+      .tbuf_amp_rd_valid   (tbuf_amp_rd_valid),
+      .tbuf_amp_rd_word    (tbuf_amp_rd_word),
+      .found_set           (found_set),
+      .found_set_ctx       (found_set_ctx),
+      .amp_looh_tap_valid  (amp_looh_tap_valid),
+      .amp_looh_tap_word   (amp_looh_tap_word),
+      .amp_looh_tap_carrier(amp_looh_tap_carrier),
+      .looh_amp_tap_valid  (looh_amp_tap_valid),
+      .looh_amp_tap_data   (looh_amp_tap_data),
+      .amp_gmx_rd_valid    (amp_gmx_rd_valid),
+      .amp_gmx_rd_word     (amp_gmx_rd_word)
+  );
 
 endmodule

@@ -458,6 +458,55 @@ package am_pkg;
     JC_PJO_STUFF = 2'b11
   } am_jc_e;
 
+  // Carrier slot of payload word w of carrier frame f, (477 f + w) mod S, and 477 is 13 mod 16
+  function automatic logic [AMP_SLOT_W-1:0] carrier_slot(input logic [AMP_SLOT_W-1:0] word_low,
+                                                          input logic [AMP_SLOT_W-1:0] f,
+                                                          input logic [AMP_SLOT_W-1:0] mask);
+    return (word_low + {f[0], 3'b000} + {f[1:0], 2'b00} + f) & mask;
+  endfunction
+
+  // Position decision shared by the GMP mapper and the AMP mux
+  typedef enum logic [1:0] {
+    MODE_DATA  = 2'd0,
+    MODE_AIS   = 2'd1,
+    MODE_PROBE = 2'd2
+  } am_place_mode_e;
+
+  typedef enum logic [2:0] {
+    KIND_STUFF = 3'd0,
+    KIND_DATA  = 3'd1,
+    KIND_FILL  = 3'd2,
+    KIND_AIS   = 3'd3,
+    KIND_PROBE = 3'd4
+  } am_place_kind_e;
+
+  // LO frame delineation of one context, shared by the GMP demapper and the AMP demux
+  typedef struct packed {
+    logic [WORD_W-1:0] pos;  // word of the predicted LO frame
+    logic cand;
+    logic locked;
+    logic [2:0] miss;
+    logic ais;  // every word of the frame so far is ODU-AIS
+  } am_lo_frame_t;
+
+  // A carrier or direct word on its way back from the ingress buffer
+  typedef struct packed {
+    logic valid;
+    logic carrier;
+    logic [CTX_W-1:0] ctx;
+    logic [AMP_CAR_W-1:0] entry;
+    logic [WORD_W-1:0] k;
+    logic [7:0] mfas;
+    logic [AMP_SLOT_W-1:0] f;
+    logic announce;
+    logic consume;
+    am_place_kind_e kind;
+    logic read;
+    logic [CTX_W-1:0] sub;
+    logic [WORD_W-1:0] lo_word;
+    logic [7:0] lo_mfas;
+  } am_amp_late_t;
+
   // Context fields kept by the AMP mux and demux
   typedef struct packed {
     logic enable;

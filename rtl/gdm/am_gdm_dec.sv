@@ -25,17 +25,6 @@ module am_gdm_dec
     output logic         [CONTEXTS-1:0] dec_lo_locked
 );
 
-  localparam logic [WORD_W-1:0] LAST_WORD = WORD_W'(ODU_WORDS - 1);
-  localparam logic [2:0] MISS_LIMIT = 3'd5;
-
-  typedef struct packed {
-    logic [WORD_W-1:0] pos;  // word of the predicted LO frame
-    logic cand;
-    logic locked;
-    logic [2:0] miss;
-    logic ais;  // every word of the frame so far is ODU-AIS
-  } lo_state_t;
-
   // STAGE 1 SLOT LOOKUP
   logic d1_valid_q;
   logic [WORD_BITS-1:0] d1_data_q;
@@ -120,15 +109,15 @@ module am_gdm_dec
 
   logic [CONTEXTS-1:0][CM_W-1:0] acc_q;
   logic [CONTEXTS-1:0] stale_q;
-  lo_state_t [CONTEXTS-1:0] lo_q;
+  am_lo_frame_t [CONTEXTS-1:0] lo_q;
 
   logic d3_write;
   logic [CTX_W-1:0] d3_ctx_q;
   logic [CM_W-1:0] acc_new;
-  lo_state_t lo_new;
+  am_lo_frame_t lo_new;
   logic forward;
   logic [CM_W-1:0] acc_op;
-  lo_state_t lo_op;
+  am_lo_frame_t lo_op;
 
   assign forward = d3_write && (d3_ctx_q == d2_ctx_q);
 
@@ -160,7 +149,7 @@ module am_gdm_dec
   logic [CM_W-1:0] d3_cm_q;
   logic [CM_W-1:0] d3_gap_q;
   logic d3_cm_valid_q;
-  lo_state_t d3_lo_q;
+  am_lo_frame_t d3_lo_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -192,68 +181,19 @@ module am_gdm_dec
 
   logic wrap;
   logic data_word;
-  logic fas;
-  logic ais_start;
-  logic ais_word;
   logic sof;
 
   assign d3_write = d3_valid_q && d3_is_ctx_q;
   assign wrap = (d3_acc_q >= d3_gap_q);
   assign acc_new = wrap ? (d3_acc_q - d3_gap_q) : (d3_acc_q + d3_cm_q);
   assign data_word = d3_is_ctx_q && wrap;
-  assign fas = (d3_data_q[WORD_BITS-1-:FAS_BITS] == FAS_PATTERN);
-  assign ais_start = (d3_data_q[WORD_BITS-LANE_BITS-1:0] == '1);
-  assign ais_word = (d3_data_q == '1);
-
-  // LO frame: 2 hits to lock, 5 misses to lose
-  // A FAS seen while hunting marks a frame start too, so the first frame after lock-up
-  // leaves with its start flag.
-  always_comb begin
-    lo_new = d3_lo_q;
-    sof = 1'b0;
-    if (data_word) begin
-      lo_new.pos = (d3_lo_q.pos == LAST_WORD) ? '0 : d3_lo_q.pos + 1'b1;
-      lo_new.ais = (d3_lo_q.pos != '0) && d3_lo_q.ais && ais_word;
-      if (d3_lo_q.locked) begin
-        if (d3_lo_q.pos == '0) begin
-          if (fas) begin
-            sof = 1'b1;
-            lo_new.miss = '0;
-            lo_new.ais = ais_start;
-          end else if (d3_lo_q.miss == MISS_LIMIT - 1'b1) begin
-            lo_new.locked = 1'b0;
-            lo_new.cand   = 1'b0;
-            lo_new.miss   = '0;
-          end else begin
-            lo_new.miss = d3_lo_q.miss + 1'b1;
-          end
-
-          // The mapper ends ODU-AIS at the first frame start it reads, which cuts the AIS
-          // frame short. A FAS inside a frame that has been all AIS so far restarts the frame
-          // there, so the first data frame keeps its start flag.
-        end else if (fas && d3_lo_q.ais) begin
-          sof = 1'b1;
-          lo_new.pos = WORD_W'(1);
-          lo_new.miss = '0;
-          lo_new.ais = ais_start;
-        end
-      end else if (d3_lo_q.cand && (d3_lo_q.pos == '0)) begin
-        if (fas) begin
-          sof = 1'b1;
-          lo_new.locked = 1'b1;
-          lo_new.miss = '0;
-          lo_new.ais = ais_start;
-        end else begin
-          lo_new.cand = 1'b0;
-        end
-      end else if (fas) begin
-        sof = 1'b1;
-        lo_new.cand = 1'b1;
-        lo_new.pos = WORD_W'(1);
-        lo_new.ais = ais_start;
-      end
-    end
-  end
+  am_lo_delin u_delin (
+      .data_word(data_word),
+      .word     (d3_data_q),
+      .frame    (d3_lo_q),
+      .frame_new(lo_new),
+      .sof      (sof)
+  );
 
   // Context state write
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_state

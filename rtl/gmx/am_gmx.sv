@@ -42,20 +42,6 @@ module am_gmx
   localparam int unsigned DELAY = AMP_MUX_LATENCY;  // stages from the read request to its data
   localparam int unsigned FILL_LAG = 3;  // reads not yet seen in the fill
 
-  typedef enum logic [1:0] {
-    MODE_DATA  = 2'd0,
-    MODE_AIS   = 2'd1,
-    MODE_PROBE = 2'd2
-  } mode_e;
-
-  typedef enum logic [2:0] {
-    KIND_STUFF = 3'd0,
-    KIND_DATA  = 3'd1,
-    KIND_FILL  = 3'd2,
-    KIND_AIS   = 3'd3,
-    KIND_PROBE = 3'd4
-  } kind_e;
-
   typedef struct packed {
     logic valid;
     logic [WORD_W-1:0] index;
@@ -84,7 +70,7 @@ module am_gmx
     logic [MF_W-1:0] mf;
     logic announce;
     logic consume;
-    kind_e kind;
+    am_place_kind_e kind;
     logic read;
     logic [CTX_W-1:0] ctx;
     logic [WORD_W-1:0] lo_word;
@@ -356,7 +342,7 @@ module am_gmx
   // Per-context state
   logic [CONTEXTS-1:0][CM_W-1:0] acc_q;
   logic [CONTEXTS-1:0] stale_q;
-  mode_e [CONTEXTS-1:0] mode_q;
+  am_place_mode_e [CONTEXTS-1:0] mode_q;
   logic [CONTEXTS-1:0][WORD_W-1:0] lo_word_q;
   logic [CONTEXTS-1:0][7:0] lo_mfas_q;
   logic [CONTEXTS-1:0] found_q;
@@ -365,7 +351,7 @@ module am_gmx
   // Stage 3 results, forwarded to stage 2
   logic s3_write;
   logic [CM_W-1:0] acc_new;
-  mode_e mode_new;
+  am_place_mode_e mode_new;
   logic [WORD_W-1:0] lo_word_new;
   logic [7:0] lo_mfas_new;
   logic found_clear;
@@ -375,7 +361,7 @@ module am_gmx
   logic [CTX_W-1:0] s3_ctx_q;
   logic forward;
   logic [CM_W-1:0] acc_op;
-  mode_e mode_op;
+  am_place_mode_e mode_op;
   logic [WORD_W-1:0] lo_word_op;
   logic [7:0] lo_mfas_op;
   logic found_op;
@@ -406,7 +392,7 @@ module am_gmx
   logic [CM_W-1:0] s3_acc_q;
   logic [CM_W-1:0] s3_cm_q;
   logic [CM_W-1:0] s3_gap_q;
-  mode_e s3_mode_q;
+  am_place_mode_e s3_mode_q;
   logic [WORD_W-1:0] s3_lo_word_q;
   logic [7:0] s3_lo_mfas_q;
   logic [FILL_W-1:0] s3_fill_q;
@@ -461,9 +447,7 @@ module am_gmx
   logic wrap;
   logic data_position;
   logic [1:0] in_flight;
-  logic available;
-  logic surplus;
-  kind_e kind;
+  am_place_kind_e kind;
   logic read;
   logic [WORD_W-1:0] lo_word_use;
 
@@ -482,77 +466,25 @@ module am_gmx
     end
   end
 
-  assign available = (s3_fill_q > FILL_W'(in_flight));
-  assign surplus   = (s3_fill_q > s3_target_q + FILL_W'(in_flight));
-
-  always_comb begin
-    mode_new = s3_mode_q;
-    kind = KIND_STUFF;
-    read = 1'b0;
-    found_clear = 1'b0;
-    lo_word_use = s3_lo_word_q;
-    if (data_position) begin
-      case (s3_mode_q)
-        MODE_DATA: begin
-          if (s3_ais_req_q) begin
-            mode_new = MODE_AIS;
-            kind = KIND_AIS;
-            lo_word_use = '0;
-          end else if (available) begin
-            kind = KIND_DATA;
-            read = 1'b1;
-          end else begin
-            kind = KIND_FILL;
-          end
-        end
-        MODE_PROBE: begin
-          if (s3_found_q) begin
-            mode_new = MODE_DATA;
-            kind = available ? KIND_DATA : KIND_FILL;
-            read = available;
-          end else if (s3_ais_req_q) begin
-            mode_new = MODE_AIS;
-            kind = KIND_AIS;
-          end else begin
-            kind = available ? KIND_PROBE : KIND_AIS;
-            read = available;
-          end
-        end
-        MODE_AIS: begin
-          if (!s3_ais_req_q && (s3_fill_q >= s3_target_q)) begin
-            mode_new = MODE_PROBE;
-            found_clear = 1'b1;
-            kind = available ? KIND_PROBE : KIND_AIS;
-            read = available;
-          end else begin
-            kind = KIND_AIS;
-          end
-        end
-        default: begin
-          mode_new = MODE_AIS;
-          kind = KIND_AIS;
-        end
-      endcase
-    end
-
-    // An idle context drains its surplus at any of its positions, so that it
-    // enters data near the fill target even when its Cm in force is zero
-    if (s3_is_ctx_q && (s3_mode_q == MODE_AIS) && !read && surplus) begin
-      read = 1'b1;
-    end
-  end
-
-  // LO ODU-AIS frame count
-  always_comb begin
-    lo_word_new = s3_lo_word_q;
-    lo_mfas_new = s3_lo_mfas_q;
-    if (kind == KIND_AIS || kind == KIND_PROBE) begin
-      lo_word_new = (lo_word_use == LAST_WORD) ? '0 : lo_word_use + 1'b1;
-      if (lo_word_use == LAST_WORD) begin
-        lo_mfas_new = s3_lo_mfas_q + 1'b1;
-      end
-    end
-  end
+  am_place u_place (
+      .data_position(data_position),
+      .owned        (s3_is_ctx_q),
+      .mode         (s3_mode_q),
+      .ais_req      (s3_ais_req_q),
+      .found        (s3_found_q),
+      .fill         (s3_fill_q),
+      .target       (s3_target_q),
+      .in_flight    (FILL_W'(in_flight)),
+      .lo_word      (s3_lo_word_q),
+      .lo_mfas      (s3_lo_mfas_q),
+      .mode_new     (mode_new),
+      .kind         (kind),
+      .read         (read),
+      .found_clear  (found_clear),
+      .lo_word_use  (lo_word_use),
+      .lo_word_new  (lo_word_new),
+      .lo_mfas_new  (lo_mfas_new)
+  );
 
   // Context state write
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_state
