@@ -125,8 +125,9 @@ First review
      - major
      - Memory table corrected (19 macros in am_looh). Job queues of 256 jobs,
        sized for every context's frames aligned on all six taps.
-     - test-looh-r12 (80 contexts aligned on the three outer taps and on the
-       three inner taps, no overflow, every context counted every frame). No synthesis report of the memory count has been run.
+     - test-looh-r12 (80 contexts aligned on the three outer taps and the two
+       receive inner taps, 76 on the transmit inner tap, no overflow, every
+       context counted every frame). No synthesis report of the memory count has been run.
 
 Second review
 -------------
