@@ -737,8 +737,7 @@ pairs in parallel, from three sources:
 * ``gdm_ctx_sf`` of port p (loss of the context's LO frame, or its carrier's
   failure once AMP is built).
 * ``looh_snc_sf`` of the overhead engine, taken as ``pm_sf`` for 1+1 or as the
-  ``tcm_tsf`` bit of the configured TCM level for SNC/P. The engine is not
-  built yet, so the top ties this input to zero.
+  ``tcm_tsf`` bit of the configured TCM level for SNC/P.
 
 The copy that a context selects is reported as failed to the pacer and to
 CTX_SF straight from these flops, without hold-off, so that the pacer can
@@ -833,6 +832,37 @@ PM defect, one context, 1+1                 73       0.139
 TCM defect, one context, SNC/P              68       0.129
 ==========================================  =======  ==========
 
+Measured at the top level (``make test-top-protection``), from the change of
+the port failure to the move of the last of the 80 selectors:
+
+==============================================  =======  ==========
+case                                            cycles   ODU4 frames
+==============================================  =======  ==========
+fibre cut on port 0 (rx valid held low)         83       0.158
+random data on port 1                           83       0.158
+WTR of 30 frames, port 0 recovered              15,843   30.150
+hold-off of 40 frames, port 0 cut               20,729   39.448
+==============================================  =======  ==========
+
+The PM and TCM cases cannot be run at the top level until the overhead engine
+is connected.
+
+LO overhead engine
+------------------
+
+am_looh monitors and sources the PM and TCM1 to TCM6 overhead of every LO ODU.
+It has two parts. Taps sit on the context streams and do the work that must
+happen at the word rate: BIP-8, overhead capture and the rewrite of outgoing
+words. One engine, shared by all taps, does everything that is counted in
+frames: defects, persistence, counters, TTI and the overhead that the transmit
+taps insert in the next frame. The engine keeps its state in SRAM and serves
+each tributary at that tributary's own frame rate, so an ODU0 is served about
+once every 84 ODU4 frames and an 80-slot ODUflex about once per ODU4 frame.
+
+Taps
+~~~~
+
+==============  =============================================  ==========  ==========
 tap             stream                                         jobs        rewrites
 ==============  =============================================  ==========  ==========
 tx outer        words that am_gmx reads from the ingress       TX          source
@@ -861,6 +891,23 @@ start since it was enabled is not monitored and not rewritten. BIP-8 covers
 columns 8 to 3,824 of all four rows, so the tap masks bytes 0 to 6 of the
 overhead lane of each row (word 0 lane 0, word 119 lane 2, word 239 lane 0,
 word 358 lane 2).
+
+The egress stage keeps the word index of each context in the same way, but its
+stream can restart in the middle of a frame, and a wrong index would clear
+payload bytes. A context therefore loses its frame position, and its sink
+bytes pass unchanged until its next frame start, in these cases:
+
+* Its selected port changes. The words after a switch come from the other
+  port at another position, and the pacer may still hold words of the old
+  port, so frame starts of the context are also ignored for the next 24 egress
+  words of any context (twice the pacer's output queue and read latency).
+* A word that is not a frame start is all ones. The pacer fills a failed
+  context with ODU-AIS and cuts that frame short when buffered words return.
+  An AIS frame from upstream thus also leaves egress unchanged.
+* Its index passes the end of the frame without a frame start.
+
+The maintenance overwrite (AIS, OCI and LCK) does not use the index. It keeps
+bytes 0 to 6 of every word that carries the frame-start flag.
 
 A receive tap sends three jobs per frame, at the overhead words of rows 2, 3
 and 4. A transmit tap sends one job per frame, at the row 2 word, once the TTI
@@ -1026,37 +1073,6 @@ The TX job of frame N is sent at its row 2 word, and the engine must write the
 TTI bytes of frame N+1 before row 2 of that frame, 478 words later. The bound
 above gives at most 960 cycles of wait, and a context that can reach row 2 in
 fewer cycles than that has more than 40 slots and so waits at most 492 cycles.
-=======
-Measured at the top level (``make test-top-protection``), from the change of
-the port failure to the move of the last of the 80 selectors:
-
-==============================================  =======  ==========
-case                                            cycles   ODU4 frames
-==============================================  =======  ==========
-fibre cut on port 0 (rx valid held low)         83       0.158
-random data on port 1                           83       0.158
-WTR of 30 frames, port 0 recovered              15,843   30.150
-hold-off of 40 frames, port 0 cut               20,729   39.448
-==============================================  =======  ==========
-
-The PM and TCM cases cannot be run at the top level until the overhead engine
-is connected.
-
-LO overhead engine
-------------------
-
-am_looh monitors and sources the PM and TCM1 to TCM6 overhead of every LO ODU.
-It has two parts. Taps sit on the context streams and do the work that must
-happen at the word rate: BIP-8, overhead capture and the rewrite of outgoing
-words. One engine, shared by all taps, does everything that is counted in
-frames: defects, persistence, counters, TTI and the overhead that the transmit
-taps insert in the next frame. The engine keeps its state in SRAM and serves
-each tributary at that tributary's own frame rate, so an ODU0 is served about
-once every 84 ODU4 frames and an 80-slot ODUflex about once per ODU4 frame.
-
-Taps
-~~~~
-
 
 Errors and counters
 -------------------

@@ -338,6 +338,122 @@ module tb_looh;
              "egress ctx %0d (AIS %0d, pattern %h): %0d words differ", c, ais, pattern, bad));
   endtask
 
+  // A stream of words of context c through the egress stage. A word is expected with its sink
+  // bytes cleared only where keep_position is set, and unchanged elsewhere. The selected port of
+  // the context flips before the word where flip_before is set.
+  typedef struct {
+    logic [255:0] data;
+    bit sof;
+    int position;
+    bit keep_position;
+    bit flip_before;
+  } egress_step_t;
+
+  task automatic drive_egress_steps(int c, egress_step_t steps[$], string name);
+    int got = 0;
+    int bad = 0;
+    fork
+      begin
+        foreach (steps[i]) begin
+          @(negedge clk);
+          if (steps[i].flip_before) begin
+            pace_looh_tvalid = 1'b0;
+            snc_looh_sel_port[c] = !snc_looh_sel_port[c];
+            @(negedge clk);
+          end
+          pace_looh_tvalid = 1'b1;
+          pace_looh_tdata  = steps[i].data;
+          pace_looh_tdest  = CTX_W'(c);
+          pace_looh_tuser  = steps[i].sof;
+          while (!looh_pace_tready) @(negedge clk);
+        end
+        @(negedge clk);
+        pace_looh_tvalid = 1'b0;
+      end
+      begin
+        while (got < steps.size()) begin
+          logic [255:0] want;
+          @(negedge clk);
+          if (egr_tvalid && egr_tready) begin
+            want = steps[got].keep_position
+                ? m.egress_word(c, steps[got].position, steps[got].data, 1'b0, 8'h00)
+                : steps[got].data;
+            if (egr_tdata !== want) begin
+              bad++;
+              if (bad <= 3) begin
+                $display("ERROR %s: word %0d at frame position %0d differs", name, got,
+                         steps[got].position);
+              end
+            end
+            got++;
+          end
+        end
+      end
+    join
+    m.checks++;
+    if (bad != 0) m.fail($sformatf("%s: %0d of %0d egress words differ", name, bad, got));
+  endtask
+
+  // Words first to last of a fresh frame of random payload, each a row word where it falls
+  task automatic add_frame_words(ref egress_step_t steps[$], input int first, input int last,
+                                 input bit keep_position, input bit flip_first);
+    for (int w = first; w <= last; w++) begin
+      egress_step_t step;
+      step.data = random_word();
+      if (w == 0) step.data[255-:64] = {FAS_PATTERN, 8'h21, 32'h0};
+      step.sof = w == 0;
+      step.position = w;
+      step.keep_position = keep_position;
+      step.flip_before = flip_first && w == first;
+      steps.push_back(step);
+    end
+  endtask
+
+  // Egress sink clearing across protection switches and an AIS frame that the pacer cuts short.
+  // Every word comes from one context, and a frame is only cleared once a frame start of the
+  // port in force has been seen.
+  task automatic test_switch();
+    egress_step_t steps[$];
+    egress_step_t step;
+    setup(1, 2'd3, '0);
+    egress_stalls = 1'b1;
+
+    // Working in sync, then the other port from position 150 of its frame
+    add_frame_words(steps, 0, 299, 1'b1, 1'b0);
+    add_frame_words(steps, 150, WORDS - 1, 1'b0, 1'b1);
+    add_frame_words(steps, 0, WORDS - 1, 1'b1, 1'b0);
+    drive_egress_steps(0, steps, "switch mid-frame");
+    steps.delete();
+
+    // A frame start of the old port still in the pacer when the selector moves back
+    add_frame_words(steps, 0, 99, 1'b1, 1'b0);
+    add_frame_words(steps, 0, 3, 1'b0, 1'b1);
+    add_frame_words(steps, 200, WORDS - 1, 1'b0, 1'b0);
+    add_frame_words(steps, 0, WORDS - 1, 1'b1, 1'b0);
+    drive_egress_steps(0, steps, "old frame start after a switch");
+    steps.delete();
+
+    // Pacer AIS frame cut short by buffered words from position 300
+    step.data = '1;
+    step.data[255-:64] = {FAS_PATTERN, 8'h22, 24'h0, 8'hFF};
+    step.sof = 1'b1;
+    step.position = 0;
+    step.keep_position = 1'b0;
+    step.flip_before = 1'b0;
+    steps.push_back(step);
+    for (int w = 1; w < 100; w++) begin
+      step.data = '1;
+      step.sof = 1'b0;
+      step.position = w;
+      steps.push_back(step);
+    end
+    add_frame_words(steps, 300, WORDS - 1, 1'b0, 1'b0);
+    add_frame_words(steps, 0, WORDS - 1, 1'b1, 1'b0);
+    drive_egress_steps(0, steps, "AIS cut short");
+    egress_stalls = 1'b0;
+    $display("RESULT egress sink clearing held through 2 switches and an AIS frame cut short");
+  endtask
+
   // TESTS
   int nctx;
 
@@ -634,6 +750,7 @@ module tb_looh;
       "defects": test_defects();
       "r10": test_r10();
       "r12": test_r12();
+      "switch": test_switch();
       default: m.fail($sformatf("unknown test %s", test));
     endcase
     $display("RESULT %0d checks, %0d errors", m.checks, m.errors);

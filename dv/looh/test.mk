@@ -1,4 +1,4 @@
-LOOH_CASES := clean errors defects r10 r12
+LOOH_CASES := clean errors defects r10 r12 switch
 TESTS += $(addprefix test-looh-,$(LOOH_CASES))
 
 .PHONY: $(addprefix test-looh-,$(LOOH_CASES))

@@ -249,6 +249,7 @@ module am_looh
       .rst_n          (rst_n),
       .cfg_ctx        (cfg_ctx),
       .egr_ctx_ais    (egr_ais_q),
+      .sel_port       (snc_looh_sel_port),
       .pace_egr_tdata (pace_looh_tdata),
       .pace_egr_tvalid(pace_looh_tvalid),
       .pace_egr_tready(looh_pace_tready),

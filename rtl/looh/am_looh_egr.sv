@@ -8,6 +8,7 @@ module am_looh_egr
 
     input am_looh_ctx_cfg_t [CONTEXTS-1:0] cfg_ctx,
     input logic             [CONTEXTS-1:0] egr_ctx_ais,
+    input logic             [CONTEXTS-1:0] sel_port,
 
     // From the pacer
     input  logic [WORD_BITS-1:0] pace_egr_tdata,
@@ -33,7 +34,9 @@ module am_looh_egr
   logic [CTX_W-1:0] ctx;
   logic accept;
   logic enabled;
+  logic frame_start;
   logic synced;
+  logic all_ones;
   logic [FRAME_WORD_W-1:0] word_index;
   logic [LEVELS-1:0][1:0] mode;
   am_maint_e egr_maint;
@@ -45,21 +48,55 @@ module am_looh_egr
     end
   end
 
+  // PORT CHANGES
+  // A switch restarts the context from the other port at another frame position. Frame starts
+  // of the context are ignored until every word that the pacer had taken from the old port has
+  // passed, so that an old frame start cannot give the new words a position.
+  logic [CONTEXTS-1:0] sel_q;
+  logic [CONTEXTS-1:0] sel_change;
+  logic [CONTEXTS-1:0] blind_q;
+  logic [EGR_DRAIN_W-1:0] drain_q;
+
+  assign sel_change = sel_q ^ sel_port;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sel_q   <= '0;
+      blind_q <= '0;
+      drain_q <= '0;
+    end else begin
+      sel_q <= sel_port;
+      if (sel_change != '0) begin
+        blind_q <= blind_q | sel_change;
+        drain_q <= EGR_DRAIN_W'(EGR_DRAIN_WORDS);
+      end else if (drain_q == '0) begin
+        blind_q <= '0;
+      end else if (accept) begin
+        drain_q <= drain_q - 1'b1;
+      end
+    end
+  end
+
   assign ctx = pace_egr_tdest;
   assign mode = cfg_ctx[ctx].mode;
   assign egr_maint = cfg_ctx[ctx].egr_maint;
   assign accept = pace_egr_tvalid && pace_egr_tready;
   assign enabled = ctx < CTX_W'(CONTEXTS) && ctx_enable[ctx];
-  assign synced = enabled && (pace_egr_tuser || synced_q[ctx]);
-  assign word_index = pace_egr_tuser ? '0 : index_q[ctx];
+  assign frame_start = pace_egr_tuser && !blind_q[ctx];
+  assign all_ones = &pace_egr_tdata;
+
+  // The pacer fills a failed context with AIS words and cuts the AIS frame short when data comes
+  // back, so an all-ones word ends the frame position until the next frame start.
+  assign synced = enabled && (frame_start || synced_q[ctx]) && !(all_ones && !pace_egr_tuser);
+  assign word_index = frame_start ? '0 : index_q[ctx];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       index_q  <= '0;
       synced_q <= '0;
     end else begin
-      synced_q <= synced_q & ctx_enable;
-      if (accept && enabled) begin
+      synced_q <= synced_q & ctx_enable & ~sel_change;
+      if (accept && enabled && !sel_change[ctx]) begin
         index_q[ctx]  <= (word_index >= WORD_DONE) ? WORD_OVER : word_index + 1'b1;
         synced_q[ctx] <= synced;
       end

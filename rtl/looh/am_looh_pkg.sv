@@ -29,6 +29,11 @@ package am_looh_pkg;
   localparam logic [FRAME_WORD_W-1:0] WORD_DONE = FRAME_WORD_W'(ODU_WORDS);
   localparam logic [FRAME_WORD_W-1:0] WORD_OVER = FRAME_WORD_W'(ODU_WORDS + 1);
 
+  // Egress words after a port change that may still come from the old port: the pacer's output
+  // queue of 8, its read latency and the picks in flight, with margin
+  localparam int unsigned EGR_DRAIN_WORDS = 2 * (8 + TBUF_RD_LATENCY);
+  localparam int unsigned EGR_DRAIN_W = $clog2(EGR_DRAIN_WORDS + 1);
+
   typedef struct packed {
     am_defects_t declared;
     logic [DEFECTS-1:0][LOOH_PERSIST_W-1:0] count;
