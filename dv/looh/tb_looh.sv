@@ -338,10 +338,11 @@ module tb_looh;
              "egress ctx %0d (AIS %0d, pattern %h): %0d words differ", c, ais, pattern, bad));
   endtask
 
-  // A stream of words of context c through the egress stage. A word is expected with its sink
-  // bytes cleared only where keep_position is set, and unchanged elsewhere. The selected port of
-  // the context flips before the word where flip_before is set.
+  // A stream of words through the egress stage. A word is expected with its sink bytes cleared
+  // only where keep_position is set, and unchanged elsewhere. The selected port of the word's
+  // context flips before the word where flip_before is set.
   typedef struct {
+    int ctx;
     logic [255:0] data;
     bit sof;
     int position;
@@ -349,7 +350,7 @@ module tb_looh;
     bit flip_before;
   } egress_step_t;
 
-  task automatic drive_egress_steps(int c, egress_step_t steps[$], string name);
+  task automatic drive_egress_steps(egress_step_t steps[$], string name);
     int got = 0;
     int bad = 0;
     fork
@@ -358,12 +359,12 @@ module tb_looh;
           @(negedge clk);
           if (steps[i].flip_before) begin
             pace_looh_tvalid = 1'b0;
-            snc_looh_sel_port[c] = !snc_looh_sel_port[c];
+            snc_looh_sel_port[steps[i].ctx] = !snc_looh_sel_port[steps[i].ctx];
             @(negedge clk);
           end
           pace_looh_tvalid = 1'b1;
           pace_looh_tdata  = steps[i].data;
-          pace_looh_tdest  = CTX_W'(c);
+          pace_looh_tdest  = CTX_W'(steps[i].ctx);
           pace_looh_tuser  = steps[i].sof;
           while (!looh_pace_tready) @(negedge clk);
         end
@@ -376,13 +377,13 @@ module tb_looh;
           @(negedge clk);
           if (egr_tvalid && egr_tready) begin
             want = steps[got].keep_position
-                ? m.egress_word(c, steps[got].position, steps[got].data, 1'b0, 8'h00)
+                ? m.egress_word(steps[got].ctx, steps[got].position, steps[got].data, 1'b0, 8'h00)
                 : steps[got].data;
-            if (egr_tdata !== want) begin
+            if (egr_tdata !== want || egr_tdest !== CTX_W'(steps[got].ctx)) begin
               bad++;
               if (bad <= 3) begin
-                $display("ERROR %s: word %0d at frame position %0d differs", name, got,
-                         steps[got].position);
+                $display("ERROR %s: word %0d of ctx %0d at frame position %0d differs", name, got,
+                         steps[got].ctx, steps[got].position);
               end
             end
             got++;
@@ -396,9 +397,10 @@ module tb_looh;
 
   // Words first to last of a fresh frame of random payload, each a row word where it falls
   task automatic add_frame_words(ref egress_step_t steps[$], input int first, input int last,
-                                 input bit keep_position, input bit flip_first);
+                                 input bit keep_position, input bit flip_first, input int c = 0);
     for (int w = first; w <= last; w++) begin
       egress_step_t step;
+      step.ctx  = c;
       step.data = random_word();
       if (w == 0) step.data[255-:64] = {FAS_PATTERN, 8'h21, 32'h0};
       step.sof = w == 0;
@@ -415,14 +417,15 @@ module tb_looh;
   task automatic test_switch();
     egress_step_t steps[$];
     egress_step_t step;
-    setup(1, 2'd3, '0);
+    egress_step_t other[$];
+    setup(2, 2'd3, '0);
     egress_stalls = 1'b1;
 
     // Working in sync, then the other port from position 150 of its frame
     add_frame_words(steps, 0, 299, 1'b1, 1'b0);
     add_frame_words(steps, 150, WORDS - 1, 1'b0, 1'b1);
     add_frame_words(steps, 0, WORDS - 1, 1'b1, 1'b0);
-    drive_egress_steps(0, steps, "switch mid-frame");
+    drive_egress_steps(steps, "switch mid-frame");
     steps.delete();
 
     // A frame start of the old port still in the pacer when the selector moves back
@@ -430,10 +433,11 @@ module tb_looh;
     add_frame_words(steps, 0, 3, 1'b0, 1'b1);
     add_frame_words(steps, 200, WORDS - 1, 1'b0, 1'b0);
     add_frame_words(steps, 0, WORDS - 1, 1'b1, 1'b0);
-    drive_egress_steps(0, steps, "old frame start after a switch");
+    drive_egress_steps(steps, "old frame start after a switch");
     steps.delete();
 
     // Pacer AIS frame cut short by buffered words from position 300
+    step.ctx  = 0;
     step.data = '1;
     step.data[255-:64] = {FAS_PATTERN, 8'h22, 24'h0, 8'hFF};
     step.sof = 1'b1;
@@ -449,9 +453,24 @@ module tb_looh;
     end
     add_frame_words(steps, 300, WORDS - 1, 1'b0, 1'b0);
     add_frame_words(steps, 0, WORDS - 1, 1'b1, 1'b0);
-    drive_egress_steps(0, steps, "AIS cut short");
+    drive_egress_steps(steps, "AIS cut short");
+    steps.delete();
+
+    // Context 1 switches in the middle of the frames of context 0, word by word interleaved
+    add_frame_words(steps, 0, WORDS - 1, 1'b1, 1'b0, 0);
+    add_frame_words(other, 0, 199, 1'b1, 1'b0, 1);
+    add_frame_words(other, 60, WORDS - 1, 1'b0, 1'b1, 1);
+    begin
+      egress_step_t mixed[$];
+      for (int i = 0; i < WORDS; i++) begin
+        mixed.push_back(steps[i]);
+        mixed.push_back(other[i]);
+      end
+      for (int i = WORDS; i < other.size(); i++) mixed.push_back(other[i]);
+      drive_egress_steps(mixed, "switch of another context");
+    end
     egress_stalls = 1'b0;
-    $display("RESULT egress sink clearing held through 2 switches and an AIS frame cut short");
+    $display("RESULT egress sink clearing held through 3 switches and an AIS frame cut short");
   endtask
 
   // TESTS
