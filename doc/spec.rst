@@ -844,8 +844,19 @@ WTR of 30 frames, port 0 recovered              15,843   30.150
 hold-off of 40 frames, port 0 cut               20,729   39.448
 ==============================================  =======  ==========
 
-The PM and TCM cases cannot be run at the top level until the overhead engine
-is connected.
+With the overhead engine connected (``make test-top-prot-defect``), a defect
+written into the LO status byte of port 0 moves the selector within these
+times, from the last status read before the defect shows as declared to the
+read that shows the move:
+
+==============================================  =======  ==========
+case                                            cycles   ODU4 frames
+==============================================  =======  ==========
+PM LCK, 1+1                                     25       0.05
+PM AIS, 1+1                                     25       0.05
+TCM3 AIS, SNC/P on TCM3                         25       0.05
+TCM5 LTC, SNC/P on TCM5                         45       0.09
+==============================================  =======  ==========
 
 LO overhead engine
 ------------------

@@ -376,9 +376,9 @@ module tb_looh;
           logic [255:0] want;
           @(negedge clk);
           if (egr_tvalid && egr_tready) begin
-            want = steps[got].keep_position
-                ? m.egress_word(steps[got].ctx, steps[got].position, steps[got].data, 1'b0, 8'h00)
-                : steps[got].data;
+            want = steps[got].keep_position ?
+                m.egress_word(steps[got].ctx, steps[got].position, steps[got].data, 1'b0, 8'h00) :
+                steps[got].data;
             if (egr_tdata !== want || egr_tdest !== CTX_W'(steps[got].ctx)) begin
               bad++;
               if (bad <= 3) begin
@@ -437,7 +437,7 @@ module tb_looh;
     steps.delete();
 
     // Pacer AIS frame cut short by buffered words from position 300
-    step.ctx  = 0;
+    step.ctx = 0;
     step.data = '1;
     step.data[255-:64] = {FAS_PATTERN, 8'h22, 24'h0, 8'hFF};
     step.sof = 1'b1;
