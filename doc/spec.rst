@@ -285,11 +285,16 @@ Receive demux (one per port):
   count to the pacer as that sub-tributary's Cm, one per cycle after the
   demapper's own Cm reports.
 
-Transmit inner tap:
+Inner taps:
 
-am_amp presents every sub-tributary word as it is placed, for the overhead
-engine. The engine may replace the word in the next cycle. While no engine is
-connected, ``looh_amp_tap_valid`` is tied low and the words pass unchanged.
+The overhead engine monitors and sources a sub-tributary as it does a direct
+context. Its transmit inner tap sees every sub-tributary word that the mux
+places, as read from the ingress buffer, which is where a direct context's
+transmit tap sits. am_looh answers in the next cycle with the word to place,
+rewritten for the source levels of that context or unchanged, and the mux
+places the answer. The receive inner tap of each port takes the demux output,
+with the server failure of that copy of the context. Stuff, fixed stuff, fill
+and ODU-AIS words of a sub-tributary are not shown to the transmit tap.
 
 ============================  ===  ==============================================
 signal                        dir  meaning
@@ -298,12 +303,17 @@ signal                        dir  meaning
 ``amp_looh_tap_word``         out  ``am_ctx_word_t``: the sub-tributary context,
                                    its frame start flag and the word
 ``amp_looh_tap_carrier``      out  context number of the carrier
-``looh_amp_tap_valid``        in   one cycle after a tap word: replace it
-``looh_amp_tap_data``         in   the replacement word
+``looh_amp_tap_valid``        in   the answer to the tap word of the cycle before
+``looh_amp_tap_data``         in   the word to place
+``amp_egr_valid``             out  a demux word of port p, also taken by the
+                                   receive inner tap of port p
+``amp_egr_word``              out  ``am_ctx_word_t`` of that word
 ============================  ===  ==============================================
 
-The replacement is taken only in the cycle right after the tap word. Words that
-are stuff, fixed stuff or ODU-AIS of a sub-tributary are not presented.
+The answer is taken only in the cycle right after the tap word. am_looh drives
+it from a register, because the mux passes the placed word through the carrier
+assembly to the mapper's capture register without a stage of its own. Without
+an answer the word is placed unchanged.
 
 Contexts and tables
 -------------------
@@ -346,6 +356,14 @@ Management rules:
 ``am_csr`` broadcasts table writes, and each consumer keeps its own
 double-buffered copy of the fields it needs.
 
+The register block keeps both banks of the context table for readback in one
+RAM, with a valid bit per entry in flops that reset clears, so an entry never
+written reads as zero whatever the RAM holds. A write of a whole context word
+reads the entry in one cycle and writes it in the next, because the other
+fields of the entry go out in the same broadcast. A read address is not taken
+in the cycle of that table read, so a register read and a table write never
+meet on the RAM port.
+
 Units and data flow
 -------------------
 
@@ -379,7 +397,7 @@ am_pace    1          per-context rate loop, largest-lag-first scheduler,
 am_csr     1          AXI4-Lite registers, table broadcast, counters,
                       interrupt
 am_amp     1          AMP mux, one AMP demux per port, carrier framing,
-                      JC, transmit inner tap
+                      JC, words for the inner overhead taps
 am_looh    1          LO ODU overhead taps on every context stream and
                       one time-shared engine with its state in SRAM
 am_snc     1          protection selectors, hold-off and WTR timers,
@@ -387,7 +405,10 @@ am_snc     1          protection selectors, hold-off and WTR timers,
 =========  =========  ======================================================
 
 am_gdm runs per port, because 1+1 and SNC/P need the status of the standby copy
-of every tributary. The protection selectors of am_snc choose the copy that
+of every tributary. The GMP mapper and the AMP mux make the same
+placement decision for a position of a context (``am_place``), and the GMP
+demapper and the AMP demux delineate a LO frame with the same logic
+(``am_lo_delin``). Both modules sit in ``rtl/common``. The protection selectors of am_snc choose the copy that
 each context takes to egress, and a change of that choice flushes only that
 context's egress buffer.
 
@@ -737,8 +758,7 @@ pairs in parallel, from three sources:
 * ``gdm_ctx_sf`` of port p (loss of the context's LO frame, or its carrier's
   failure once AMP is built).
 * ``looh_snc_sf`` of the overhead engine, taken as ``pm_sf`` for 1+1 or as the
-  ``tcm_tsf`` bit of the configured TCM level for SNC/P. The engine is not
-  built yet, so the top ties this input to zero.
+  ``tcm_tsf`` bit of the configured TCM level for SNC/P.
 
 The copy that a context selects is reported as failed to the pacer and to
 CTX_SF straight from these flops, without hold-off, so that the pacer can
@@ -833,6 +853,48 @@ PM defect, one context, 1+1                 73       0.139
 TCM defect, one context, SNC/P              68       0.129
 ==========================================  =======  ==========
 
+Measured at the top level (``make test-top-protection``), from the change of
+the port failure to the move of the last of the 80 selectors:
+
+==============================================  =======  ==========
+case                                            cycles   ODU4 frames
+==============================================  =======  ==========
+fibre cut on port 0 (rx valid held low)         83       0.158
+random data on port 1                           83       0.158
+WTR of 30 frames, port 0 recovered              15,843   30.150
+hold-off of 40 frames, port 0 cut               20,729   39.448
+==============================================  =======  ==========
+
+With the overhead engine connected (``make test-top-prot-defect``), a defect
+written into the LO status byte of port 0 moves the selector within these
+times, from the last status read before the defect shows as declared to the
+read that shows the move:
+
+==============================================  =======  ==========
+case                                            cycles   ODU4 frames
+==============================================  =======  ==========
+PM LCK, 1+1                                     25       0.05
+PM AIS, 1+1                                     25       0.05
+TCM3 AIS, SNC/P on TCM3                         25       0.05
+TCM5 LTC, SNC/P on TCM5                         45       0.09
+==============================================  =======  ==========
+
+LO overhead engine
+------------------
+
+am_looh monitors and sources the PM and TCM1 to TCM6 overhead of every LO ODU.
+It has two parts. Taps sit on the context streams and do the work that must
+happen at the word rate: BIP-8, overhead capture and the rewrite of outgoing
+words. One engine, shared by all taps, does everything that is counted in
+frames: defects, persistence, counters, TTI and the overhead that the transmit
+taps insert in the next frame. The engine keeps its state in SRAM and serves
+each tributary at that tributary's own frame rate, so an ODU0 is served about
+once every 84 ODU4 frames and an 80-slot ODUflex about once per ODU4 frame.
+
+Taps
+~~~~
+
+==============  =============================================  ==========  ==========
 tap             stream                                         jobs        rewrites
 ==============  =============================================  ==========  ==========
 tx outer        words that am_gmx reads from the ingress       TX          source
@@ -851,8 +913,8 @@ egress          egress words between am_pace and the AXI       none        sink 
 The outer taps and the egress stage are placed on the streams between units in
 am_top, so no other unit changes. The tx outer tap is combinational, because
 am_gmx expects its buffer data a fixed number of cycles after the request. The
-egress stage is one register slice. Until am_amp exists the three inner job
-inputs are tied off.
+egress stage is one register slice. The inner taps are in am_looh as well, on
+the streams that am_amp shows them (see the AMP second stage).
 
 Every tap keeps, per context, the word index inside the LO frame (set to 0 by
 the frame-start flag, counting every word after it), a BIP-8 accumulator and
@@ -861,6 +923,23 @@ start since it was enabled is not monitored and not rewritten. BIP-8 covers
 columns 8 to 3,824 of all four rows, so the tap masks bytes 0 to 6 of the
 overhead lane of each row (word 0 lane 0, word 119 lane 2, word 239 lane 0,
 word 358 lane 2).
+
+The egress stage keeps the word index of each context in the same way, but its
+stream can restart in the middle of a frame, and a wrong index would clear
+payload bytes. A context therefore loses its frame position, and its sink
+bytes pass unchanged until its next frame start, in these cases:
+
+* Its selected port changes. The words after a switch come from the other
+  port at another position, and the pacer may still hold words of the old
+  port, so frame starts of the context are also ignored for the next 24 egress
+  words of any context (twice the pacer's output queue and read latency).
+* A word that is not a frame start is all ones. The pacer fills a failed
+  context with ODU-AIS and cuts that frame short when buffered words return.
+  An AIS frame from upstream thus also leaves egress unchanged.
+* Its index passes the end of the frame without a frame start.
+
+The maintenance overwrite (AIS, OCI and LCK) does not use the index. It keeps
+bytes 0 to 6 of every word that carries the frame-start flag.
 
 A receive tap sends three jobs per frame, at the overhead words of rows 2, 3
 and 4. A transmit tap sends one job per frame, at the row 2 word, once the TTI
@@ -895,10 +974,8 @@ bip        8     BIP-8 computed over the previous frame (ROW3 only)
 bytes      56    bytes 0 to 6 of the overhead lane, level l in byte l
 =========  ====  ============================================================
 
-The type is ``am_looh_job_t`` in the package. The inner taps of am_amp will
-instantiate the same tap module, ``am_looh_tap``, and connect its job output to
-the inner job input of am_looh, and its lookup port (below) to the inner
-lookup port.
+The type is ``am_looh_job_t`` in the package. All six taps are instances of
+one module, ``am_looh_tap``.
 
 Transmit lookup
 ~~~~~~~~~~~~~~~
@@ -1026,37 +1103,6 @@ The TX job of frame N is sent at its row 2 word, and the engine must write the
 TTI bytes of frame N+1 before row 2 of that frame, 478 words later. The bound
 above gives at most 960 cycles of wait, and a context that can reach row 2 in
 fewer cycles than that has more than 40 slots and so waits at most 492 cycles.
-=======
-Measured at the top level (``make test-top-protection``), from the change of
-the port failure to the move of the last of the 80 selectors:
-
-==============================================  =======  ==========
-case                                            cycles   ODU4 frames
-==============================================  =======  ==========
-fibre cut on port 0 (rx valid held low)         83       0.158
-random data on port 1                           83       0.158
-WTR of 30 frames, port 0 recovered              15,843   30.150
-hold-off of 40 frames, port 0 cut               20,729   39.448
-==============================================  =======  ==========
-
-The PM and TCM cases cannot be run at the top level until the overhead engine
-is connected.
-
-LO overhead engine
-------------------
-
-am_looh monitors and sources the PM and TCM1 to TCM6 overhead of every LO ODU.
-It has two parts. Taps sit on the context streams and do the work that must
-happen at the word rate: BIP-8, overhead capture and the rewrite of outgoing
-words. One engine, shared by all taps, does everything that is counted in
-frames: defects, persistence, counters, TTI and the overhead that the transmit
-taps insert in the next frame. The engine keeps its state in SRAM and serves
-each tributary at that tributary's own frame rate, so an ODU0 is served about
-once every 84 ODU4 frames and an 80-slot ODUflex about once per ODU4 frame.
-
-Taps
-~~~~
-
 
 Errors and counters
 -------------------
@@ -1187,6 +1233,7 @@ am_tbuf x2         tributary data                                               
 am_fecd x2         row delay line                                                    banked 64x256
 am_gdm x2          payload delay line                                                2 x 256x256 each
 am_csr             per-context counters, both banks                                  1 x 256x256 (160 words)
+am_csr             context table, both banks, 160 x 74 bits                          1 x 256x256 (160 words)
 am_looh            state rows, 160 x 245                                             1 x 256x256
 am_looh            transmit TTI, 1280 rows of 4 bytes x 7 levels                     5 x 256x256
 am_looh            expected SAPI/DAPI, 640 rows of 4 bytes x 7 levels                3 x 256x256
@@ -1217,9 +1264,6 @@ in flops too, because their access forbids a one-port RAM:
   7,680 bits) and of am_pace (2 x 80 x 47 bits, 7,520 bits). The slot walk reads
   one entry in every cycle while table writes arrive, and the pacer compares
   every context's entry in both banks at once when the bank flips.
-* The context table of am_csr (2 x 80 x 74 bits, 11,840 bits). Nothing in its
-  access forbids a one-port RAM, because software reads and writes one entry at
-  a time. It is still in flops and is listed as a known issue.
 * The selector settings and state of am_snc (hold-off, WTR, command, state and
   the hold-off and WTR counts, 151 bits per context, 12,080 bits). The sweep
   reads one context and writes back another in every cycle, and the register

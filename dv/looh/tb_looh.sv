@@ -27,11 +27,13 @@ module tb_looh;
   logic [PORTS-1:0] gdm_looh_valid = '0;
   am_ctx_word_t [PORTS-1:0] gdm_looh_word = '0;
   logic [PORTS-1:0][CONTEXTS-1:0] gdm_looh_ctx_sf = '0;
-  logic amp_looh_tx_job_valid = 1'b0;
-  am_looh_job_t amp_looh_tx_job = '0;
-  am_looh_prep_t looh_amp_prep;
-  logic [PORTS-1:0] amp_looh_rx_job_valid = '0;
-  am_looh_job_t [PORTS-1:0] amp_looh_rx_job = '0;
+  logic amp_looh_tap_valid = 1'b0;
+  am_ctx_word_t amp_looh_tap_word = '0;
+  logic looh_amp_tap_valid;
+  logic [WORD_BITS-1:0] looh_amp_tap_data;
+  logic [PORTS-1:0] amp_looh_rx_valid = '0;
+  am_ctx_word_t [PORTS-1:0] amp_looh_rx_word = '0;
+  logic [PORTS-1:0][CONTEXTS-1:0] amp_looh_rx_sf = '1;
   logic [WORD_BITS-1:0] pace_looh_tdata = '0;
   logic pace_looh_tvalid = 1'b0;
   logic looh_pace_tready;
@@ -66,14 +68,13 @@ module tb_looh;
       .gdm_looh_valid        (gdm_looh_valid),
       .gdm_looh_word         (gdm_looh_word),
       .gdm_looh_ctx_sf       (gdm_looh_ctx_sf),
-      .amp_looh_tx_job_valid (amp_looh_tx_job_valid),
-      .amp_looh_tx_job       (amp_looh_tx_job),
-      .amp_looh_lookup_ctx   ('0),
-      .looh_amp_prep         (looh_amp_prep),
-      .amp_looh_sent_valid   (1'b0),
-      .amp_looh_sent_ctx     ('0),
-      .amp_looh_rx_job_valid (amp_looh_rx_job_valid),
-      .amp_looh_rx_job       (amp_looh_rx_job),
+      .amp_looh_tap_valid    (amp_looh_tap_valid),
+      .amp_looh_tap_word     (amp_looh_tap_word),
+      .looh_amp_tap_valid    (looh_amp_tap_valid),
+      .looh_amp_tap_data     (looh_amp_tap_data),
+      .amp_looh_rx_valid     (amp_looh_rx_valid),
+      .amp_looh_rx_word      (amp_looh_rx_word),
+      .amp_looh_rx_sf        (amp_looh_rx_sf),
       .pace_looh_tdata       (pace_looh_tdata),
       .pace_looh_tvalid      (pace_looh_tvalid),
       .looh_pace_tready      (looh_pace_tready),
@@ -135,7 +136,6 @@ module tb_looh;
       drive_word = 0;
       for (int w = 0; w < WORDS; w++) begin
         for (int c = round_first; c < round_first + round_count; c++) begin
-          am_looh_job_t job;
           @(posedge clk);
           if (tbuf_looh_valid) m.tx_out[drive_ctx][drive_word] = looh_gmx_word.data;
           drive_ctx  = c;
@@ -147,25 +147,23 @@ module tb_looh;
           tbuf_looh_valid <= drive_tx;
           tbuf_looh_word  <= '{ctx: CTX_W'(c), sof: w == 0, data: m.tx_in[c][w]};
 
-          // Inner taps in the aligned test: a job per context at each row word, not monitored
-          job = '0;
-          job.ctx = CTX_W'(c);
-          job.mfas = m.mfas[c];
-          job.kind = w == ROW2 ? LOOH_JOB_ROW2 : (w == ROW3 ? LOOH_JOB_ROW3 : LOOH_JOB_ROW4);
-          amp_looh_rx_job_valid <= (drive_inner_jobs && (w == ROW2 || w == ROW3 || w == ROW4))
-              ? '1 : '0;
-          amp_looh_rx_job <= {job, job};
-          job.kind = LOOH_JOB_TX;
-          amp_looh_tx_job_valid <= drive_inner_jobs && w == ROW2;
-          amp_looh_tx_job <= job;
+          // Inner taps in the aligned test: the same frames under server failure, so every row
+          // word makes a job that is not monitored. The transmit inner tap takes the sink-only
+          // contexts, whose words it does not rewrite and whose BEI is never sent.
+          amp_looh_rx_valid <= drive_inner_jobs ? '1 : '0;
+          for (int p = 0; p < PORTS; p++) begin
+            amp_looh_rx_word[p] <= '{ctx: CTX_W'(c), sof: w == 0, data: rx_frames[c][p][w]};
+          end
+          amp_looh_tap_valid <= drive_inner_jobs && c >= 4;
+          amp_looh_tap_word  <= '{ctx: CTX_W'(c), sof: w == 0, data: m.tx_in[c][w]};
         end
       end
       @(posedge clk);
       if (tbuf_looh_valid) m.tx_out[drive_ctx][drive_word] = looh_gmx_word.data;
       gdm_looh_valid <= '0;
       tbuf_looh_valid <= 1'b0;
-      amp_looh_rx_job_valid <= '0;
-      amp_looh_tx_job_valid <= 1'b0;
+      amp_looh_rx_valid <= '0;
+      amp_looh_tap_valid <= 1'b0;
       for (int c = round_first; c < round_first + round_count; c++) begin
         if (drive_tx && check_bdi) m.check_tx_bdi(c);
         for (int p = 0; p < PORTS; p++) m.receive(c, p, rx_frames[c][p]);
@@ -336,6 +334,141 @@ module tb_looh;
     if (bad != 0)
       m.fail($sformatf(
              "egress ctx %0d (AIS %0d, pattern %h): %0d words differ", c, ais, pattern, bad));
+  endtask
+
+  // A stream of words through the egress stage. A word is expected with its sink bytes cleared
+  // only where keep_position is set, and unchanged elsewhere. The selected port of the word's
+  // context flips before the word where flip_before is set.
+  typedef struct {
+    int ctx;
+    logic [255:0] data;
+    bit sof;
+    int position;
+    bit keep_position;
+    bit flip_before;
+  } egress_step_t;
+
+  task automatic drive_egress_steps(egress_step_t steps[$], string name);
+    int got = 0;
+    int bad = 0;
+    fork
+      begin
+        foreach (steps[i]) begin
+          @(negedge clk);
+          if (steps[i].flip_before) begin
+            pace_looh_tvalid = 1'b0;
+            snc_looh_sel_port[steps[i].ctx] = !snc_looh_sel_port[steps[i].ctx];
+            @(negedge clk);
+          end
+          pace_looh_tvalid = 1'b1;
+          pace_looh_tdata  = steps[i].data;
+          pace_looh_tdest  = CTX_W'(steps[i].ctx);
+          pace_looh_tuser  = steps[i].sof;
+          while (!looh_pace_tready) @(negedge clk);
+        end
+        @(negedge clk);
+        pace_looh_tvalid = 1'b0;
+      end
+      begin
+        while (got < steps.size()) begin
+          logic [255:0] want;
+          @(negedge clk);
+          if (egr_tvalid && egr_tready) begin
+            want = steps[got].keep_position ?
+                m.egress_word(steps[got].ctx, steps[got].position, steps[got].data, 1'b0, 8'h00) :
+                steps[got].data;
+            if (egr_tdata !== want || egr_tdest !== CTX_W'(steps[got].ctx)) begin
+              bad++;
+              if (bad <= 3) begin
+                $display("ERROR %s: word %0d of ctx %0d at frame position %0d differs", name, got,
+                         steps[got].ctx, steps[got].position);
+              end
+            end
+            got++;
+          end
+        end
+      end
+    join
+    m.checks++;
+    if (bad != 0) m.fail($sformatf("%s: %0d of %0d egress words differ", name, bad, got));
+  endtask
+
+  // Words first to last of a fresh frame of random payload, each a row word where it falls
+  task automatic add_frame_words(ref egress_step_t steps[$], input int first, input int last,
+                                 input bit keep_position, input bit flip_first, input int c = 0);
+    for (int w = first; w <= last; w++) begin
+      egress_step_t step;
+      step.ctx  = c;
+      step.data = random_word();
+      if (w == 0) step.data[255-:64] = {FAS_PATTERN, 8'h21, 32'h0};
+      step.sof = w == 0;
+      step.position = w;
+      step.keep_position = keep_position;
+      step.flip_before = flip_first && w == first;
+      steps.push_back(step);
+    end
+  endtask
+
+  // Egress sink clearing across protection switches and an AIS frame that the pacer cuts short.
+  // Every word comes from one context, and a frame is only cleared once a frame start of the
+  // port in force has been seen.
+  task automatic test_switch();
+    egress_step_t steps[$];
+    egress_step_t step;
+    egress_step_t other[$];
+    setup(2, 2'd3, '0);
+    egress_stalls = 1'b1;
+
+    // Working in sync, then the other port from position 150 of its frame
+    add_frame_words(steps, 0, 299, 1'b1, 1'b0);
+    add_frame_words(steps, 150, WORDS - 1, 1'b0, 1'b1);
+    add_frame_words(steps, 0, WORDS - 1, 1'b1, 1'b0);
+    drive_egress_steps(steps, "switch mid-frame");
+    steps.delete();
+
+    // A frame start of the old port still in the pacer when the selector moves back
+    add_frame_words(steps, 0, 99, 1'b1, 1'b0);
+    add_frame_words(steps, 0, 3, 1'b0, 1'b1);
+    add_frame_words(steps, 200, WORDS - 1, 1'b0, 1'b0);
+    add_frame_words(steps, 0, WORDS - 1, 1'b1, 1'b0);
+    drive_egress_steps(steps, "old frame start after a switch");
+    steps.delete();
+
+    // Pacer AIS frame cut short by buffered words from position 300
+    step.ctx = 0;
+    step.data = '1;
+    step.data[255-:64] = {FAS_PATTERN, 8'h22, 24'h0, 8'hFF};
+    step.sof = 1'b1;
+    step.position = 0;
+    step.keep_position = 1'b0;
+    step.flip_before = 1'b0;
+    steps.push_back(step);
+    for (int w = 1; w < 100; w++) begin
+      step.data = '1;
+      step.sof = 1'b0;
+      step.position = w;
+      steps.push_back(step);
+    end
+    add_frame_words(steps, 300, WORDS - 1, 1'b0, 1'b0);
+    add_frame_words(steps, 0, WORDS - 1, 1'b1, 1'b0);
+    drive_egress_steps(steps, "AIS cut short");
+    steps.delete();
+
+    // Context 1 switches in the middle of the frames of context 0, word by word interleaved
+    add_frame_words(steps, 0, WORDS - 1, 1'b1, 1'b0, 0);
+    add_frame_words(other, 0, 199, 1'b1, 1'b0, 1);
+    add_frame_words(other, 60, WORDS - 1, 1'b0, 1'b1, 1);
+    begin
+      egress_step_t mixed[$];
+      for (int i = 0; i < WORDS; i++) begin
+        mixed.push_back(steps[i]);
+        mixed.push_back(other[i]);
+      end
+      for (int i = WORDS; i < other.size(); i++) mixed.push_back(other[i]);
+      drive_egress_steps(mixed, "switch of another context");
+    end
+    egress_stalls = 1'b0;
+    $display("RESULT egress sink clearing held through 3 switches and an AIS frame cut short");
   endtask
 
   // TESTS
@@ -634,6 +767,7 @@ module tb_looh;
       "defects": test_defects();
       "r10": test_r10();
       "r12": test_r12();
+      "switch": test_switch();
       default: m.fail($sformatf("unknown test %s", test));
     endcase
     $display("RESULT %0d checks, %0d errors", m.checks, m.errors);

@@ -361,6 +361,11 @@ module am_csr
     end
   end
 
+  // READ STAGE 1
+  logic read_s1_q;
+  logic [AXIL_ADDR_W-1:2] ar_addr_q;
+  decode_t read_decode_q;
+
   // WRITE CHANNEL
   logic aw_held_q;
   logic [AXIL_ADDR_W-1:2] aw_addr_q;
@@ -388,13 +393,22 @@ module am_csr
   logic [LOOH_ADDR_W+1:2] looh_read_addr_q;
 
   assign s_axil_awready = active_q && !aw_held_q && !bvalid_q && !tti_busy_q && !looh_write_busy_q;
-  assign s_axil_wready = active_q && !w_held_q && !bvalid_q && !tti_busy_q && !looh_write_busy_q;
-  assign s_axil_bvalid = bvalid_q;
-  assign s_axil_bresp = bresp_q;
+  assign s_axil_wready  = active_q && !w_held_q && !bvalid_q && !tti_busy_q && !looh_write_busy_q;
+  assign s_axil_bvalid  = bvalid_q;
+  assign s_axil_bresp   = bresp_q;
 
   // A write to the LO overhead window waits while a read of the window is on its bus.
-  assign write_exec = aw_held_q && w_held_q
+  // A whole context word first reads its entry from the table RAM and executes a cycle later.
+  logic write_ready;
+  logic ctx_rmw_read;
+  logic ctx_old_valid_q;
+
+  assign write_ready = aw_held_q && w_held_q
       && !(write_decode.region == REGION_LOOH && looh_read_busy_q);
+  assign ctx_rmw_read = write_ready && write_full && write_decode.region == REGION_CTX
+      && !ctx_old_valid_q && !read_s1_q;
+  assign write_exec = write_ready
+      && !(write_full && write_decode.region == REGION_CTX && !ctx_old_valid_q);
   assign write_full = &w_strb_q;
   assign write_decode = decode_address(aw_addr_q[AXIL_ADDR_W-1:2]);
   assign tti_last = tti_busy_q && tti_byte_q == 2'(TTI_BYTES_PER_WORD - 1);
@@ -651,61 +665,39 @@ module am_csr
 
   // TABLES
   // Both banks are kept here for readback; every consumer holds its own copy.
-  am_slot_entry_t [1:0][SLOTS-1:0] slot_table_q;
-  am_ctx_cfg_t [1:0][CONTEXTS-1:0] ctx_table_q;
-  am_ctx_cfg_t ctx_entry_old;
-  am_ctx_cfg_t ctx_entry_new;
-  logic tbl_wr_valid_q;
-  am_tbl_wr_t tbl_wr_q;
+  logic [CTX_W-1:0] read_index_s1;
+  am_slot_entry_t read_slot_entry;
+  am_ctx_cfg_t read_ctx_entry;
 
-  assign ctx_entry_old = ctx_table_q[wbank_q][write_decode.index];
-
-  always_comb begin
-    ctx_entry_new = ctx_entry_old;
-    case (write_decode.word[1:0])
-      2'd0: begin
-        ctx_entry_new.enable = w_data_q[0];
-        ctx_entry_new.kind = am_odu_kind_e'(w_data_q[3:1]);
-        ctx_entry_new.sub = w_data_q[4];
-        ctx_entry_new.parent = w_data_q[14:8];
-        ctx_entry_new.slot_count = w_data_q[22:16];
-        ctx_entry_new.first_slot = w_data_q[30:24];
-      end
-      2'd1: ctx_entry_new.carrier_slots = w_data_q[CARRIER_SLOTS_MAX-1:0];
-      default: ctx_entry_new.cm_nominal = w_data_q;
-    endcase
-  end
+  assign read_index_s1 = decode_address(ar_addr_q[AXIL_ADDR_W-1:2]).index;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_table_q <= '0;
-      for (int unsigned b = 0; b < 2; b++) begin
-        for (int unsigned c = 0; c < CONTEXTS; c++) begin
-          ctx_table_q[b][c] <= '0;
-        end
-      end
-      tbl_wr_valid_q <= 1'b0;
-      tbl_wr_q <= '0;
+      ctx_old_valid_q <= 1'b0;
     end else begin
-      tbl_wr_valid_q <= write_table;
-      if (write_table) begin
-        tbl_wr_q.bank <= wbank_q;
-        tbl_wr_q.is_ctx <= write_ctx;
-        tbl_wr_q.index <= write_decode.index;
-        tbl_wr_q.slot <= write_ctx ? '0 : am_slot_entry_t'(w_data_q[7:0]);
-        tbl_wr_q.cfg <= write_ctx ? ctx_entry_new : '0;
-      end
-      if (write_table && write_slot) begin
-        slot_table_q[wbank_q][write_decode.index] <= am_slot_entry_t'(w_data_q[7:0]);
-      end
-      if (write_table && write_ctx) begin
-        ctx_table_q[wbank_q][write_decode.index] <= ctx_entry_new;
-      end
+      ctx_old_valid_q <= ctx_rmw_read;
     end
   end
 
-  assign csr_tbl_wr_valid = tbl_wr_valid_q;
-  assign csr_tbl_wr = tbl_wr_q;
+  am_csr_tables u_tables (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .wbank           (wbank_q),
+      .write_table     (write_table),
+      .write_slot      (write_slot),
+      .write_ctx       (write_ctx),
+      .ctx_rmw_read    (ctx_rmw_read),
+      .write_index     (write_decode.index),
+      .write_word      (write_decode.word[1:0]),
+      .write_data      (w_data_q),
+      .read_s1         (read_s1_q),
+      .read_index_s1   (read_index_s1),
+      .read_index_s2   (read_decode_q.index),
+      .read_slot_entry (read_slot_entry),
+      .read_ctx_entry  (read_ctx_entry),
+      .csr_tbl_wr_valid(csr_tbl_wr_valid),
+      .csr_tbl_wr      (csr_tbl_wr)
+  );
 
   // COUNTERS
   logic [PORTS-1:0][PORT_COUNTERS-1:0][INC_W-1:0] port_inc;
@@ -803,11 +795,8 @@ module am_csr
   // READ PIPELINE
   // Stage 1 decodes the address, stage 2 muxes inside each region, stage 3 picks the region.
   logic ar_busy_q;
-  logic read_s1_q;
   logic read_s2_q;
   logic read_s3_q;
-  logic [AXIL_ADDR_W-1:2] ar_addr_q;
-  decode_t read_decode_q;
   region_e read_region_s3_q;
   logic [REGIONS-1:0][AXIL_DATA_W-1:0] region_data_q;
   logic [REGIONS-1:0][AXIL_DATA_W-1:0] region_data;
@@ -816,7 +805,8 @@ module am_csr
 
   assign looh_read_start = read_s2_q && read_decode_q.region == REGION_LOOH;
 
-  assign s_axil_arready = active_q && !ar_busy_q;
+  // A read taken in the cycle of a context table read would meet the table write that follows.
+  assign s_axil_arready = active_q && !ar_busy_q && !ctx_rmw_read;
   assign s_axil_rvalid = rvalid_q;
   assign s_axil_rdata = rdata_q;
   assign s_axil_rresp = RESP_OKAY;
@@ -840,7 +830,6 @@ module am_csr
   port_regs_t read_port_regs;
   am_lrx_status_t read_lrx_status;
   am_ohm_status_t read_ohm_status;
-  am_ctx_cfg_t read_ctx_entry;
   logic [2:0] read_level;
 
   assign ctx_sf_padded = {16'd0, ctx_sf_q};
@@ -918,13 +907,11 @@ module am_csr
     end
   end
 
-  assign read_ctx_entry = ctx_table_q[wbank_q][read_decode_q.index];
-
   always_comb begin
     region_data = '0;
     region_data[REGION_GLOBAL] = global_word;
     region_data[REGION_PORT] = port_word;
-    region_data[REGION_SLOT] = {24'd0, slot_table_q[wbank_q][read_decode_q.index]};
+    region_data[REGION_SLOT] = {24'd0, read_slot_entry};
     case (read_decode_q.word[1:0])
       2'd0: begin
         region_data[REGION_CTX] = {
