@@ -20,7 +20,12 @@ include $(sort $(wildcard dv/*/test.mk))
 LONG_TESTS := test-top-isolation-mix test-top-isolation-odu0 test-top-facing test-top-isolation test-top-cm-range test-top-tx-stall test-top-failures test-pace-odu3 test-fecd
 LONG_BUILDS := sim-top sim-top-facing sim-fecd
 
-# Proofs (make formal) and the same properties as SVA in simulation
+# Line coverage and the cover points of dv/coverage in every simulation build. Mutant runs
+# set COVERAGE=0.
+COVERAGE ?= 1
+export COVERAGE
+
+# Proofs (make formal), one target per job, and the same properties as SVA in simulation
 include dv/formal/formal.mk
 
 # Mutants (deliberate test bugs on copies of the tree) and their equivalence proofs
@@ -29,7 +34,7 @@ include dv/mutants/mutants.mk
 # Synthesis and timing on ASAP7: syn-<unit> for each rtl/am_<unit>.f, synth for the whole block
 include syn/syn.mk
 
-.PHONY: all ci lint lint-verilator lint-slang test elab synth clean
+.PHONY: all ci lint lint-verilator lint-slang test coverage elab synth clean
 .PHONY: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
 
 all: lint test elab
@@ -65,11 +70,18 @@ BUILD_ORDER = $(filter $(SIM_BUILDS),$(LONG_BUILDS)) $(filter-out $(LONG_BUILDS)
 test:
 	@scripts/run_tests $(addprefix -b ,$(BUILD_ORDER)) $(TEST_ORDER)
 
-# Continuous integration: every check in one pool of jobs, with the longest first
-CI_ORDER = elab lint $(MUTANT_LONG) $(TEST_ORDER) $(MUTANT_SHORT)
+# Merged coverage of the runs built with COVERAGE=1, against the targets and cover points
+coverage:
+	@scripts/coverage
+
+# Continuous integration: every check in one pool of jobs, with the longest first, and then
+# the coverage of the tests that ran
+CI_ORDER = elab lint $(FORMAL_TARGETS) $(MUTANT_LONG) $(TEST_ORDER) $(MUTANT_SHORT)
 
 ci:
-	@JOBS=2 scripts/run_tests $(addprefix -b ,$(BUILD_ORDER)) $(CI_ORDER)
+	@rm -f build/sim/*/coverage.on build/sim/*/coverage.dat
+	@JOBS=2 scripts/run_tests $(addprefix -b ,$(BUILD_ORDER)) $(CI_ORDER); status=$$?; \
+	  scripts/coverage || status=1; exit $$status
 
 elab:
 	@set -e; for b in $(filter am_top,$(BUILDS)) ; do scripts/elab $$b; done

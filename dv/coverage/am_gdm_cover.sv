@@ -1,0 +1,23 @@
+module am_gdm_cover
+  import am_pkg::*;
+(
+    input logic        clk,
+    input logic        rst_n,
+    input logic        gdm_pace_cm_valid,
+    input am_cm_evt_t  gdm_pace_cm,
+    input logic        gdm_csr_evt_valid,
+    input am_gdm_evt_t gdm_csr_evt
+);
+
+  // Positions of a context on all 80 slots
+  localparam int unsigned FULL_POSITIONS = 477 * 80;
+
+  cov_gdm_cm_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      gdm_pace_cm_valid && 32'(gdm_pace_cm.cm) == FULL_POSITIONS);
+  cov_gdm_jc_error :
+  cover property (@(posedge clk) disable iff (!rst_n) gdm_csr_evt_valid && gdm_csr_evt.jc_error);
+
+endmodule
+
+bind am_gdm am_gdm_cover u_gdm_cover (.*);

@@ -1,0 +1,19 @@
+module am_pace_cover
+  import am_pkg::*;
+(
+    input logic         clk,
+    input logic         rst_n,
+    input logic         egr_tvalid,
+    input logic         egr_tready,
+    input logic         pace_csr_evt_valid,
+    input am_pace_evt_t pace_csr_evt
+);
+
+  cov_pace_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) egr_tvalid && !egr_tready);
+  cov_pace_underflow :
+  cover property (@(posedge clk) disable iff (!rst_n) pace_csr_evt_valid && pace_csr_evt.underflow);
+
+endmodule
+
+bind am_pace am_pace_cover u_pace_cover (.*);
