@@ -21,9 +21,11 @@ LONG_TESTS := test-top-isolation-mix test-top-isolation-odu0 test-top-facing tes
 LONG_BUILDS := sim-top sim-top-facing sim-fecd
 
 # Line coverage and the cover points of dv/coverage in every simulation build. Mutant runs
-# set COVERAGE=0.
+# set COVERAGE=0, and so does the two-chip bench, which runs the same RTL as the top-level
+# bench and would only add a second large coverage build.
 COVERAGE ?= 1
 export COVERAGE
+sim-top-facing test-top-facing: COVERAGE := 0
 
 # Proofs (make formal), one target per job, and the same properties as SVA in simulation
 include dv/formal/formal.mk

@@ -1,10 +1,12 @@
 # Proofs run from dv/formal and keep their work in build/formal/<job>. Each job is its own
 # target (formal-<job>), so make ci runs them in the pool beside the tests.
-FORMAL_JOBS := tbuf_isolation_core tbuf_isolation tbuf_order tbuf_queue gmx_switch
+# Longest first
+FORMAL_JOBS := gmx_switch tbuf_isolation tbuf_order tbuf_isolation_core tbuf_queue
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_JOBS))
 
-# Per-job limit in seconds, which keeps make ci within half an hour
-FORMAL_TIMEOUT ?= 1200
+# Per-job limit in seconds. The proofs start at the head of the make ci pool, so a job that
+# runs to the limit still ends inside half an hour.
+FORMAL_TIMEOUT ?= 1500
 export FORMAL_TIMEOUT
 
 TESTS += test-formal-sva
