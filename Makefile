@@ -20,12 +20,14 @@ include $(sort $(wildcard dv/*/test.mk))
 LONG_TESTS := test-top-isolation-mix test-top-isolation-odu0 test-top-facing test-top-isolation test-top-cm-range test-top-tx-stall test-top-failures test-pace-odu3 test-fecd
 LONG_BUILDS := sim-top sim-top-facing sim-fecd
 
-# Line coverage and the cover points of dv/coverage in every simulation build. Mutant runs
-# set COVERAGE=0, and so does the two-chip bench, which runs the same RTL as the top-level
-# bench and would only add a second large coverage build.
+# Line coverage and the cover points of dv/coverage in the unit benches. The top-level benches
+# build without them, because coverage adds about 75,000 points (one per instance) to the
+# top-level build and made it several times longer. make COVERAGE=1 test-top-<name> still
+# measures one. Mutant runs set COVERAGE=0.
 COVERAGE ?= 1
 export COVERAGE
-sim-top-facing test-top-facing: COVERAGE := 0
+TOP_LEVEL_SIMS := sim-top sim-top-facing $(filter test-top-%,$(TESTS))
+$(TOP_LEVEL_SIMS): COVERAGE := 0
 
 # Proofs (make formal), one target per job, and the same properties as SVA in simulation
 include dv/formal/formal.mk

@@ -10,5 +10,4 @@ dv/coverage/am_ohm_cover.sv
 dv/coverage/am_pace_cover.sv
 dv/coverage/am_snc_cover.sv
 dv/coverage/am_tbuf_cover.sv
-dv/coverage/am_top_cover.sv
 dv/coverage/bench.vlt

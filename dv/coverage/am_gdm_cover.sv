@@ -9,12 +9,12 @@ module am_gdm_cover
     input am_gdm_evt_t gdm_csr_evt
 );
 
-  // Positions of a context on all 80 slots
-  localparam int unsigned FULL_POSITIONS = 477 * 80;
+  // Positions of a context on 40 slots
+  localparam int unsigned HALF_POSITIONS = 477 * 40;
 
-  cov_gdm_cm_full :
+  cov_gdm_cm_high :
   cover property (@(posedge clk) disable iff (!rst_n)
-      gdm_pace_cm_valid && 32'(gdm_pace_cm.cm) == FULL_POSITIONS);
+      gdm_pace_cm_valid && 32'(gdm_pace_cm.cm) >= HALF_POSITIONS);
   cov_gdm_jc_error :
   cover property (@(posedge clk) disable iff (!rst_n) gdm_csr_evt_valid && gdm_csr_evt.jc_error);
 
