@@ -33,8 +33,18 @@ class am_tb_looh_injector;
   int rewrite_left;  // LO frames still to rewrite, -1 for no limit
   int unsigned rewrite_words;
   longint unsigned rewrite_last_cycle;
+  int rewrite_last_frame;  // LO frame of the last word rewritten
 
+  // GIVING UP
+  // A target that the injector cannot reach must fail the test instead of
+  // holding it up, so a burst ends with an error once no word of the target
+  // has been touched for a few of its LO frames.
   int unsigned missed_frames;
+  int unsigned idle_frames;
+  int unsigned patience_frames;
+  int unsigned words_found;
+  int unsigned identity_misses;
+  bit gave_up;
 
   function new(am_tb_env env, am_tb_looh_scoreboard scoreboard, int port);
     this.env = env;
@@ -47,9 +57,60 @@ class am_tb_looh_injector;
     bip_bits = 0;
     rewrite_words = 0;
     rewrite_bytes = 1;
-    missed_frames = 0;
     bip_first_lo_frame = -1;
     bip_last_lo_frame = -1;
+    clear_watch();
+  endfunction
+
+  function void clear_watch();
+    missed_frames = 0;
+    idle_frames = 0;
+    patience_frames = 0;
+    words_found = 0;
+    identity_misses = 0;
+    gave_up = 0;
+  endfunction
+
+  // ODU4 frames in which context c carries one LO frame at 80% of its
+  // positions, or 0 where c is not a direct context of either bank
+  function int unsigned lo_frame_span(int c);
+    int unsigned positions;
+    positions = 0;
+    for (int bank = 0; bank < 2; bank++) begin
+      if (env.tables.direct(bank, c) && env.tables.positions(bank, c) > positions) begin
+        positions = env.tables.positions(bank, c);
+      end
+    end
+    if (positions == 0) return 0;
+    return (ODU_WORDS * MF_FRAMES * 5 + 4 * positions - 1) / (4 * positions);
+  endfunction
+
+  function void watch(int c);
+    int unsigned span;
+    clear_watch();
+    span = lo_frame_span(c);
+    patience_frames = 3 * span + 16;
+    if (span == 0) give_up(c, "it is not a direct context of either bank");
+  endfunction
+
+  function void give_up(int c, string reason);
+    gave_up = 1;
+    bip_frames_left = 0;
+    rewrite_left = 0;
+    scoreboard.error($sformatf(
+                     "line %0d injector: ctx %0d not reached, %s (%0d data words located, %0d without its identity, %0d frames with none)",
+                     port,
+                     c,
+                     reason,
+                     words_found,
+                     identity_misses,
+                     missed_frames
+                     ));
+  endfunction
+
+  // The burst in hand has ended, by its own count or by giving up
+  function bit burst_done();
+    return (bip_ctx < 0 || bip_frames_left == 0) && (rewrite_ctx < 0 || rewrite_left == 0);
   endfunction
 
   function void start_bip(int c, bit [7:0] mask, int unsigned lo_frames);
@@ -63,6 +124,7 @@ class am_tb_looh_injector;
     bip_bits = 0;
     bip_first_lo_frame = -1;
     bip_last_lo_frame = -1;
+    watch(c);
   endfunction
 
   function void start_rewrite(int c, int row, int unsigned byte_index, bit [7:0] value,
@@ -75,6 +137,8 @@ class am_tb_looh_injector;
     rewrite_xor = flip_bits;
     rewrite_left = frames;
     rewrite_words = 0;
+    rewrite_last_frame = -1;
+    watch(c);
   endfunction
 
   function bit rewrite_done();
@@ -187,14 +251,35 @@ class am_tb_looh_injector;
 
   function void frame_done();
     int unsigned words[$];
+    int unsigned bits_before;
+    int unsigned rewrites_before;
+    int c;
+    c = -1;
+    bits_before = bip_bits;
+    rewrites_before = rewrite_words;
     if (bip_ctx >= 0 && bip_frames_left > 0) begin
+      c = bip_ctx;
       data_words(bip_ctx, words);
       if (words.size() == 0) missed_frames++;
+      words_found += words.size();
       foreach (words[i]) inject_bip(words[i]);
     end
     if (rewrite_ctx >= 0 && rewrite_left != 0) begin
+      c = rewrite_ctx;
       data_words(rewrite_ctx, words);
+      if (words.size() == 0) missed_frames++;
+      words_found += words.size();
       foreach (words[i]) rewrite(words[i]);
+    end
+
+    // PROGRESS
+    if (c < 0 || bip_bits != bits_before || rewrite_words != rewrites_before) begin
+      idle_frames = 0;
+      return;
+    end
+    idle_frames++;
+    if (idle_frames >= patience_frames) begin
+      give_up(c, $sformatf("nothing injected in %0d frames", idle_frames));
     end
   endfunction
 
@@ -206,6 +291,7 @@ class am_tb_looh_injector;
     int lo_frame;
     int unsigned lo_word;
     seq = word_seq(bip_ctx, w);
+    if (seq < 0) identity_misses++;
     if (seq < 0 || bip_frames_left == 0) return;
     lo_frame = int'(seq / ODU_WORDS);
     lo_word  = seq % ODU_WORDS;
@@ -245,6 +331,7 @@ class am_tb_looh_injector;
     int unsigned byte_in_word;
     bit [7:0] value;
     seq = word_seq(rewrite_ctx, w);
+    if (seq < 0) identity_misses++;
     if (seq < 0) return;
     lo_word = seq % ODU_WORDS;
     if (lo_word != ODU_ROW_WORD[rewrite_row]) return;
@@ -260,6 +347,7 @@ class am_tb_looh_injector;
     end
     rewrite_words++;
     rewrite_last_cycle = env.cycle_count;
+    rewrite_last_frame = int'(seq / ODU_WORDS);
     if (rewrite_left > 0) rewrite_left--;
   endfunction
 endclass

@@ -423,6 +423,26 @@ package am_top_prot_tests;
       join_none
     endtask
 
+    // Until the injector of port p has ended its burst. One that gives up
+    // has already raised its error, and the test stops there.
+    task wait_injector(int p, am_top_context entry, int unsigned lo_frames, string what);
+      longint unsigned limit;
+      limit = env.cycle_count + longint'(lo_frame_cycles(entry) * (lo_frames + 3) * 1.5);
+      while (!injector[p].burst_done()) begin
+        if (env.cycle_count > limit) begin
+          abort($sformatf("%s: injector of port %0d not done within %0d LO frames of ctx %0d",
+                          what, p, lo_frames + 3, entry.ctx));
+        end
+        env.wait_frames(1);
+      end
+      if (injector[p].gave_up) abort($sformatf("%s: injector of port %0d gave up", what, p));
+    endtask
+
+    // Cycles of one LO frame of a context at its client's rate
+    function real lo_frame_cycles(am_top_context entry);
+      return real'(ODU_WORDS) / entry.client.words_per_cycle;
+    endfunction
+
     task report_prot();
       int unsigned jumps;
       int unsigned flags;
@@ -976,10 +996,12 @@ package am_top_prot_tests;
         env.reg_read(REG_CTX_SF + 16'(4 * (target.ctx / 32)), failed);
         if (failed[target.ctx%32]) break;
         if (env.cycle_count > limit) begin
+          snc_status(target.ctx, status);
           abort($sformatf(
-                "the target's LO frame loss never showed in CTX_SF (%0d FAS words rewritten, %0d frames missed)",
+                "the target's LO frame loss never showed in CTX_SF (%0d FAS words rewritten, %0d frames missed, SNC_STATUS %03h)",
                 injector[0].rewrite_words,
-                injector[0].missed_frames
+                injector[0].missed_frames,
+                status[11:0]
                 ));
         end
         raw_earlier = env.cycle_count;
@@ -1053,6 +1075,7 @@ package am_top_prot_tests;
       env.wait_frames(5);
 
       // SWITCH BY THE TARGET'S OWN DEFECT
+      check_selector(target.ctx, "before its own defect");
       note($sformatf("LO FAS of ctx %0d broken on port 0", target.ctx));
       injector[0].start_rewrite(target.ctx, 0, 0, 8'h00, -1, 0, 3);
       defect_move("prot_lo_frame_loss");
@@ -1214,12 +1237,44 @@ package am_top_prot_tests;
       allow_gaps(0);
     endtask
 
-    // Until every context has carried the given number of its own frames
+    // Until every context has carried the given number of its own frames.
+    // The goals are all taken first, so the wait is that of the slowest
+    // context and not the sum over the plan.
     task wait_lo_frames(int unsigned frames);
+      int unsigned goal[int];
+      real slowest;
+      longint unsigned limit;
+      slowest = 0.0;
       foreach (plan[i]) begin
-        int unsigned goal;
-        goal = streams[plan[i].ctx].next_frame() + frames;
-        while (streams[plan[i].ctx].next_frame() < goal) env.wait_frames(4);
+        goal[plan[i].ctx] = streams[plan[i].ctx].next_frame() + frames;
+        if (lo_frame_cycles(plan[i]) > slowest) slowest = lo_frame_cycles(plan[i]);
+      end
+      limit = env.cycle_count + longint'(slowest * (frames + 2) * 1.5);
+      foreach (plan[i]) begin
+        int c;
+        c = plan[i].ctx;
+        while (streams[c].next_frame() < goal[c]) begin
+          if (env.cycle_count > limit) begin
+            abort($sformatf("ctx %0d wrote frame %0d, %0d not reached within %0d cycles", c,
+                            streams[c].next_frame(), goal[c], longint'(slowest * (frames + 2) * 1.5)));
+          end
+          env.wait_frames(1);
+        end
+      end
+    endtask
+
+    // Until one context has carried the given number of its own frames
+    task wait_ctx_frames(am_top_context entry, int unsigned frames);
+      int unsigned goal;
+      longint unsigned limit;
+      goal  = streams[entry.ctx].next_frame() + frames;
+      limit = env.cycle_count + longint'(lo_frame_cycles(entry) * (frames + 2) * 1.5);
+      while (streams[entry.ctx].next_frame() < goal) begin
+        if (env.cycle_count > limit) begin
+          abort($sformatf("ctx %0d wrote frame %0d, %0d not reached", entry.ctx,
+                          streams[entry.ctx].next_frame(), goal));
+        end
+        env.wait_frames(1);
       end
     endtask
 
@@ -1373,6 +1428,7 @@ package am_top_prot_tests;
     task run();
       int unsigned bip_expected[int][int][int];
       int unsigned bei_expected[int][int][int];
+      int unsigned none[int][int][int];
       int unsigned per_level;
       env.watchdog_cycles = 3_000_000;
       start_injectors();
@@ -1389,10 +1445,13 @@ package am_top_prot_tests;
 
       // PAYLOAD ERRORS, THEN TCM2 BIP-8 BYTES
       injector[0].start_bip(target.ctx, PAYLOAD_MASK, PAYLOAD_FRAMES);
-      while (injector[0].bip_frames_left > 0) env.wait_frames(2);
+      wait_injector(0, target, PAYLOAD_FRAMES, "payload errors");
       injector[0].start_rewrite(target.ctx, 2, 2, TCM2_MASK, TCM2_FRAMES, 1);
-      while (!injector[0].rewrite_done()) env.wait_frames(2);
-      wait_lo_frames(4);
+      wait_injector(0, target, TCM2_FRAMES, "TCM2 BIP-8 bytes");
+
+      // The last BEI is sent in the frame after the job of its error and
+      // comes back through the channel, well inside six frames of the target
+      wait_ctx_frames(target, 6);
       env.pulse_pm_tick();
       per_level = injector[0].bip_bits;
       $display("RESULT injected payload_frames %0d bits %0d tcm2_frames %0d", injector[0].bip_frames_hit,
@@ -1421,6 +1480,12 @@ package am_top_prot_tests;
       check_counters("error interval", bip_expected, bei_expected);
       check_defects_all("after errors");
       $display("RESULT egress_words_with_line_errors %0d", sb.line_error_words[target.ctx]);
+
+      // QUIET INTERVAL
+      // The next snapshot replaces the last one and must be zero everywhere
+      wait_ctx_frames(target, 4);
+      env.pulse_pm_tick();
+      check_counters("quiet interval", none, none);
       report_prot();
     endtask
   endclass
@@ -1440,9 +1505,12 @@ package am_top_prot_tests;
                      int unsigned timeout_lo_frames, output bit reached);
       bit [7:0] defects[LEVELS];
       int unsigned goal;
+      longint unsigned limit;
       goal = streams[entry.ctx].next_frame() + timeout_lo_frames;
+      limit = env.cycle_count + longint'(lo_frame_cycles(entry) * (timeout_lo_frames + 2) * 1.5);
       reached = 0;
       while (streams[entry.ctx].next_frame() < goal) begin
+        if (env.cycle_count > limit) abort($sformatf("ctx %0d stopped writing frames", entry.ctx));
         looh_status(entry.ctx, 0, defects);
         if (defects[level][defect_bit] == value) begin
           reached = 1;
@@ -1451,6 +1519,43 @@ package am_top_prot_tests;
         env.wait_frames(1);
       end
     endtask
+
+    // Until no level of the context shows a defect on either port
+    task wait_settled(am_top_context entry, int unsigned timeout_lo_frames);
+      bit [7:0] defects[LEVELS];
+      longint unsigned limit;
+      longint unsigned start;
+      bit clear;
+      start = env.cycle_count;
+      limit = start + longint'(lo_frame_cycles(entry) * timeout_lo_frames);
+      forever begin
+        clear = 1;
+        for (int p = 0; p < PORTS; p++) begin
+          looh_status(entry.ctx, p, defects);
+          for (int l = 0; l < LEVELS; l++) if (defects[l] != 0) clear = 0;
+        end
+        if (clear) break;
+        if (env.cycle_count > limit) begin
+          abort($sformatf("ctx %0d still shows defects %0d LO frames after bring-up", entry.ctx,
+                          timeout_lo_frames));
+        end
+        env.wait_frames(1);
+      end
+      $display("RESULT ctx %0d settled %0d cycles after bring-up", entry.ctx,
+               env.cycle_count - start);
+    endtask
+
+    // Frames after the last rewritten one whose row 4 word line 0 has carried
+    function int unsigned clean_frames_sent(int c, int last_rewritten);
+      int unsigned line_next;
+      int unsigned count;
+      line_next = sb.next_seq[0][c];
+      count = 0;
+      for (int f = last_rewritten + 1; longint'(f) * ODU_WORDS + ODU_ROW_WORD[3] < line_next; f++) begin
+        count++;
+      end
+      return count;
+    endfunction
 
     task one_defect(am_top_context entry, string name, int row, int level, bit [7:0] value,
                     bit flip_bits, int defect_bit, bit egress_ais, bit backward_bdi);
@@ -1462,6 +1567,7 @@ package am_top_prot_tests;
       int unsigned window;
       bit [7:0] port0_defects;
       bit [7:0] port1_defects;
+      int unsigned clean_frames;
       int c;
       c = entry.ctx;
       window = (defect_bit == DEF_TIM) ? 2 * TTI_BYTES : 0;
@@ -1470,7 +1576,7 @@ package am_top_prot_tests;
       // ONE FRAME SHORT OF THE PERSISTENCE
       if (defect_bit != DEF_TIM) begin
         injector[0].start_rewrite(c, row, level, value, persist - 1, flip_bits);
-        while (!injector[0].rewrite_done()) env.wait_frames(1);
+        wait_injector(0, entry, persist - 1, name);
         poll_defect(entry, level, defect_bit, 1, persist + 3, reached);
         if (reached) begin
           env.scoreboard.error($sformatf("%s: declared after %0d frames", name, persist - 1));
@@ -1491,7 +1597,7 @@ package am_top_prot_tests;
       end
       // The chip's own BDI comes back on both ports, except where the
       // rewritten status byte hides it on working
-      wait_lo_frames(persist + 2);
+      wait_ctx_frames(entry, persist + 2);
       port0_defects = 8'(1) << defect_bit;
       port1_defects = 8'h00;
       if (backward_bdi) begin
@@ -1513,29 +1619,53 @@ package am_top_prot_tests;
       end
 
       // CLEARED
+      // The line monitor sees a frame before the receiver does, so a defect
+      // cleared before the line has carried the row 4 word of PERSIST clean
+      // frames was cleared too early.
       injector[0].stop_rewrite();
       poll_defect(entry, level, defect_bit, 0, persist + 4 + window, reached);
+      clean_frames = clean_frames_sent(c, injector[0].rewrite_last_frame);
+      $display("RESULT %s cleared %0b with %0d clean frames on the line", name, reached,
+               clean_frames);
       if (!reached) env.scoreboard.error($sformatf("%s: never cleared", name));
-      wait_lo_frames(persist + 3);
+      else if (clean_frames < persist && defect_bit != DEF_TIM) begin
+        env.scoreboard.error($sformatf("%s: cleared after %0d clean frames", name, clean_frames));
+      end
+
+      // A BDI that the chip sent while the defect stood comes back on both
+      // ports and needs its own persistence to clear
+      wait_ctx_frames(entry, backward_bdi ? 2 * persist + 4 : persist + 3);
       check_defects_all($sformatf("%s cleared", name));
     endtask
 
     task run();
-      env.watchdog_cycles = 6_000_000;
+      env.watchdog_cycles = 2_500_000;
       start_injectors();
       env.wait_cycles(3);
       env.reset_dut(20, REG_ID, ID_VALUE);
-      target = add_context(ODU2, 8);
-      fast = add_context(ODUFLEX, 30, flex_nominal(30));
+      target = add_context(ODUFLEX, 20, flex_nominal(20));
+      fast = add_context(ODUFLEX, 40, flex_nominal(40));
+      void'(add_context(ODU2, 8));
       repeat (6) void'(add_context(ODU0, 1));
       settings[fast.ctx].tim_enable[LEVEL_PM] = 1;
+
+      // The egress load is 74 slots, so the switch sink stalls rarely and
+      // never in bursts, to keep every egress buffer clear of overflow
+      env.sink.stall_percent = 2;
+      env.sink.burst_percent_x10 = 0;
+
+      // The first frame after ENABLE carries a zero TTI byte, which can
+      // declare TIM of the fast context for one TTI window and send its
+      // egress to ODU-AIS, so both contexts of the cases may jump from the start
+      env.scoreboard.lenient[target.ctx] = 1;
+      env.scoreboard.lenient[fast.ctx] = 1;
       bring_up_looh(MODE_BOTH);
       foreach (plan[i]) begin
-        env.scoreboard.lenient[plan[i].ctx] = plan[i] == target || plan[i] == fast;
         env.scoreboard.ais_allowed[plan[i].ctx] = plan[i] == target || plan[i] == fast;
       end
       env.reg_write(REG_LOOH_CFG, persist);
       env.reg_write(env.port_reg(0, REG_FECD_CFG), 32'd1);
+      wait_settled(fast, 2 * TTI_BYTES + 2 * persist + 8);
       env.wait_frames(10);
       one_defect(target, "pm_ais", 3, LEVEL_PM, 8'h07, 0, DEF_AIS, 1, 1);
       one_defect(target, "tcm1_oci", 3, 1, 8'h06, 0, DEF_OCI, 1, 1);

@@ -279,9 +279,14 @@ package am_top_tests;
       int unsigned egress_next;
       int unsigned written;
       int unsigned reserve;
+      int unsigned in_channel;
       sb = env.scoreboard;
       c = entry.ctx;
       reserve = 20 * entry.slots.size() + 64;
+
+      // The line monitors sit ahead of the channel, so the words in flight
+      // there are also allowed between line and egress
+      in_channel = int'(real'(env.channel[entry.port].delay) * entry.client.words_per_cycle) + 1;
       line_next = sb.next_seq[entry.port][c];
       egress_next = sb.next_seq[am_tb_scoreboard::EGRESS][c];
       written = entry.client.stream.next_seq;
@@ -298,7 +303,7 @@ package am_top_tests;
                int'(line_next) - int'(egress_next), int'(written) - int'(line_next));
       if (sb.words[am_tb_scoreboard::EGRESS][c] == 0) begin
         sb.error($sformatf("no egress word of ctx %0d", c));
-      end else if (egress_next > line_next || line_next - egress_next > reserve + 16) begin
+      end else if (egress_next > line_next || line_next - egress_next > reserve + in_channel + 16) begin
         sb.error($sformatf("ctx %0d: line at seq %0d, egress at seq %0d", c, line_next, egress_next
                  ));
       end
