@@ -1069,6 +1069,10 @@ package am_top_prot_tests;
       snc_command(target.ctx, PROT_CMD_FS);
       env.wait_frames(40);
       snc_command(target.ctx, PROT_CMD_CLEAR);
+
+      // A command write is ranked against REQUEST as the last visit left it,
+      // so MS-W waits for the visit that replaces FS with DNR
+      env.wait_frames(1);
       snc_command(target.ctx, PROT_CMD_MS_W);
       env.wait_frames(40);
       snc_command(target.ctx, PROT_CMD_CLEAR);
