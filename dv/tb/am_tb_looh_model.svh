@@ -432,6 +432,24 @@ class am_tb_looh_scoreboard extends am_tb_scoreboard;
     return lane;
   endfunction
 
+  // Line errors of a context outside the overhead engine reach egress
+  // unchanged when its copy came from the port that had them
+  function logic [WORD_BITS-1:0] repair_plain(int sink, int unsigned ctx,
+                                              logic [WORD_BITS-1:0] data);
+    logic [LANE_BITS-1:0] id_lane;
+    logic [WORD_BITS-1:0] repaired;
+    int unsigned seq;
+    if (sink != EGRESS || ctx >= CONTEXTS || streams[ctx] == null) return data;
+    if (!line_errors.exists(ctx)) return data;
+    id_lane = data[WORD_BITS-1-LANE_BITS-:LANE_BITS];
+    seq = id_lane[55:24];
+    if (id_lane[63:56] != 8'(8'h80 | ctx) || !line_errors[ctx].exists(seq)) return data;
+    repaired = data ^ line_errors[ctx][seq];
+    if (repaired != streams[ctx].word(seq)) return data;
+    line_error_words[ctx]++;
+    return repaired;
+  endfunction
+
   virtual function void check_word(int sink, int unsigned ctx, logic [WORD_BITS-1:0] data,
                                    bit sof_known, bit sof, longint unsigned now);
     am_tb_looh_stream stream;
@@ -450,7 +468,7 @@ class am_tb_looh_scoreboard extends am_tb_scoreboard;
       return;
     end
     if (ctx >= CONTEXTS || looh_streams[ctx] == null) begin
-      super.check_word(sink, ctx, data, sof_known, sof, now);
+      super.check_word(sink, ctx, repair_plain(sink, ctx, data), sof_known, sof, now);
       return;
     end
     stream = looh_streams[ctx];

@@ -237,6 +237,9 @@ class am_tb_scoreboard;
     end
     if (sof_known && sof != ((seq % ODU_WORDS) == 0)) begin
       sof_errors[ctx]++;
+      if (lenient[ctx] && sof_errors[ctx] <= 3) begin
+        $display("NOTE %0t: %s seq %0d: frame start flag %0b (counted)", $time, where, seq, sof);
+      end
     end
     if (sof_known && sof != ((seq % ODU_WORDS) == 0) && !lenient[ctx]) begin
       error($sformatf("%s seq %0d: frame start flag %0b", where, seq, sof));
