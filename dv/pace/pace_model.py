@@ -47,7 +47,7 @@ def scenario(name, rng):
     ctxs = []
     opts = {"frames": 450, "settle": 200, "refuse": 0.03, "drop": 0.02,
             "stalls": [], "sf": [], "reset": None, "reslot": [], "measure": True,
-            "burst": False, "skip": 0.0}
+            "burst": False, "skip": 0.0, "banks": False}
     if name == "ppm":
         ctxs.append(Context(0, "odu0", 0, 1, 454.00, +100, 0))
         ctxs.append(Context(1, "odu0", 40, 1, 454.00, -100, 1))
@@ -78,6 +78,26 @@ def scenario(name, rng):
                           [(150, 40), (210, 120), (260, 300), (330, 64), (420, 200)]]
         opts["sf"] = [(9, 240, 330)]
         opts["reset"] = (int(FRAME_CYCLES * 380), 20)
+    elif name == "full":
+        # Every slot in use, with the mix and offsets of the full isolation test. Each bank
+        # refuses reads in 12% of cycles, as the egress buffer does there while both ports write
+        # a full ODU4, and a read is refused when the bank under its context's head refuses.
+        for ctx, kind, slot, slots, cm, ppm, port in [
+                (34, "odu3", 0, 31, NOMINAL["odu3"], -39, 1),
+                (26, "flex", 31, 8, 3794.0, -98, 1),
+                (21, "odu2", 39, 8, NOMINAL["odu2"], -53, 0),
+                (43, "odu1", 47, 2, NOMINAL["odu1"], -58, 1),
+                (23, "flex", 49, 4, 0.95 * 4 * SLOT_WORDS, -31, 1),
+                (61, "odu2", 53, 8, NOMINAL["odu2"], 68, 0),
+                (5, "odu1", 61, 2, NOMINAL["odu1"], 82, 0),
+                (77, "flex", 63, 3, 0.95 * 3 * SLOT_WORDS, -16, 1)]:
+            ctxs.append(Context(ctx, kind, slot, slots, cm, ppm, port))
+        for i, (ctx, ppm, port) in enumerate([
+                (73, 64, 1), (20, 15, 0), (67, 6, 0), (27, 65, 0), (9, 95, 0), (10, 37, 0),
+                (65, 38, 0), (60, -10, 0), (69, -96, 0), (12, 99, 1), (4, 68, 0), (78, 81, 1),
+                (49, 1, 0), (56, 53, 0)]):
+            ctxs.append(Context(ctx, "odu0", 66 + i, 1, NOMINAL["odu0"], ppm, port))
+        opts.update(frames=600, settle=200, refuse=0.12, drop=0.02, banks=True)
     elif name == "reslot":
         # A 40-slot ODUflex whose other slots move while its first slot and slot count stay,
         # with the bank flip coming 40 or 2 cycles before the buffer's table walk ends
@@ -153,7 +173,11 @@ def write_stimulus(path, ctxs, opts, rng):
     for t in range(1000, cycles):
         if rng.random() < opts["drop"]:
             lines.append((t, 3, "D"))
-        if rng.random() < opts["refuse"]:
+        if opts["banks"]:
+            mask = sum(1 << b for b in range(8) if rng.random() < opts["refuse"])
+            if mask:
+                lines.append((t, 3, "N %d" % mask))
+        elif rng.random() < opts["refuse"]:
             lines.append((t, 3, "N"))
     for at, ctx, walk in opts["reslot"]:
         lines.append((at, 4, "M %d %d" % (ctx, walk)))
@@ -215,6 +239,8 @@ def run_model(lines, cycles, ctxs):
     avail = [0] * m
     reads = [-1] * FILL_LAG
     cand = -1
+    alt = -1
+    reads_done = [0] * m
     group_best = []
     flight = [-1] * RD_LATENCY
     out = []
@@ -228,7 +254,8 @@ def run_model(lines, cycles, ctxs):
         by_cycle.setdefault(at, []).append(text)
 
     for t in range(cycles):
-        refuse = drop = False
+        refuse = 0
+        drop = False
         for text in by_cycle.get(t, ()):
             f = text.split()
             if f[0] == "W":
@@ -243,21 +270,36 @@ def run_model(lines, cycles, ctxs):
             elif f[0] == "D":
                 drop = True
             elif f[0] == "N":
-                refuse = True
+                refuse |= int(f[1]) if len(f) > 1 else 0xFF
 
-        # Scheduler stages, on the state at the start of the cycle
+        # Scheduler stages, on the state at the start of the cycle. The alternative goes when
+        # the first candidate cannot, for example because its head bank refuses the read.
+        def can_send(i):
+            return i >= 0 and running[i] and lag[i] >= 1 and avail[i] >= 1 \
+                and not (refuse >> ((ids[i] + reads_done[i]) % 8)) & 1
+
         commit = -1
-        if cand >= 0 and credit > 0 and not refuse and running[cand] \
-                and lag[cand] >= 1 and avail[cand] >= 1:
-            commit = cand
-        best = (-1, -1)
+        if credit > 0:
+            if can_send(cand):
+                commit = cand
+            elif can_send(alt):
+                commit = alt
+        half_best = [(-1, -1), (-1, -1)]
         for i, spare, k in group_best:
             if i == cand:
                 if not spare:
                     continue
                 k = max(k - 4, 0)
-            if k > best[1] or (k == best[1] and ids[i] < ids[best[0]]):
-                best = (i, k)
+            h = (ids[i] >> 3) & 1
+            b = half_best[h]
+            if k > b[1] or (k == b[1] and ids[i] < ids[b[0]]):
+                half_best[h] = (i, k)
+        even, odd = half_best
+        if odd[0] >= 0 and (even[0] < 0 or odd[1] > even[1]
+                            or (odd[1] == even[1] and ids[odd[0]] < ids[even[0]])):
+            best, second = odd, even
+        else:
+            best, second = even, odd
         groups = {}
         for i in range(m):
             if not running[i] or lag[i] < 1 or avail[i] < 1:
@@ -277,6 +319,7 @@ def run_model(lines, cycles, ctxs):
                 groups[g] = (i, w >= 2 and h >= 2, k)
         group_best = [groups[g] for g in sorted(groups)]
         cand = best[0]
+        alt = second[0]
 
         # Egress output
         if out and ready and not drop:
@@ -311,6 +354,7 @@ def run_model(lines, cycles, ctxs):
         reads = [commit] + reads[:-1]
         if commit >= 0:
             fill[commit] -= 1
+            reads_done[commit] += 1
 
         if t + 1 >= next_sample:
             samples.append((t + 1, list(count)))

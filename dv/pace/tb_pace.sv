@@ -28,6 +28,7 @@ module tb_pace;
   logic pace_tbuf_rd_valid;
   logic [CTX_W-1:0] pace_tbuf_rd_ctx;
   logic tbuf_pace_rd_ready;
+  logic [CONTEXTS-1:0] tbuf_pace_busy;
   logic tbuf_pace_rd_valid;
   am_ctx_word_t tbuf_pace_rd_word;
   logic [WORD_BITS-1:0] egr_tdata;
@@ -38,6 +39,8 @@ module tb_pace;
   logic pace_csr_evt_valid;
   am_pace_evt_t pace_csr_evt;
   logic [1:0][CONTEXTS-1:0] amp_pace_carrier = '0;
+
+  assign tbuf_pace_rd_ready = !(pace_tbuf_rd_ctx < CTX_W'(CONTEXTS) && tbuf_pace_busy[pace_tbuf_rd_ctx]);
 
   am_pace u_dut (.*);
 
@@ -88,7 +91,8 @@ module tb_pace;
   int unsigned cycle = 0;
   logic ready_level = 1'b1;
   logic drop_now;
-  logic refuse_now;
+  logic [TBUF_BANKS-1:0] refuse_banks;
+  int unsigned read_count[CONTEXTS];
 
   // MEASUREMENT
   real worst_model = 0.0;
@@ -137,7 +141,7 @@ module tb_pace;
   task automatic apply_events();
     gdm_pace_cm_valid = '0;
     drop_now = 1'b0;
-    refuse_now = 1'b0;
+    refuse_banks = '0;
     while (next_cycle >= 0 && next_cycle <= int'(cycle)) begin
       int at, a, b, c;
       string kind;
@@ -163,7 +167,11 @@ module tb_pace;
           ready_level = 1'(a);
         end
         "D": drop_now = 1'b1;
-        "N": refuse_now = 1'b1;
+        // Reads are refused in the banks given, or in every bank
+        "N": begin
+          if ($sscanf(next_text, "%d %s %d", at, kind, a) == 3) refuse_banks |= TBUF_BANKS'(a);
+          else refuse_banks = '1;
+        end
         "Z": begin
           void'($sscanf(next_text, "%d %s %d", at, kind, a));
           mid_reset(a);
@@ -194,7 +202,10 @@ module tb_pace;
       end
     end
     egr_tready = ready_level && !drop_now;
-    tbuf_pace_rd_ready = !refuse_now;
+    // Consecutive words of a context sit in consecutive banks
+    for (int c = 0; c < CONTEXTS; c++) begin
+      tbuf_pace_busy[c] = refuse_banks[(c+read_count[c])%TBUF_BANKS];
+    end
     for (int c = 0; c < CONTEXTS; c++) tbuf_pace_fill[c] = FILL_W'(queue_seq[c].size());
     tbuf_pace_rd_valid = 1'b0;
     tbuf_pace_rd_word  = '0;
@@ -256,6 +267,7 @@ module tb_pace;
     if (pace_tbuf_rd_valid && tbuf_pace_rd_ready) begin
       int c;
       c = pace_tbuf_rd_ctx;
+      read_count[c]++;
       if (queue_seq[c].size() == 0) begin
         fail($sformatf("read of empty context %0d", c));
       end else begin
@@ -374,7 +386,7 @@ module tb_pace;
     tbuf_pace_fill = '0;
     tbuf_pace_moved = '0;
     tbuf_pace_bank = 1'b0;
-    tbuf_pace_rd_ready = 1'b1;
+    tbuf_pace_busy = '0;
     tbuf_pace_rd_valid = 1'b0;
     tbuf_pace_rd_word = '0;
     egr_tready = 1'b1;
@@ -386,6 +398,7 @@ module tb_pace;
       ais_index[c] = 0;
       ais_mfas[c] = '0;
       egress_count[c] = 0;
+      read_count[c] = 0;
     end
     for (int i = 0; i < ctx_count; i++) sel_pace_port[ctx_id[i]] = 1'(ctx_port[i]);
     watchdog = total_cycles + 20000;

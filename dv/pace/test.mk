@@ -1,4 +1,4 @@
-PACE_CASES := ppm flex odu3 stress reslot burst
+PACE_CASES := ppm flex odu3 stress reslot burst full
 TESTS += $(addprefix test-pace-,$(PACE_CASES))
 SIM_BUILDS += sim-pace
 
