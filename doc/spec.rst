@@ -680,6 +680,12 @@ largest lag that has a word. The selection is pipelined over a few stages, each
 candidate's lag and fill are corrected for the picks still in flight, and a
 cycle stays idle rather than send a word that is not there.
 
+* The winners of the even and of the odd context groups both reach the last
+  stage. The second one is sent when the first one's read would be refused
+  because the egress buffer reports a staged write in the bank under its
+  head. At full ODU4 load both ports keep about 12% of the reads refused, and
+  a refused read that leaves the cycle unused would make the egress slower
+  than the load.
 * TREADY low holds the output word. Credits keep growing and the pacer catches
   up afterwards.
 * A context restarts at a flip when its table entry changes (enable, slot

@@ -186,6 +186,7 @@ module am_top
   logic pace_tbuf_rd_valid;
   logic [CTX_W-1:0] pace_tbuf_rd_ctx;
   logic tbuf_pace_rd_ready;
+  logic [CONTEXTS-1:0] tbuf_pace_busy;
   logic tbuf_pace_rd_valid;
   am_ctx_word_t tbuf_pace_rd_word;
   logic [CONTEXTS-1:0][FILL_W-1:0] tbuf_pace_fill;
@@ -529,6 +530,7 @@ module am_top
       .dst_tbuf_rd_valid(amp_tbuf_rd_valid),
       .dst_tbuf_rd_ctx(amp_tbuf_rd_ctx),
       .tbuf_dst_rd_ready(),
+      .tbuf_dst_busy(),
       .tbuf_dst_rd_valid(tbuf_amp_rd_valid),
       .tbuf_dst_rd_word(tbuf_amp_rd_word),
       .tbuf_dst_fill(tbuf_gmx_fill),
@@ -554,8 +556,8 @@ module am_top
   am_gdm_status_t [PORTS-1:0] gdm_status;
   logic [PORTS-1:0][CONTEXTS-1:0] gdm_ctx_sf;
 
-  assign gdm_status = {gdm_csr_status_1, gdm_csr_status_0};
-  assign gdm_ctx_sf = {gdm_ctx_sf_1, gdm_ctx_sf_0};
+  assign gdm_status  = {gdm_csr_status_1, gdm_csr_status_0};
+  assign gdm_ctx_sf  = {gdm_ctx_sf_1, gdm_ctx_sf_0};
   assign copy_ctx_sf = gdm_ctx_sf | amp_ctx_sf;
 
   for (genvar p = 0; p < PORTS; p++) begin : g_amp_port
@@ -646,6 +648,7 @@ module am_top
       .dst_tbuf_rd_valid(pace_tbuf_rd_valid),
       .dst_tbuf_rd_ctx(pace_tbuf_rd_ctx),
       .tbuf_dst_rd_ready(tbuf_pace_rd_ready),
+      .tbuf_dst_busy(tbuf_pace_busy),
       .tbuf_dst_rd_valid(tbuf_pace_rd_valid),
       .tbuf_dst_rd_word(tbuf_pace_rd_word),
       .tbuf_dst_fill(tbuf_pace_fill),
@@ -700,6 +703,7 @@ module am_top
       .pace_tbuf_rd_valid(pace_tbuf_rd_valid),
       .pace_tbuf_rd_ctx(pace_tbuf_rd_ctx),
       .tbuf_pace_rd_ready(tbuf_pace_rd_ready),
+      .tbuf_pace_busy(tbuf_pace_busy),
       .tbuf_pace_rd_valid(tbuf_pace_rd_valid),
       .tbuf_pace_rd_word(tbuf_pace_rd_word),
       .egr_tdata(pace_looh_tdata),

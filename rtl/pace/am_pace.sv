@@ -26,11 +26,12 @@ module am_pace
     input logic                                    tbuf_pace_bank,
 
     // EGRESS BUFFER
-    output logic                     pace_tbuf_rd_valid,
-    output logic         [CTX_W-1:0] pace_tbuf_rd_ctx,
-    input  logic                     tbuf_pace_rd_ready,
-    input  logic                     tbuf_pace_rd_valid,
-    input  am_ctx_word_t             tbuf_pace_rd_word,
+    output logic                        pace_tbuf_rd_valid,
+    output logic         [   CTX_W-1:0] pace_tbuf_rd_ctx,
+    input  logic                        tbuf_pace_rd_ready,
+    input  logic         [CONTEXTS-1:0] tbuf_pace_busy,      // a read would be refused
+    input  logic                        tbuf_pace_rd_valid,
+    input  am_ctx_word_t                tbuf_pace_rd_word,
 
     // EGRESS STREAM
     output logic [WORD_BITS-1:0] egr_tdata,
@@ -505,6 +506,7 @@ module am_pace
       .ctx_lag_words     (ctx_lag_words),
       .ctx_word_count    (ctx_word_count),
       .ctx_ais           (ctx_ais),
+      .ctx_busy          (tbuf_pace_busy),
       .pick_ais_index    (ais_index_q[pick_ctx]),
       .pick_ais_mfas     (ais_mfas_q[pick_ctx]),
       .pick_ctx          (pick_ctx),

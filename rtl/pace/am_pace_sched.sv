@@ -13,6 +13,7 @@ module am_pace_sched
     input  logic [CONTEXTS-1:0][      1:0] ctx_lag_words,   // whole words of lag, saturated at 3
     input  logic [CONTEXTS-1:0][      1:0] ctx_word_count,  // words held, saturated at 3
     input  logic [CONTEXTS-1:0]            ctx_ais,
+    input  logic [CONTEXTS-1:0]            ctx_busy,        // a read now would be refused
     input  logic [  WORD_W-1:0]            pick_ais_index,  // AIS word of the candidate
     input  logic [         7:0]            pick_ais_mfas,
     output logic [   CTX_W-1:0]            pick_ctx,
@@ -73,6 +74,8 @@ module am_pace_sched
   // STAGE C REGISTERS
   logic cand_valid_q;
   logic [CTX_W-1:0] cand_ctx_q;
+  logic alt_valid_q;
+  logic [CTX_W-1:0] alt_ctx_q;
 
   // STAGE A: CORRECT FOR THE PICK IN STAGE C, THEN GROUP MAXIMA
   candidate_t [CONTEXTS-1:0] entry;
@@ -107,48 +110,82 @@ module am_pace_sched
     end
   end
 
-  // STAGE B: CORRECT AGAIN, THEN THE OVERALL MAXIMUM
-  candidate_t [ROUND-1:0] final_level;
+  // STAGE B: CORRECT AGAIN, THEN THE MAXIMA OF EVEN AND ODD GROUPS
+  // The winner of the other half is kept as an alternative for a refused read.
+  candidate_t [ROUND-1:0] corrected;
+  candidate_t [1:0][ROUND/2-1:0] half_level;
+  logic odd_first;
+  logic first_valid;
+  logic [CTX_W-1:0] first_ctx;
+  logic second_valid;
+  logic [CTX_W-1:0] second_ctx;
 
   always_comb begin
     for (int unsigned g = 0; g < ROUND; g++) begin
-      final_level[g] = g < GROUPS ? group_best_q[g] : '0;
-      if (cand_valid_q && final_level[g].ctx == cand_ctx_q) begin
-        final_level[g].valid = final_level[g].valid && final_level[g].spare;
-        final_level[g].key   = final_level[g].key >= KEY_WORD ? final_level[g].key - KEY_WORD : '0;
+      corrected[g] = g < GROUPS ? group_best_q[g] : '0;
+      if (cand_valid_q && corrected[g].ctx == cand_ctx_q) begin
+        corrected[g].valid = corrected[g].valid && corrected[g].spare;
+        corrected[g].key   = corrected[g].key >= KEY_WORD ? corrected[g].key - KEY_WORD : '0;
       end
     end
-    for (int unsigned width = ROUND / 2; width > 0; width /= 2) begin
-      for (int unsigned k = 0; k < width; k++) begin
-        final_level[k] = better(final_level[2*k], final_level[2*k+1]);
+    for (int unsigned h = 0; h < 2; h++) begin
+      for (int unsigned k = 0; k < ROUND / 2; k++) begin
+        half_level[h][k] = corrected[2*k+h];
+      end
+      for (int unsigned width = ROUND / 4; width > 0; width /= 2) begin
+        for (int unsigned k = 0; k < width; k++) begin
+          half_level[h][k] = better(half_level[h][2*k], half_level[h][2*k+1]);
+        end
       end
     end
+
+    // A tie goes to the lower context, as in one tree over all groups
+    odd_first = half_level[1][0].valid && (!half_level[0][0].valid ||
+        half_level[1][0].key > half_level[0][0].key ||
+        (half_level[1][0].key == half_level[0][0].key && half_level[1][0].ctx < half_level[0][0].ctx));
+    first_valid = odd_first ? half_level[1][0].valid : half_level[0][0].valid;
+    first_ctx = odd_first ? half_level[1][0].ctx : half_level[0][0].ctx;
+    second_valid = odd_first ? half_level[0][0].valid : half_level[1][0].valid;
+    second_ctx = odd_first ? half_level[0][0].ctx : half_level[1][0].ctx;
   end
 
   // STAGE C: CHECK AGAINST THE STATE NOW, THEN ISSUE
+  // The alternative goes only when the first candidate cannot. It was not corrected for in
+  // stages A and B, so a second pick of it may find no word here and leave the cycle idle.
   logic [CREDIT_W-1:0] out_credit_q;
   logic cand_ok;
+  logic alt_ok;
+  logic use_alt;
+  logic [CTX_W-1:0] issue_ctx;
   logic issue;
 
-  assign pick_ctx = cand_ctx_q;
   assign cand_ok = cand_valid_q && ctx_lag_words[cand_ctx_q] != 0
-      && (ctx_ais[cand_ctx_q] || ctx_word_count[cand_ctx_q] != 0);
-  assign issue = cand_ok && out_credit_q != 0;
-  assign pace_tbuf_rd_valid = issue && !ctx_ais[cand_ctx_q];
-  assign pace_tbuf_rd_ctx = cand_ctx_q;
-  assign commit_valid = issue && (ctx_ais[cand_ctx_q] || tbuf_pace_rd_ready);
-  assign commit_ctx = cand_ctx_q;
-  assign commit_ais = ctx_ais[cand_ctx_q];
+      && (ctx_ais[cand_ctx_q] || (ctx_word_count[cand_ctx_q] != 0 && !ctx_busy[cand_ctx_q]));
+  assign alt_ok = alt_valid_q && ctx_lag_words[alt_ctx_q] != 0
+      && (ctx_ais[alt_ctx_q] || (ctx_word_count[alt_ctx_q] != 0 && !ctx_busy[alt_ctx_q]));
+  assign use_alt = !cand_ok && alt_ok;
+  assign issue_ctx = use_alt ? alt_ctx_q : cand_ctx_q;
+  assign pick_ctx = issue_ctx;
+  assign issue = (cand_ok || alt_ok) && out_credit_q != 0;
+  assign pace_tbuf_rd_valid = issue && !ctx_ais[issue_ctx];
+  assign pace_tbuf_rd_ctx = issue_ctx;
+  assign commit_valid = issue && (ctx_ais[issue_ctx] || tbuf_pace_rd_ready);
+  assign commit_ctx = issue_ctx;
+  assign commit_ais = ctx_ais[issue_ctx];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       group_best_q <= '0;
       cand_valid_q <= 1'b0;
       cand_ctx_q   <= '0;
+      alt_valid_q  <= 1'b0;
+      alt_ctx_q    <= '0;
     end else begin
       group_best_q <= group_best;
-      cand_valid_q <= final_level[0].valid;
-      cand_ctx_q   <= final_level[0].ctx;
+      cand_valid_q <= first_valid;
+      cand_ctx_q   <= first_ctx;
+      alt_valid_q  <= second_valid;
+      alt_ctx_q    <= second_ctx;
     end
   end
 

@@ -21,6 +21,7 @@ module am_tbuf
     input  logic                                     dst_tbuf_rd_valid,
     input  logic         [    CTX_W-1:0]             dst_tbuf_rd_ctx,
     output logic                                     tbuf_dst_rd_ready,
+    output logic         [CTX_COUNT-1:0]             tbuf_dst_busy,
     output logic                                     tbuf_dst_rd_valid,
     output am_ctx_word_t                             tbuf_dst_rd_word,
     output logic         [CTX_COUNT-1:0][FILL_W-1:0] tbuf_dst_fill,
@@ -203,6 +204,9 @@ module am_tbuf
     read_in_range = 32'(dst_tbuf_rd_ctx) < CTX_COUNT;
     read_ctx = read_in_range ? dst_tbuf_rd_ctx : '0;
     tbuf_dst_rd_ready = EGRESS ? !(read_in_range && bank_busy[head_bank[read_ctx]]) : 1'b1;
+    for (int unsigned c = 0; c < CTX_COUNT; c++) begin
+      tbuf_dst_busy[c] = EGRESS && bank_busy[head_bank[c]];
+    end
     read_take = dst_tbuf_rd_valid && tbuf_dst_rd_ready;
   end
 
