@@ -7,6 +7,7 @@ class am_tb_line_monitor;
   am_tb_tables tables;
   am_tb_scoreboard scoreboard;
   bit demap_enable;
+  int unsigned payload_at;  // payload word of the frame being demapped
 
   // ALIGNMENT
   bit locked;
@@ -351,6 +352,7 @@ class am_tb_line_monitor;
         position[c]++;
         if ((longint'(position[c]) * cm_force[c]) % tables.positions(bank, c) < cm_force[c]) begin
           data_count[c]++;
+          payload_at = w;
           if (demap_enable) scoreboard.check_word(port, c, payload_word(w), 0, 0, 0);
         end else if (demap_enable && payload_word(w) != '0) begin
           stuff_errors++;

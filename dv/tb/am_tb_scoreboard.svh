@@ -119,7 +119,7 @@ class am_tb_scoreboard;
 
   // The sink passed over words of the context without knowing where they were,
   // which matters only once its client has written some
-  function void blind_multiframe(int sink, int unsigned ctx);
+  virtual function void blind_multiframe(int sink, int unsigned ctx);
     if (streams[ctx] == null || streams[ctx].next_seq == 0) return;
     expect_zero[sink][ctx] = 0;
     if (started[sink][ctx]) resync[sink][ctx] = 1;

@@ -5,6 +5,7 @@ TOP_TB := +incdir+dv/tb dv/tb/am_tb_if.sv dv/tb/am_tb_pkg.sv
 TOP_RTL := -f rtl/am_top.f $(wildcard rtl/sim/*.sv) +define+AM_TB_TBUF_PROBE +define+AM_TB_SNC_PROBE
 
 TOP_TESTS := dv/top/am_top_tests.sv dv/top/am_top_line_tests.sv dv/top/am_top_prot_tests.sv
+TOP_TESTS += dv/top/am_top_amp_tests.sv
 TOP_BENCH := $(TOP_RTL) $(TOP_TB) $(TOP_TESTS) dv/tb/tb_top.sv
 TOP_SIM := tb_top $(TOP_BENCH)
 
@@ -118,3 +119,39 @@ test-top-looh-counters:
 	@SEED=73 scripts/vsim top-looh-counters $(TOP_SIM) -- +TEST=looh_counters
 
 .PHONY: test-top-prot-model test-top-prot-defect $(PROT_TESTS) $(LOOH_TESTS)
+
+# AMP carriers
+AMP_TESTS := test-top-amp-carriers test-top-amp-reconfig test-top-amp-r4 test-top-amp-r5
+AMP_TESTS += test-top-amp-r6-maint test-top-amp-r6-lof test-top-amp-sub-ais
+AMP_TESTS += test-top-amp-protection test-top-amp-regs
+
+TESTS += $(AMP_TESTS)
+
+test-top-amp-carriers:
+	@SEED=79 scripts/vsim top-amp-carriers $(TOP_SIM) -- +TEST=amp_carriers +FRAMES=400
+
+test-top-amp-reconfig:
+	@SEED=83 scripts/vsim top-amp-reconfig $(TOP_SIM) -- +TEST=amp_reconfig
+
+test-top-amp-r4:
+	@SEED=89 scripts/vsim top-amp-r4 $(TOP_SIM) -- +TEST=amp_r4 +FRAMES=300
+
+test-top-amp-r5:
+	@SEED=97 scripts/vsim top-amp-r5 $(TOP_SIM) -- +TEST=amp_r5 +PPM=edge +FRAMES=400
+
+test-top-amp-r6-maint:
+	@SEED=101 scripts/vsim top-amp-r6-maint $(TOP_SIM) -- +TEST=amp_r6_maint
+
+test-top-amp-r6-lof:
+	@SEED=103 scripts/vsim top-amp-r6-lof $(TOP_SIM) -- +TEST=amp_r6_lof
+
+test-top-amp-sub-ais:
+	@SEED=107 scripts/vsim top-amp-sub-ais $(TOP_SIM) -- +TEST=amp_sub_ais
+
+test-top-amp-protection:
+	@SEED=109 scripts/vsim top-amp-protection $(TOP_SIM) -- +TEST=amp_protection
+
+test-top-amp-regs:
+	@SEED=113 scripts/vsim top-amp-regs $(TOP_SIM) -- +TEST=amp_regs
+
+.PHONY: $(AMP_TESTS)

@@ -1,0 +1,641 @@
+// AMP CARRIER GEOMETRY
+class am_tb_amp_geometry;
+  static function int unsigned slots_of(am_odu_kind_e carrier);
+    return (carrier == ODU3) ? 16 : 4;
+  endfunction
+
+  static function int unsigned fixed_stuff(am_odu_kind_e client, am_odu_kind_e carrier);
+    if (carrier == ODU2) return 0;
+    return (client == ODU2) ? 3 : 2;
+  endfunction
+
+  // Fill that justification steers to, half the page share
+  static function int unsigned target(am_odu_kind_e client, am_odu_kind_e carrier);
+    if (carrier == ODU2) return 20;
+    return (client == ODU2) ? 76 : 18;
+  endfunction
+
+  static function int unsigned positions(am_odu_kind_e client);
+    return (client == ODU2) ? 4 * PAYLOAD_WORDS : PAYLOAD_WORDS;
+  endfunction
+
+  // Data words of one carrier multiframe under JC 00
+  static function int unsigned nominal_words(am_odu_kind_e client, am_odu_kind_e carrier);
+    return positions(client) - fixed_stuff(client, carrier) - 1;
+  endfunction
+
+  // Client words that fall due in one carrier multiframe
+  static function real needed_words(am_odu_kind_e client, am_odu_kind_e carrier, real ppm);
+    real carrier_words;
+    carrier_words = real'(slots_of(carrier) * ODU_WORDS);
+    return carrier_words * real'(am_tb_line_code::cm_nominal(client)) /
+        real'(am_tb_line_code::cm_nominal(carrier)) * (1.0 + ppm * 1.0e-6);
+  endfunction
+
+  // Sub-tributary entry; it has no ODU4 slot
+  static function void add_sub(am_tb_tables tables, bit bank, int c, am_odu_kind_e kind,
+                               int parent, int carrier_slots[$]);
+    am_ctx_cfg_t entry;
+    int lowest;
+    lowest = CARRIER_SLOTS_MAX;
+    entry = '0;
+    foreach (carrier_slots[i]) begin
+      if (carrier_slots[i] < lowest) lowest = carrier_slots[i];
+      entry.carrier_slots[carrier_slots[i]] = 1'b1;
+    end
+    entry.enable = 1'b1;
+    entry.kind = kind;
+    entry.sub = 1'b1;
+    entry.parent = CTX_W'(parent);
+    entry.slot_count = SLOT_W'(carrier_slots.size());
+    entry.first_slot = SLOT_W'(lowest);
+    entry.cm_nominal = am_tb_line_code::cm_nominal(kind);
+    tables.contexts[bank][c] = entry;
+  endfunction
+endclass
+
+// TRANSMIT JUSTIFICATION MODEL
+// The mapper decides the JC from the fill, which the bench knows as the words
+// the client had written minus the data words already carried. The line shows
+// the frame some time after the decision, so the fill is known as a range over
+// the last DECISION_LEAD cycles, and the JC must be one the rule allows for
+// some fill in that range.
+class am_tb_amp_jc_model;
+  localparam int unsigned SAMPLE_CYCLES = 16;
+  localparam int unsigned HISTORY = 8192;
+  localparam int unsigned DECISION_LEAD = 800;
+  localparam int unsigned READ_AHEAD = 3;
+  am_tb_env env;
+  int unsigned history[CONTEXTS][HISTORY];
+  longint unsigned samples;
+  bit checking[CONTEXTS];
+  int unsigned target[CONTEXTS];
+  longint unsigned checked[CONTEXTS];
+  longint unsigned mismatches[CONTEXTS];
+  longint unsigned njo[CONTEXTS];
+  longint unsigned pjo[CONTEXTS];
+  longint unsigned nominal[CONTEXTS];
+  int fill_low[CONTEXTS];
+  int fill_high[CONTEXTS];
+
+  function new(am_tb_env env);
+    this.env = env;
+    samples = 0;
+    foreach (checking[c]) begin
+      checking[c] = 0;
+      target[c] = 0;
+      clear(c);
+    end
+  endfunction
+
+  function void clear(int c);
+    checked[c] = 0;
+    mismatches[c] = 0;
+    njo[c] = 0;
+    pjo[c] = 0;
+    nominal[c] = 0;
+    fill_low[c] = 1 << 30;
+    fill_high[c] = -(1 << 30);
+  endfunction
+
+  task run();
+    forever begin
+      repeat (SAMPLE_CYCLES) @(posedge env.ctl_vif.clk);
+      for (int c = 0; c < CONTEXTS; c++) history[c][samples%HISTORY] = env.ingress.accepted[c];
+      samples++;
+    end
+  endtask
+
+  // Words accepted by the given cycle, read from the newest sample before it
+  function int accepted_at(int c, longint signed cycle);
+    longint signed index;
+    index = cycle / SAMPLE_CYCLES - 1;
+    if (index < 0) return 0;
+    if (index >= longint'(samples)) index = samples - 1;
+    if (samples > HISTORY && index < longint'(samples - HISTORY)) index = samples - HISTORY;
+    return int'(history[c][index%HISTORY]);
+  endfunction
+
+  function void observe(int c, bit [1:0] jc, longint signed tx_cycle, int unsigned reads);
+    int low;
+    int high;
+    int unsigned t;
+    bit allowed;
+    if (!checking[c]) return;
+    t = target[c];
+    high = accepted_at(c, tx_cycle) - int'(reads) + READ_AHEAD;
+    low = accepted_at(c, tx_cycle - DECISION_LEAD) - int'(reads) - READ_AHEAD;
+    if (low < fill_low[c]) fill_low[c] = low;
+    if (high > fill_high[c]) fill_high[c] = high;
+    case (jc)
+      2'b01: begin
+        njo[c]++;
+        allowed = high >= int'(t) + 2;
+      end
+      2'b11: begin
+        pjo[c]++;
+        allowed = low <= int'(t) - 2;
+      end
+      default: begin
+        nominal[c]++;
+        allowed = low <= int'(t) + 1 && high >= int'(t) - 1;
+      end
+    endcase
+    checked[c]++;
+    if (!allowed) begin
+      mismatches[c]++;
+      env.scoreboard.error($sformatf(
+                           "ctx %0d: JC %02b sent with the fill between %0d and %0d (target %0d)",
+                           c,
+                           jc,
+                           low,
+                           high,
+                           t
+                           ));
+    end
+  endfunction
+endclass
+
+// AMP DEMUX OF ONE CARRIER ON ONE LINE
+// Takes the carrier's words as the line monitor demaps them, delineates the
+// carrier frame by its FAS, follows the carrier multiframe, bank and JC sent in
+// band, and hands every sub-tributary data word to the scoreboard. A frame is
+// taken only once the FAS of the next frame is seen, so a slip never feeds
+// shifted words downstream.
+class am_tb_amp_demux;
+  int port;
+  int unsigned carrier;
+  am_odu_kind_e kind;
+  int unsigned slot_total;
+  am_tb_tables tables;
+  am_tb_scoreboard scoreboard;
+  am_tb_amp_jc_model jc_model;
+  bit bip_check;  // the carrier's PM is sourced
+
+  // FRAME
+  logic [WORD_BITS-1:0] words[ODU_WORDS];
+  int unsigned count;
+  bit locked;
+  bit confirmed;
+  longint signed start_cycle;
+  longint signed next_start_cycle;
+
+  // MULTIFRAME AND BANK
+  bit have_last;
+  bit [7:0] last_mfas;
+  bit mf_started;
+  bit announced_valid;
+  bit announced_bank;
+  bit bank_valid;
+  bit bank;
+  bit [1:0] jc_force[CONTEXTS];
+  bit jc_force_valid[CONTEXTS];
+  bit [1:0] jc_next[CONTEXTS];
+  bit jc_next_valid[CONTEXTS];
+  int unsigned position[CONTEXTS];
+  int unsigned data_count[CONTEXTS];
+  int unsigned reads[CONTEXTS];
+  bit [7:0] last_bip;
+  bit last_bip_valid;
+
+  // FIGURES
+  longint unsigned frames;
+  longint unsigned failed_frames;
+  longint unsigned resyncs;
+  longint unsigned mf_errors;
+  longint unsigned bank_errors;
+  longint unsigned jc_errors;
+  longint unsigned stuff_errors;
+  longint unsigned count_errors;
+  longint unsigned bip_checks;
+  longint unsigned bip_errors;
+  longint unsigned multiframes;
+  int words_min[CONTEXTS];
+  int words_max[CONTEXTS];
+
+  function new(int port, int unsigned carrier, am_odu_kind_e kind, am_tb_tables tables,
+               am_tb_scoreboard scoreboard, am_tb_amp_jc_model jc_model);
+    this.port = port;
+    this.carrier = carrier;
+    this.kind = kind;
+    this.tables = tables;
+    this.scoreboard = scoreboard;
+    this.jc_model = jc_model;
+    slot_total = am_tb_amp_geometry::slots_of(kind);
+    bip_check = 0;
+    frames = 0;
+    failed_frames = 0;
+    resyncs = 0;
+    mf_errors = 0;
+    bank_errors = 0;
+    jc_errors = 0;
+    stuff_errors = 0;
+    count_errors = 0;
+    bip_checks = 0;
+    bip_errors = 0;
+    multiframes = 0;
+    foreach (words_min[c]) begin
+      words_min[c] = 1 << 30;
+      words_max[c] = -1;
+      reads[c] = 0;
+    end
+    locked = 0;
+    restart();
+  endfunction
+
+  function void restart();
+    have_last = 0;
+    mf_started = 0;
+    announced_valid = 0;
+    bank_valid = 0;
+    last_bip_valid = 0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      jc_force_valid[c] = 0;
+      jc_next_valid[c] = 0;
+      position[c] = 0;
+      data_count[c] = 0;
+    end
+  endfunction
+
+  static function bit [7:0] lane_byte(logic [WORD_BITS-1:0] data, int unsigned lane,
+                                      int unsigned index);
+    return data[WORD_BITS-1-LANE_BITS*lane-8*index-:8];
+  endfunction
+
+  static function bit is_fas(logic [WORD_BITS-1:0] data);
+    return data[WORD_BITS-1-:FAS_BITS] == FAS_PATTERN;
+  endfunction
+
+  function bit is_sub(bit b, int c);
+    am_ctx_cfg_t entry;
+    entry = tables.contexts[b][c];
+    return entry.enable && entry.sub && int'(entry.parent) == int'(carrier);
+  endfunction
+
+  // Every sub-tributary of this carrier in either bank lost its place
+  function void blind_subs();
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (is_sub(0, c) || is_sub(1, c)) scoreboard.blind_multiframe(port, c);
+    end
+  endfunction
+
+  function void blind();
+    if (locked && confirmed) resyncs++;
+    locked = 0;
+    restart();
+    blind_subs();
+  endfunction
+
+  function void push(logic [WORD_BITS-1:0] data, longint signed tx_cycle);
+    if (!locked) begin
+      if (!is_fas(data)) return;
+      locked = 1;
+      confirmed = 0;
+      words[0] = data;
+      count = 1;
+      start_cycle = tx_cycle;
+      return;
+    end
+    if (count < ODU_WORDS) begin
+      words[count] = data;
+      count++;
+      return;
+    end
+    if (!is_fas(data)) begin
+      blind();
+      return;
+    end
+    confirmed = 1;
+    next_start_cycle = tx_cycle;
+    process_frame();
+    words[0] = data;
+    count = 1;
+    start_cycle = next_start_cycle;
+  endfunction
+
+  // Payload byte i of the carrier frame is column 9 + (i mod 3816) of row i / 3816
+  function logic [WORD_BITS-1:0] payload_word(int unsigned w);
+    logic [WORD_BITS-1:0] data;
+    int unsigned i;
+    int unsigned frame_byte;
+    for (int k = 0; k < WORD_BYTES; k++) begin
+      i = w * WORD_BYTES + k;
+      frame_byte = ODU_COLS * (i / (ODU_COLS - 8)) + 8 + (i % (ODU_COLS - 8));
+      data[WORD_BITS-1-8*k-:8] = words[frame_byte/WORD_BYTES][WORD_BITS-1-8*(frame_byte%WORD_BYTES)-:8];
+    end
+    return data;
+  endfunction
+
+  function bit [7:0] frame_bip();
+    logic [WORD_BITS-1:0] sum;
+    sum = '0;
+    for (int w = 0; w < ODU_WORDS; w++) begin
+      logic [WORD_BITS-1:0] data;
+      int row;
+      data = words[w];
+      row  = am_tb_lo_stream::overhead_row(w);
+      if (row >= 0) data[WORD_BITS-1-LANE_BITS*int'(ROW_LANE[row])-:56] = '0;
+      sum ^= data;
+    end
+    return am_tb_line_code::fold_bip(sum);
+  endfunction
+
+  function int owner(bit b, int unsigned slot);
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (is_sub(b, c) && tables.contexts[b][c].carrier_slots[slot]) return c;
+    end
+    return -1;
+  endfunction
+
+  function void close_multiframe();
+    multiframes++;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      int unsigned expected;
+      am_ctx_cfg_t entry;
+      if (!bank_valid || !is_sub(bank, c) || !jc_force_valid[c]) continue;
+      entry = tables.contexts[bank][c];
+      expected = am_tb_amp_geometry::nominal_words(entry.kind, kind);
+      if (jc_force[c] == 2'b01) expected++;
+      if (jc_force[c] == 2'b11) expected--;
+      if (data_count[c] != expected) begin
+        count_errors++;
+        scoreboard.error($sformatf(
+                         "line%0d carrier %0d ctx %0d: %0d data words in a multiframe under JC %02b",
+                         port,
+                         carrier,
+                         c,
+                         data_count[c],
+                         jc_force[c]
+                         ));
+      end
+      if (int'(data_count[c]) < words_min[c]) words_min[c] = data_count[c];
+      if (int'(data_count[c]) > words_max[c]) words_max[c] = data_count[c];
+    end
+  endfunction
+
+  function void process_frame();
+    bit [7:0] mfas;
+    bit [7:0] jc_byte[3];
+    bit [7:0] mf_byte;
+    bit [7:0] carried_bip;
+    bit [2:0] pm_stat;
+    bit [1:0] jc;
+    int unsigned f;
+    int slot_owner[CARRIER_SLOTS_MAX];
+    frames++;
+    mfas = lane_byte(words[0], 0, OH_MFAS);
+    jc_byte[0] = lane_byte(words[ODU_ROW_WORD[0]], ROW_LANE[0], 7);
+    jc_byte[1] = lane_byte(words[ODU_ROW_WORD[1]], ROW_LANE[1], 7);
+    jc_byte[2] = lane_byte(words[ODU_ROW_WORD[2]], ROW_LANE[2], 7);
+    mf_byte = lane_byte(words[ODU_ROW_WORD[3]], ROW_LANE[3], 7);
+    carried_bip = lane_byte(words[ODU_ROW_WORD[2]], ROW_LANE[2], 0);
+    pm_stat = lane_byte(words[ODU_ROW_WORD[3]], ROW_LANE[3], 0);
+    f = mfas % slot_total;
+
+    // PM BIP-8 OF THE CARRIER
+    if (bip_check && last_bip_valid && have_last && mfas == 8'(last_mfas + 1)) begin
+      bip_checks++;
+      if (carried_bip != last_bip) begin
+        bip_errors++;
+        scoreboard.error($sformatf(
+                         "line%0d carrier %0d: PM BIP-8 %02h carried, %02h recomputed",
+                         port,
+                         carrier,
+                         carried_bip,
+                         last_bip
+                         ));
+      end
+    end
+    last_bip = frame_bip();
+    last_bip_valid = 1;
+
+    // MAINTENANCE SIGNAL
+    if (pm_stat == 3'b111 || pm_stat == 3'b110 || pm_stat == 3'b101) begin
+      failed_frames++;
+      restart();
+      blind_subs();
+      return;
+    end
+
+    // MULTIFRAME
+    if (mf_byte[6:0] != 7'(f)) begin
+      mf_errors++;
+      scoreboard.error($sformatf(
+                       "line%0d carrier %0d: multiframe byte %02h in the frame with MFAS %02h",
+                       port,
+                       carrier,
+                       mf_byte,
+                       mfas
+                       ));
+    end
+    if (have_last && mfas != 8'(last_mfas + 1)) begin
+      mf_errors++;
+      restart();
+      blind_subs();
+    end
+    have_last = 1;
+    last_mfas = mfas;
+    if (f == 0) begin
+      if (mf_started) close_multiframe();
+      bank_valid = announced_valid;
+      bank = announced_bank;
+      for (int c = 0; c < CONTEXTS; c++) begin
+        jc_force_valid[c] = jc_next_valid[c];
+        jc_force[c] = jc_next[c];
+        jc_next_valid[c] = 0;
+        position[c] = 0;
+        data_count[c] = 0;
+      end
+      announced_valid = 0;
+      mf_started = 1;
+    end
+    if (announced_valid && announced_bank != mf_byte[7]) begin
+      bank_errors++;
+      scoreboard.error($sformatf(
+                       "line%0d carrier %0d: announced bank changes inside a multiframe", port, carrier
+                       ));
+    end
+    announced_bank  = mf_byte[7];
+    announced_valid = 1;
+
+    // JC, PLACED BY THE ANNOUNCED BANK
+    jc = (jc_byte[0][1:0] & jc_byte[1][1:0]) | (jc_byte[0][1:0] & jc_byte[2][1:0]) |
+        (jc_byte[1][1:0] & jc_byte[2][1:0]);
+    if (jc == 2'b10) jc = 2'b00;
+    if (jc_byte[0] != jc_byte[1] || jc_byte[0] != jc_byte[2] || jc_byte[0][7:2] != 0 ||
+        jc_byte[0][1:0] == 2'b10) begin
+      jc_errors++;
+      scoreboard.error($sformatf(
+                       "line%0d carrier %0d frame %0d: JC bytes %02h %02h %02h",
+                       port,
+                       carrier,
+                       f,
+                       jc_byte[0],
+                       jc_byte[1],
+                       jc_byte[2]
+                       ));
+    end
+    begin
+      int starting;
+      starting = -1;
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (is_sub(announced_bank, c) && int'(tables.contexts[announced_bank][c].first_slot) == int'(f)) begin
+          starting = c;
+        end
+      end
+      if (starting >= 0) begin
+        jc_next[starting] = jc;
+        jc_next_valid[starting] = 1;
+        if (jc_model != null) jc_model.observe(starting, jc, start_cycle, reads[starting]);
+      end else if (jc_byte[0] != 0) begin
+        jc_errors++;
+        scoreboard.error($sformatf(
+                         "line%0d carrier %0d frame %0d: JC %02h where no sub-tributary starts",
+                         port,
+                         carrier,
+                         f,
+                         jc_byte[0]
+                         ));
+      end
+    end
+
+    // SUB-TRIBUTARY DEMUX
+    if (!mf_started || !bank_valid) begin
+      blind_subs();
+      return;
+    end
+    for (int s = 0; s < int'(slot_total); s++) slot_owner[s] = owner(bank, s);
+    for (int w = 0; w < PAYLOAD_WORDS; w++) begin
+      logic [WORD_BITS-1:0] data;
+      am_odu_kind_e client;
+      int c;
+      int unsigned p;
+      int unsigned fixed;
+      bit is_data;
+      c = slot_owner[(PAYLOAD_WORDS*f+w)%slot_total];
+      if (c < 0) continue;
+      if (!jc_force_valid[c]) begin
+        scoreboard.blind_multiframe(port, c);
+        continue;
+      end
+      client = am_odu_kind_e'(tables.contexts[bank][c].kind);
+      fixed = am_tb_amp_geometry::fixed_stuff(client, kind);
+      p = position[c];
+      position[c]++;
+      if (p < fixed) is_data = 0;
+      else if (p == fixed) is_data = jc_force[c] == 2'b01;
+      else if (p == fixed + 1) is_data = jc_force[c] != 2'b11;
+      else is_data = 1;
+      data = payload_word(w);
+      if (is_data) begin
+        data_count[c]++;
+        if (!am_tb_scoreboard::is_ais(data)) reads[c]++;
+        scoreboard.check_word(port, c, data, 0, 0, 0);
+      end else if (data != '0) begin
+        stuff_errors++;
+        if (stuff_errors <= 5) begin
+          scoreboard.error($sformatf(
+                           "line%0d carrier %0d ctx %0d: stuff position %0d carries %h",
+                           port,
+                           carrier,
+                           c,
+                           p,
+                           data
+                           ));
+        end
+      end
+    end
+  endfunction
+
+  function void report(string name);
+    $display("RESULT %s_frames %0d failed_frames %0d resyncs %0d multiframes %0d", name, frames,
+             failed_frames, resyncs, multiframes);
+    $display("RESULT %s_mf_errors %0d bank_errors %0d jc_errors %0d stuff_errors %0d", name,
+             mf_errors, bank_errors, jc_errors, stuff_errors);
+    $display("RESULT %s_count_errors %0d bip_checks %0d bip_errors %0d", name, count_errors,
+             bip_checks, bip_errors);
+  endfunction
+endclass
+
+// SCOREBOARD WITH CARRIERS
+// Words of a carrier go to its demux on that line instead of being checked as
+// a stream of their own.
+class am_tb_amp_scoreboard extends am_tb_scoreboard;
+  am_tb_env env;
+  am_tb_amp_demux demux[PORTS][CONTEXTS];
+
+  function new(am_tb_env env);
+    super.new();
+    this.env = env;
+    for (int p = 0; p < PORTS; p++) begin
+      for (int c = 0; c < CONTEXTS; c++) demux[p][c] = null;
+    end
+  endfunction
+
+  // Cycle in which the payload word now being demapped left the design
+  function longint signed tx_cycle(int port);
+    int unsigned i;
+    int unsigned beat;
+    i = env.monitor[port].payload_at * WORD_BYTES;
+    beat = (OTU_COLS * (i / (ODU_COLS - 8)) + 8 + (i % (ODU_COLS - 8))) / WORD_BYTES;
+    return longint'(env.cycle_count) - longint'(real'(OTU_BEATS - beat) / LINE_RATE);
+  endfunction
+
+  virtual function void check_word(int sink, int unsigned ctx, logic [WORD_BITS-1:0] data,
+                                   bit sof_known, bit sof, longint unsigned now);
+    if (sink != EGRESS && ctx < CONTEXTS && demux[sink][ctx] != null) begin
+      demux[sink][ctx].push(data, tx_cycle(sink));
+      return;
+    end
+    super.check_word(sink, ctx, data, sof_known, sof, now);
+  endfunction
+
+  virtual function void blind_multiframe(int sink, int unsigned ctx);
+    if (sink != EGRESS && ctx < CONTEXTS && demux[sink][ctx] != null) begin
+      demux[sink][ctx].blind();
+      return;
+    end
+    super.blind_multiframe(sink, ctx);
+  endfunction
+endclass
+
+// LINE CHANNEL THAT BREAKS ONE CARRIER
+// While armed, every payload byte in the ODU4 slots of the carrier is flipped,
+// so the carrier loses its frame on this line alone. It relies on the line
+// monitor having locked at bit offset 0, which the test checks.
+class am_tb_amp_channel extends am_tb_channel;
+  am_tb_line_monitor monitor;
+  bit armed;
+  bit slot_hit[SLOTS];
+  longint unsigned bytes_flipped;
+
+  function new(int unsigned delay, am_tb_line_monitor monitor);
+    super.new(delay);
+    this.monitor = monitor;
+    armed = 0;
+    bytes_flipped = 0;
+    foreach (slot_hit[s]) slot_hit[s] = 0;
+  endfunction
+
+  virtual function void push(logic [WORD_BITS-1:0] data, longint unsigned now);
+    int unsigned beat;
+    int unsigned f;
+    if (armed && monitor.locked && monitor.offset == 0 && monitor.have_last) begin
+      beat = (monitor.beat == 0) ? OTU_BEATS - 1 : monitor.beat - 1;
+      f = (monitor.last_mf_index + 1) % MF_FRAMES;
+      for (int k = 0; k < WORD_BYTES; k++) begin
+        int unsigned position;
+        int unsigned column;
+        int unsigned w;
+        position = beat * WORD_BYTES + k;
+        column = position % OTU_COLS;
+        if (column < 8 || column >= ODU_COLS) continue;
+        w = ((position / OTU_COLS) * (ODU_COLS - 8) + column - 8) / WORD_BYTES;
+        if (!slot_hit[(PAYLOAD_WORDS*f+w)%SLOTS]) continue;
+        data[WORD_BITS-1-8*k-:8] ^= 8'h5A;
+        bytes_flipped++;
+      end
+    end
+    super.push(data, now);
+  endfunction
+endclass
