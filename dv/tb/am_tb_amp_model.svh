@@ -68,6 +68,7 @@ class am_tb_amp_jc_model;
   am_tb_env env;
   int unsigned history[CONTEXTS][HISTORY];
   longint unsigned samples;
+  longint unsigned first_sample_cycle;
   bit checking[CONTEXTS];
   int unsigned target[CONTEXTS];
   longint unsigned checked[CONTEXTS];
@@ -81,6 +82,7 @@ class am_tb_amp_jc_model;
   function new(am_tb_env env);
     this.env = env;
     samples = 0;
+    first_sample_cycle = 0;
     foreach (checking[c]) begin
       checking[c] = 0;
       target[c] = 0;
@@ -99,6 +101,7 @@ class am_tb_amp_jc_model;
   endfunction
 
   task run();
+    first_sample_cycle = env.cycle_count;
     forever begin
       repeat (SAMPLE_CYCLES) @(posedge env.ctl_vif.clk);
       for (int c = 0; c < CONTEXTS; c++) history[c][samples%HISTORY] = env.ingress.accepted[c];
@@ -109,7 +112,7 @@ class am_tb_amp_jc_model;
   // Words accepted by the given cycle, read from the newest sample before it
   function int accepted_at(int c, longint signed cycle);
     longint signed index;
-    index = cycle / SAMPLE_CYCLES - 1;
+    index = (cycle - longint'(first_sample_cycle)) / SAMPLE_CYCLES - 1;
     if (index < 0) return 0;
     if (index >= longint'(samples)) index = samples - 1;
     if (samples > HISTORY && index < longint'(samples - HISTORY)) index = samples - HISTORY;
@@ -563,10 +566,16 @@ endclass
 class am_tb_amp_scoreboard extends am_tb_scoreboard;
   am_tb_env env;
   am_tb_amp_demux demux[PORTS][CONTEXTS];
+  bit pattern_allowed[CONTEXTS];  // LCK or OCI words of a carrier in maintenance
+  longint unsigned pattern_words[SINKS][CONTEXTS];
 
   function new(am_tb_env env);
     super.new();
     this.env = env;
+    foreach (pattern_allowed[c]) begin
+      pattern_allowed[c] = 0;
+      for (int s = 0; s < SINKS; s++) pattern_words[s][c] = 0;
+    end
     for (int p = 0; p < PORTS; p++) begin
       for (int c = 0; c < CONTEXTS; c++) demux[p][c] = null;
     end
@@ -581,10 +590,21 @@ class am_tb_amp_scoreboard extends am_tb_scoreboard;
     return longint'(env.cycle_count) - longint'(real'(OTU_BEATS - beat) / LINE_RATE);
   endfunction
 
+  static function bit is_pattern(logic [WORD_BITS-1:0] data);
+    return data == {WORD_BYTES{LCK_BYTE}} || data == {WORD_BYTES{OCI_BYTE}};
+  endfunction
+
+  // A maintenance signal may start after row 4 of a carrier frame, so the
+  // rest of that frame carries the pattern where no receiver can know it yet
   virtual function void check_word(int sink, int unsigned ctx, logic [WORD_BITS-1:0] data,
                                    bit sof_known, bit sof, longint unsigned now);
     if (sink != EGRESS && ctx < CONTEXTS && demux[sink][ctx] != null) begin
       demux[sink][ctx].push(data, tx_cycle(sink));
+      return;
+    end
+    if (ctx < CONTEXTS && pattern_allowed[ctx] && is_pattern(data)) begin
+      pattern_words[sink][ctx]++;
+      resync_context(sink, ctx);
       return;
     end
     super.check_word(sink, ctx, data, sof_known, sof, now);
@@ -620,9 +640,12 @@ class am_tb_amp_channel extends am_tb_channel;
   virtual function void push(logic [WORD_BITS-1:0] data, longint unsigned now);
     int unsigned beat;
     int unsigned f;
+    // At offset 0 the monitor has taken the word before this one, so this
+    // word is beat monitor.beat. At beat 0 the previous frame is not yet
+    // processed, so its multiframe index is two ahead of the last one seen.
     if (armed && monitor.locked && monitor.offset == 0 && monitor.have_last) begin
-      beat = (monitor.beat == 0) ? OTU_BEATS - 1 : monitor.beat - 1;
-      f = (monitor.last_mf_index + 1) % MF_FRAMES;
+      beat = monitor.beat;
+      f = (monitor.last_mf_index + ((beat == 0) ? 2 : 1)) % MF_FRAMES;
       for (int k = 0; k < WORD_BYTES; k++) begin
         int unsigned position;
         int unsigned column;

@@ -28,6 +28,7 @@ class am_tb_scoreboard;
   longint unsigned egress_first_cycle[CONTEXTS];
   longint unsigned egress_last_cycle[CONTEXTS];
   int unsigned errors;
+  int unsigned report_limit;
   int unsigned data_errors;
   int unsigned order_errors;
   int unsigned fill_errors;
@@ -85,6 +86,7 @@ class am_tb_scoreboard;
       bip_errors[s] = 0;
     end
     errors = 0;
+    report_limit = REPORT_LIMIT;
     data_errors = 0;
     order_errors = 0;
     fill_errors = 0;
@@ -92,7 +94,7 @@ class am_tb_scoreboard;
 
   function void error(string message);
     errors++;
-    if (errors <= REPORT_LIMIT) $display("ERROR %0t: %s", $time, message);
+    if (errors <= report_limit) $display("ERROR %0t: %s", $time, message);
   endfunction
 
   function string sink_name(int sink);

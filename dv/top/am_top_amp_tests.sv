@@ -70,6 +70,7 @@ package am_top_amp_tests;
       super.new(env);
       amp_sb = new(env);
       env.scoreboard = amp_sb;
+      amp_sb.report_limit = 200;
       for (int p = 0; p < PORTS; p++) env.monitor[p].scoreboard = amp_sb;
       jc = new(env);
       if (!$value$plusargs("PPM=%s", ppm_mode)) ppm_mode = "mixed";
@@ -313,7 +314,18 @@ package am_top_amp_tests;
       join_none
       foreach (directs[i]) start(directs[i]);
       foreach (subs[i]) start(subs[i].entry);
+
+      // The pacer may recenter a context while its rate settles, as in the
+      // other top-level tests, so forward jumps only count until then
+      foreach (directs[i]) env.scoreboard.lenient[directs[i].ctx] = 1;
+      foreach (subs[i]) env.scoreboard.lenient[subs[i].entry.ctx] = 1;
     endtask
+
+    // Strict from here on, after one forward jump at most
+    function void make_strict(int c);
+      env.scoreboard.lenient[c] = 0;
+      for (int s = 0; s < am_tb_scoreboard::SINKS; s++) env.scoreboard.resync_context(s, c);
+    endfunction
 
     // A touched context may jump forward and may carry AIS, but every word
     // must still be its own and never repeat
@@ -337,6 +349,8 @@ package am_top_amp_tests;
         int c;
         c = subs[i].entry.ctx;
         if (!subs[i].untouched) continue;
+        $display("RESULT ctx%0d_settling_jumps %0d", c, env.scoreboard.jumps[c]);
+        make_strict(c);
         env.scoreboard.ais_allowed[c] = 0;
         jc.checking[c] = 1;
         jc.clear(c);
@@ -344,6 +358,8 @@ package am_top_amp_tests;
       end
       foreach (directs[i]) begin
         if (!untouched_direct[directs[i].ctx]) continue;
+        $display("RESULT ctx%0d_settling_jumps %0d", directs[i].ctx, env.scoreboard.jumps[directs[i].ctx]);
+        make_strict(directs[i].ctx);
         env.scoreboard.ais_allowed[directs[i].ctx] = 0;
         read_context_counters(directs[i].ctx, counter_base[directs[i].ctx]);
       end
@@ -523,6 +539,14 @@ package am_top_amp_tests;
         byte_errors += sb.ctx_errors[directs[i].ctx];
         bip_errors += sb.bip_ctx_errors[directs[i].ctx];
         check_counters(directs[i].ctx, "direct");
+      end
+      foreach (subs[i]) begin
+        int c;
+        c = subs[i].entry.ctx;
+        if (!amp_sb.pattern_allowed[c]) continue;
+        $display("RESULT ctx%0d_maintenance_pattern_words line0 %0d line1 %0d egress %0d", c,
+                 amp_sb.pattern_words[0][c], amp_sb.pattern_words[1][c],
+                 amp_sb.pattern_words[am_tb_scoreboard::EGRESS][c]);
       end
       $display("RESULT untouched_contexts %0d", untouched_count);
       $display("RESULT untouched_byte_errors %0d", byte_errors);
@@ -754,6 +778,7 @@ package am_top_amp_tests;
       foreach (subs[i]) begin
         if (subs[i].carrier != carrier) continue;
         touch(subs[i].entry.ctx);
+        amp_sb.pattern_allowed[subs[i].entry.ctx] = 1;
         ais_before[subs[i].entry.ctx] = env.scoreboard.ais_words[am_tb_scoreboard::EGRESS][subs[i].entry.ctx];
       end
       set_looh(carrier, (carrier.looh_cfg & ~(32'h3 << LOOH_TX_MAINT)) | (32'(code) << LOOH_TX_MAINT));
@@ -859,6 +884,14 @@ package am_top_amp_tests;
         touch(subs[i].entry.ctx);
         command(subs[i].entry.ctx, 0);
         command(subs[i].entry.ctx, 2);
+      end
+
+      // After the move one forward jump is allowed, and no other
+      env.wait_frames(20);
+      foreach (subs[i]) begin
+        if (subs[i].carrier != big) continue;
+        env.scoreboard.lenient[subs[i].entry.ctx] = 0;
+        for (int s = 0; s < am_tb_scoreboard::SINKS; s++) env.scoreboard.resync_context(s, subs[i].entry.ctx);
       end
       env.wait_frames(300);
       foreach (subs[i]) begin
@@ -1102,7 +1135,11 @@ package am_top_amp_tests;
       env.reg_write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
       env.wait_cycles(4);
       expect_irq(0, "clean");
-      foreach (subs[i]) if (subs[i].carrier == compact) touch(subs[i].entry.ctx);
+      foreach (subs[i]) begin
+        if (subs[i].carrier != compact) continue;
+        touch(subs[i].entry.ctx);
+        amp_sb.pattern_allowed[subs[i].entry.ctx] = 1;
+      end
       set_looh(compact, compact.looh_cfg | (32'h3 << LOOH_TX_MAINT));
       env.wait_frames(80);
       expect_irq(1, "carrier_lck");
