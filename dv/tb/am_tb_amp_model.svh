@@ -56,7 +56,9 @@ endclass
 
 // TRANSMIT JUSTIFICATION MODEL
 // The mapper decides the JC from the fill, which the bench knows as the words
-// the client had written minus the data words already carried. The line shows
+// the client had written minus the words already taken, the next sequence
+// number due on the line. Words read and sent as AIS while a new
+// sub-tributary waits for a frame start count as taken. The line shows
 // the frame some time after the decision, so the fill is known as a range over
 // the last DECISION_LEAD cycles, and the JC must be one the rule allows for
 // some fill in that range.
@@ -119,15 +121,15 @@ class am_tb_amp_jc_model;
     return int'(history[c][index%HISTORY]);
   endfunction
 
-  function void observe(int c, bit [1:0] jc, longint signed tx_cycle, int unsigned reads);
+  function void observe(int c, bit [1:0] jc, longint signed tx_cycle, int unsigned taken);
     int low;
     int high;
     int unsigned t;
     bit allowed;
     if (!checking[c]) return;
     t = target[c];
-    high = accepted_at(c, tx_cycle) - int'(reads) + READ_AHEAD;
-    low = accepted_at(c, tx_cycle - DECISION_LEAD) - int'(reads) - READ_AHEAD;
+    high = accepted_at(c, tx_cycle) - int'(taken) + READ_AHEAD;
+    low = accepted_at(c, tx_cycle - DECISION_LEAD) - int'(taken) - READ_AHEAD;
     if (low < fill_low[c]) fill_low[c] = low;
     if (high > fill_high[c]) fill_high[c] = high;
     case (jc)
@@ -197,7 +199,6 @@ class am_tb_amp_demux;
   bit jc_next_valid[CONTEXTS];
   int unsigned position[CONTEXTS];
   int unsigned data_count[CONTEXTS];
-  int unsigned reads[CONTEXTS];
   bit [7:0] last_bip;
   bit last_bip_valid;
 
@@ -240,7 +241,6 @@ class am_tb_amp_demux;
     foreach (words_min[c]) begin
       words_min[c] = 1 << 30;
       words_max[c] = -1;
-      reads[c] = 0;
     end
     locked = 0;
     restart();
@@ -489,7 +489,9 @@ class am_tb_amp_demux;
       if (starting >= 0) begin
         jc_next[starting] = jc;
         jc_next_valid[starting] = 1;
-        if (jc_model != null) jc_model.observe(starting, jc, start_cycle, reads[starting]);
+        if (jc_model != null) begin
+          jc_model.observe(starting, jc, start_cycle, scoreboard.next_seq[port][starting]);
+        end
       end else if (jc_byte[0] != 0) begin
         jc_errors++;
         scoreboard.error($sformatf(
@@ -532,7 +534,6 @@ class am_tb_amp_demux;
       data = payload_word(w);
       if (is_data) begin
         data_count[c]++;
-        if (!am_tb_scoreboard::is_ais(data)) reads[c]++;
         scoreboard.check_word(port, c, data, 0, 0, 0);
       end else if (data != '0) begin
         stuff_errors++;

@@ -14,6 +14,7 @@ package am_top_amp_tests;
   localparam bit [15:0] REG_LOOH_CTX_CFG = 16'h8400;
   localparam bit [15:0] REG_BIP_SNAP = 16'h9000;
   localparam bit [15:0] REG_CTX_COUNTERS = 16'h5000;
+  localparam bit [15:0] REG_CTX_SNAPSHOTS = 16'h4000;
   localparam int unsigned IRQ_AMP = 18;
   localparam int unsigned CTX_COUNTERS = 4;
   localparam int unsigned PORT_JC_COUNTER = 23;
@@ -65,6 +66,7 @@ package am_top_amp_tests;
     bit [31:0] port_jc_base[PORTS];
     string ppm_mode;
     longint unsigned measure_start;
+    int unsigned ticks_since_base;
 
     function new(am_tb_env env);
       super.new(env);
@@ -241,13 +243,16 @@ package am_top_amp_tests;
     task wait_carriers(bit target, bit [PORTS-1:0] clean);
       bit [31:0] status;
       bit [31:0] expected;
+      bit [31:0] mask;
       expected = carrier_expected(target, clean);
+      mask = 32'h7;
+      for (int p = 0; p < PORTS; p++) if (clean[p]) mask |= 32'hF << (CS_PORT + 4 * p);
       foreach (carriers[i]) begin
         int polls;
         polls = 0;
         forever begin
           env.reg_read(REG_CARRIER_STATUS + 16'(4 * carriers[i].ctx), status);
-          if ((status & 32'h0FFF) == expected) break;
+          if ((status & mask) == expected) break;
           polls++;
           if (polls > int'(CARRIER_POLL_FRAMES)) begin
             abort($sformatf(
@@ -368,6 +373,7 @@ package am_top_amp_tests;
         read_context_counters(carriers[i].ctx, counter_base[carriers[i].ctx]);
       end
       for (int p = 0; p < PORTS; p++) read_counter(p, PORT_JC_COUNTER, port_jc_base[p]);
+      ticks_since_base = 0;
       measure_start = env.cycle_count;
     endtask
 
@@ -376,9 +382,23 @@ package am_top_amp_tests;
     endfunction
 
     // CHECKS
+    // A pm_tick after the base was read moves the live count into the snapshot
+    task pm_tick();
+      env.pulse_pm_tick();
+      ticks_since_base++;
+    endtask
+
     task check_counters(int c, string what);
       bit [31:0] value[CTX_COUNTERS];
+      bit [31:0] snapshot;
+      if (ticks_since_base > 1) abort("counters compared across more than one pm_tick");
       read_context_counters(c, value);
+      if (ticks_since_base == 1) begin
+        for (int k = 0; k < CTX_COUNTERS; k++) begin
+          env.reg_read(REG_CTX_SNAPSHOTS + 16'(16 * c + 4 * k), snapshot);
+          value[k] += snapshot;
+        end
+      end
       for (int k = 0; k < CTX_COUNTERS; k++) begin
         if (value[k] != counter_base[c][k]) begin
           env.scoreboard.error($sformatf(
@@ -480,6 +500,48 @@ package am_top_amp_tests;
       end
     endtask
 
+    // As balance, but the line monitor hands over a carrier frame only when
+    // the next one starts, so egress may run ahead of the line by the words
+    // of one carrier frame
+    function void balance_sub(am_amp_sub sub);
+      am_tb_scoreboard sb;
+      int unsigned c;
+      int unsigned line_next;
+      int unsigned egress_next;
+      int unsigned written;
+      int unsigned reserve;
+      int unsigned frame_words;
+      sb = env.scoreboard;
+      c = sub.entry.ctx;
+      reserve = 20 * sub.carrier_slots.size() + 64;
+      frame_words = (PAYLOAD_WORDS * sub.carrier_slots.size() +
+                     am_tb_amp_geometry::slots_of(sub.carrier.kind) - 1) /
+          am_tb_amp_geometry::slots_of(sub.carrier.kind);
+      line_next = sb.next_seq[sub.entry.port][c];
+      egress_next = sb.next_seq[am_tb_scoreboard::EGRESS][c];
+      written = sub.entry.client.stream.next_seq;
+      for (int p = 0; p < PORTS; p++) begin
+        if (sb.words[p][c] == 0) sb.error($sformatf("line %0d carried no word of ctx %0d", p, c));
+        $display("RESULT ctx%0d_line%0d_words %0d", c, p, sb.words[p][c]);
+      end
+      $display("RESULT ctx%0d_written %0d egress_words %0d egress_ais_words %0d", c, written,
+               sb.words[am_tb_scoreboard::EGRESS][c], sb.ais_words[am_tb_scoreboard::EGRESS][c]);
+      $display("RESULT ctx%0d_line_ahead_of_egress %0d written_ahead_of_line %0d", c,
+               int'(line_next) - int'(egress_next), int'(written) - int'(line_next));
+      if (sb.words[am_tb_scoreboard::EGRESS][c] == 0) begin
+        sb.error($sformatf("no egress word of ctx %0d", c));
+      end else if (egress_next > line_next + frame_words + 8 || line_next > egress_next + reserve + 16) begin
+        sb.error($sformatf("ctx %0d: line at seq %0d, egress at seq %0d", c, line_next, egress_next
+                 ));
+      end
+      if (written < line_next || written - line_next > reserve + frame_words + 8) begin
+        sb.error($sformatf("ctx %0d: written up to seq %0d, line at seq %0d", c, written, line_next
+                 ));
+      end
+      $display("RESULT ctx%0d_fill_max ingress %0d egress %0d", c, env.fill_max[0][c],
+               env.fill_max[1][c]);
+    endfunction
+
     task finish_amp();
       am_tb_scoreboard sb;
       int unsigned untouched_count;
@@ -499,6 +561,11 @@ package am_top_amp_tests;
         end
         if (env.tx_starved[p] != 0) sb.error($sformatf("line %0d starved for %0d beats", p, env.tx_starved[p]));
         read_counter(p, PORT_JC_COUNTER, value);
+        if (ticks_since_base == 1) begin
+          bit [31:0] snapshot;
+          env.reg_read(env.port_reg(p, 16'h0080 + 16'(4 * PORT_JC_COUNTER)), snapshot);
+          value += snapshot;
+        end
         $display("RESULT port%0d_jc_errors_in_run %0d", p, value - port_jc_base[p]);
         if (value != port_jc_base[p]) sb.error($sformatf("port %0d counted JC errors", p));
       end
@@ -522,7 +589,7 @@ package am_top_amp_tests;
         int c;
         c = subs[i].entry.ctx;
         if (!subs[i].present) continue;
-        balance(subs[i].entry);
+        balance_sub(subs[i]);
         $display("RESULT ctx%0d_multiframe_words line0 %0d..%0d", c,
                  amp_sb.demux[0][subs[i].carrier.ctx].words_min[c],
                  amp_sb.demux[0][subs[i].carrier.ctx].words_max[c]);
@@ -609,10 +676,10 @@ package am_top_amp_tests;
       end
       env.wait_frames(SETTLE_FRAMES);
       if (looh) all_carrier_bip(1);
+      pm_tick();
       begin_measure();
-      env.pulse_pm_tick();
       env.wait_frames(run_frames);
-      env.pulse_pm_tick();
+      pm_tick();
       env.wait_cycles(4000);
       check_carrier_cm();
       check_justification();
