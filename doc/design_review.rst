@@ -51,9 +51,9 @@ First review
      - A carrier holds no pages. Its pages are split among its sub-tributaries
        by carrier slot, and the AMP mux reads each sub-tributary from its own
        share.
-     - test-tbuf-sub for the page split, and the test-amp unit tests, which
-       hold every sub-tributary within its share plus the pool cap. The
-       top-level test with a failed neighbour taking the pool is not written.
+     - test-top-amp-r4 (an ODU3 with 16 ODU1 while ten ODU0 clients overflow
+       and take the pool), test-tbuf-sub for the page split, and the test-amp
+       unit tests.
    * - R5
      - A carrier's buffer fill is always zero, so its Cm is 0 or pinned at P and
        every AMP sub-tributary starves.
@@ -62,9 +62,9 @@ First review
        rate and falls per carrier word sent. The Cm loop sees the count left
        before each rise, because the count swings by a whole Cm inside a
        multiframe.
-     - test-gmx-carrier (an ODU3 carrier with a surplus in its buffer keeps Cm
-       at 14712 or 14713), test-amp-stress (JC both ways at 1500 ppm). The
-       top-level test at 100 ppm is not written.
+     - test-top-amp-r5 (ODU1 in ODU3, ODU2 in ODU3 and ODU1 in ODU2 with every
+       client at +100 or -100 ppm, carrier Cm checked on both lines),
+       test-gmx-carrier, test-amp-stress (JC both ways at 1500 ppm).
    * - R6
      - LCK on a carrier turns its multiframe byte into 0x55, so a receiver reads
        bank 0 and maps a sub-slot to a context that has moved. AIS after LOF
@@ -75,9 +75,10 @@ First review
        only for contexts whose parent in that port's bank is that carrier. A
        carrier in AIS, OCI or LCK also loses its accepted bank, and JC counts
        only from good frames.
-     - test-gdm-bank, test-top-failures (switch during LOF on port 1),
-       test-amp-lck (LCK on a carrier at one port across a re-slot),
-       test-amp-loss. The top-level carrier cases are not written.
+     - test-top-amp-r6-maint (LCK with bank 1 in force and AIS with bank 0 in
+       force on a carrier, each after a re-slot), test-top-amp-r6-lof (a
+       re-slot in two carriers during LOF on port 1), test-gdm-bank,
+       test-top-failures, test-amp-lck, test-amp-loss.
    * - R7
      - A 9-error codeword gets a degree-8 locator with 2 roots. Correcting the
        roots on the way out, before the mismatch is known, damages 2 more
