@@ -623,10 +623,13 @@ endclass
 // LINE CHANNEL THAT BREAKS ONE CARRIER
 // While armed, every payload byte in the ODU4 slots of the carrier is flipped,
 // so the carrier loses its frame on this line alone. It relies on the line
-// monitor having locked at bit offset 0, which the test checks.
+// monitor having locked at bit offset 0, which the test checks. Arming and
+// disarming take effect at an OTU4 frame start, so no carrier word is flipped
+// in part only.
 class am_tb_amp_channel extends am_tb_channel;
   am_tb_line_monitor monitor;
   bit armed;
+  bit flipping;
   bit slot_hit[SLOTS];
   longint unsigned bytes_flipped;
 
@@ -634,6 +637,7 @@ class am_tb_amp_channel extends am_tb_channel;
     super.new(delay);
     this.monitor = monitor;
     armed = 0;
+    flipping = 0;
     bytes_flipped = 0;
     foreach (slot_hit[s]) slot_hit[s] = 0;
   endfunction
@@ -644,7 +648,8 @@ class am_tb_amp_channel extends am_tb_channel;
     // At offset 0 the monitor has taken the word before this one, so this
     // word is beat monitor.beat. At beat 0 the previous frame is not yet
     // processed, so its multiframe index is two ahead of the last one seen.
-    if (armed && monitor.locked && monitor.offset == 0 && monitor.have_last) begin
+    if (monitor.beat == 0) flipping = armed;
+    if (flipping && monitor.locked && monitor.offset == 0 && monitor.have_last) begin
       beat = monitor.beat;
       f = (monitor.last_mf_index + ((beat == 0) ? 2 : 1)) % MF_FRAMES;
       for (int k = 0; k < WORD_BYTES; k++) begin
