@@ -176,6 +176,7 @@ class am_tb_amp_demux;
   am_tb_scoreboard scoreboard;
   am_tb_amp_jc_model jc_model;
   bit bip_check;  // the carrier's PM is sourced
+  bit maintenance;  // the carrier's maintenance signal may start or end mid-frame
 
   // FRAME
   logic [WORD_BITS-1:0] words[ODU_WORDS];
@@ -209,6 +210,7 @@ class am_tb_amp_demux;
   longint unsigned mf_errors;
   longint unsigned bank_errors;
   longint unsigned jc_errors;
+  longint unsigned maintenance_jc;  // JC copies cut by a maintenance signal
   longint unsigned stuff_errors;
   longint unsigned count_errors;
   longint unsigned bip_checks;
@@ -227,12 +229,14 @@ class am_tb_amp_demux;
     this.jc_model = jc_model;
     slot_total = am_tb_amp_geometry::slots_of(kind);
     bip_check = 0;
+    maintenance = 0;
     frames = 0;
     failed_frames = 0;
     resyncs = 0;
     mf_errors = 0;
     bank_errors = 0;
     jc_errors = 0;
+    maintenance_jc = 0;
     stuff_errors = 0;
     count_errors = 0;
     bip_checks = 0;
@@ -465,8 +469,12 @@ class am_tb_amp_demux;
     jc = (jc_byte[0][1:0] & jc_byte[1][1:0]) | (jc_byte[0][1:0] & jc_byte[2][1:0]) |
         (jc_byte[1][1:0] & jc_byte[2][1:0]);
     if (jc == 2'b10) jc = 2'b00;
-    if (jc_byte[0] != jc_byte[1] || jc_byte[0] != jc_byte[2] || jc_byte[0][7:2] != 0 ||
-        jc_byte[0][1:0] == 2'b10) begin
+    if (maintenance && (jc_byte[0] inside {AIS_BYTE, OCI_BYTE, LCK_BYTE} ||
+                        jc_byte[1] inside {AIS_BYTE, OCI_BYTE, LCK_BYTE} ||
+                        jc_byte[2] inside {AIS_BYTE, OCI_BYTE, LCK_BYTE})) begin
+      maintenance_jc++;
+    end else if (jc_byte[0] != jc_byte[1] || jc_byte[0] != jc_byte[2] || jc_byte[0][7:2] != 0 ||
+                 jc_byte[0][1:0] == 2'b10) begin
       jc_errors++;
       scoreboard.error($sformatf(
                        "line%0d carrier %0d frame %0d: JC bytes %02h %02h %02h",
@@ -556,8 +564,8 @@ class am_tb_amp_demux;
              failed_frames, resyncs, multiframes);
     $display("RESULT %s_mf_errors %0d bank_errors %0d jc_errors %0d stuff_errors %0d", name,
              mf_errors, bank_errors, jc_errors, stuff_errors);
-    $display("RESULT %s_count_errors %0d bip_checks %0d bip_errors %0d", name, count_errors,
-             bip_checks, bip_errors);
+    $display("RESULT %s_count_errors %0d bip_checks %0d bip_errors %0d maintenance_jc %0d", name,
+             count_errors, bip_checks, bip_errors, maintenance_jc);
   endfunction
 endclass
 

@@ -848,6 +848,7 @@ package am_top_amp_tests;
         amp_sb.pattern_allowed[subs[i].entry.ctx] = 1;
         ais_before[subs[i].entry.ctx] = env.scoreboard.ais_words[am_tb_scoreboard::EGRESS][subs[i].entry.ctx];
       end
+      for (int p = 0; p < PORTS; p++) amp_sb.demux[p][carrier.ctx].maintenance = 1;
       set_looh(carrier, (carrier.looh_cfg & ~(32'h3 << LOOH_TX_MAINT)) | (32'(code) << LOOH_TX_MAINT));
       note($sformatf("carrier %0d sends %s", carrier.ctx, name));
       env.wait_frames(MAINT_FRAMES);
@@ -1207,6 +1208,7 @@ package am_top_amp_tests;
         touch(subs[i].entry.ctx);
         amp_sb.pattern_allowed[subs[i].entry.ctx] = 1;
       end
+      for (int p = 0; p < PORTS; p++) amp_sb.demux[p][compact.ctx].maintenance = 1;
       set_looh(compact, compact.looh_cfg | (32'h3 << LOOH_TX_MAINT));
       env.wait_frames(80);
       expect_irq(1, "carrier_lck");
