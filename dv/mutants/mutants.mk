@@ -1,4 +1,7 @@
-MUTANT_PROOFS := $(sort $(basename $(notdir $(wildcard dv/mutants/M*.eqy))))
+MUTANT_EQY := $(sort $(basename $(notdir $(wildcard dv/mutants/M*.eqy))))
+MUTANT_MITERS := $(sort $(basename $(notdir $(wildcard dv/mutants/M*.sby))))
+MUTANT_PROOFS := $(MUTANT_EQY) $(MUTANT_MITERS)
+MITER_TIMEOUT ?= 1800
 MUTANT_EQUIV_DIR := build/mutants/equiv
 
 # Every row whose test column names a make target; each runs on its own copy of the tree.
@@ -19,11 +22,24 @@ $(MUTANT_TARGETS): mutant-%:
 mutants-equiv: $(addprefix mutants-equiv-,$(MUTANT_PROOFS))
 
 # The PDK macros are black boxes with the ports of their models
-$(addprefix mutants-equiv-,$(MUTANT_PROOFS)): mutants-equiv-%:
+$(addprefix mutants-equiv-,$(MUTANT_EQY)): mutants-equiv-%:
 	@dv/mutants/mutant_file $*
 	@scripts/macro_stubs > $(MUTANT_EQUIV_DIR)/macros.v
 	@rm -rf $(MUTANT_EQUIV_DIR)/$*/eqy
 	@if eqy -j $${JOBS:-4} -d $(MUTANT_EQUIV_DIR)/$*/eqy dv/mutants/$*.eqy > $(MUTANT_EQUIV_DIR)/$*.log 2>&1 \
+	  && grep -q "DONE (PASS" $(MUTANT_EQUIV_DIR)/$*.log; then \
+	  echo "$*: equivalent"; \
+	else \
+	  tail -n 5 $(MUTANT_EQUIV_DIR)/$*.log; echo "$*: not proved"; exit 1; \
+	fi
+
+# A miter holds the design and the mutant copy, renamed, side by side
+$(addprefix mutants-equiv-,$(MUTANT_MITERS)): mutants-equiv-%:
+	@name=$$(basename $$(awk -F'\t' -v id=$* '$$1 == id {print $$3}' dv/mutants.tsv) .sv); \
+	  dv/mutants/mutant_file $* && \
+	  sed "s/^module $$name\$$/module $${name}_mutant/" $(MUTANT_EQUIV_DIR)/$*/$$name.sv \
+	    > $(MUTANT_EQUIV_DIR)/$*/$${name}_mutant.sv
+	@if timeout $(MITER_TIMEOUT) sby -f -d $(MUTANT_EQUIV_DIR)/$*/sby dv/mutants/$*.sby > $(MUTANT_EQUIV_DIR)/$*.log 2>&1 \
 	  && grep -q "DONE (PASS" $(MUTANT_EQUIV_DIR)/$*.log; then \
 	  echo "$*: equivalent"; \
 	else \
