@@ -55,30 +55,36 @@ Every unit is built, wired into `am_top` and tested in its own testbench:
   scheduler, a restart on every slot change and AIS for failed contexts
   (`am_pace`).
 - The LO overhead engine: BIP-8, overhead capture and source rewrite taps on
-  the transmit, receive and egress streams, and one time-shared engine with its
-  state, TTI and counters in SRAM (`am_looh`).
+  the transmit, receive and egress streams of direct tributaries and, inside
+  the AMP mux and demux, of AMP sub-tributaries, and one time-shared engine with
+  its state, TTI and counters in SRAM (`am_looh`).
 - Protection selectors for 1+1 and SNC/P with G.873.1 priorities without APS,
   hold-off, WTR, revertive and non-revertive operation, and lockout, forced and
   manual commands (`am_snc`).
-- AXI4-Lite registers, table broadcast, per-context counters in an SRAM counter
-  bank with a valid bitmap, and the interrupt (`am_csr`).
+- AXI4-Lite registers, the context table and the per-context counters in RAM
+  behind valid bits, table broadcast and the interrupt (`am_csr`).
 
 ## Use
 
 ```
-make ci                       # what CI runs: lint, elab, every test and the mutants in one pool
-make lint test elab mutants   # the same checks one after another
+make ci                       # what CI runs: lint, elab, proofs, every test and the mutants in one pool, then coverage
+make lint test elab mutants   # the checks one after another
+make coverage                 # merged line and branch coverage of the unit benches, and the cover points
 make test-<name>              # one test, for example test-fecd
-make formal                   # SymbiYosys proofs
+make formal                   # every SymbiYosys proof, one line each
+make formal-<job>             # one proof
 make mutants-equiv            # equivalence proofs of the mutants that no test can see
 make syn-<unit>               # ORFS synthesis and slow-corner timing of one unit
 make synth                    # the same for the whole block (hierarchical)
 ```
 
 `.ci/run` installs the Python packages into `build/venv` and runs `make ci`.
-Tests need Verilator 5.052, slang, Yosys, and the Python packages `reedsolo`
-and `numpy` from PyPI. Tests that fail for a reason listed in
-`dv/known_failures.txt` are reported but do not fail `make test`.
+Tests need Verilator 5.052, slang, Yosys, SymbiYosys with yices, and the Python
+packages `reedsolo` and `numpy` from PyPI. Unit benches are built with line
+coverage unless `COVERAGE=0` is given, and the top-level benches always without
+it (see known issues). Checks that fail for a reason listed in
+`dv/known_failures.txt` are reported but do not fail `make ci`.
+
 ## Measured results
 
 Figures measured in this tree, each with the make target that produced it.
