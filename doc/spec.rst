@@ -685,6 +685,12 @@ Mapper and demapper details:
   count. The GMP positions of the interrupted multiframe are then unknown, so
   the port delivers no context word from that frame until the next frame with
   index 0, where its bank flips as usual.
+* A context's LO framer stays in hunt on every word that the port does not
+  deliver or that has no fresh Cm. After a failure or a realignment the data
+  and stuff positions come from a stale Cm or a broken count until the next
+  multiframe start, and a frame found on them would be lost again a few frames
+  after the true positions return. A recovered context therefore leaves server
+  failure only at the second FAS after that multiframe start.
 * While every word of the tracked LO frame has been ODU-AIS since its FAS, a
   FAS at any other word starts a new frame there at once. The mapper cuts its
   AIS frame short when it moves to data, and this keeps the start flag on the

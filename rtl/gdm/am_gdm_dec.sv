@@ -181,19 +181,30 @@ module am_gdm_dec
 
   logic wrap;
   logic data_word;
+  logic positions_known;
+  am_lo_frame_t lo_delin;
   logic sof;
 
   assign d3_write = d3_valid_q && d3_is_ctx_q;
   assign wrap = (d3_acc_q >= d3_gap_q);
   assign acc_new = wrap ? (d3_acc_q - d3_gap_q) : (d3_acc_q + d3_cm_q);
   assign data_word = d3_is_ctx_q && wrap;
+
+  // LO DELINEATION
+  // Until a multiframe starts with a fresh Cm after a failure or realignment, the data and stuff
+  // positions come from a stale Cm or a broken count. The framer stays in hunt over those words,
+  // because a frame found on them slips once the true positions return.
+  assign positions_known = d3_deliver_q && d3_cm_valid_q;
+
   am_lo_delin u_delin (
-      .data_word(data_word),
+      .data_word(data_word && positions_known),
       .word     (d3_data_q),
       .frame    (d3_lo_q),
-      .frame_new(lo_new),
+      .frame_new(lo_delin),
       .sof      (sof)
   );
+
+  assign lo_new = positions_known ? lo_delin : '0;
 
   // Context state write
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_state
