@@ -1090,6 +1090,64 @@ module tb_gmx;
     check_running(2);
   endtask
 
+  // Server failure raised again on a port after its contexts came back
+  bit sf_watch = 1'b0;
+  logic [PORTS-1:0][CONTEXTS-1:0] sf_seen_clear;
+  int unsigned sf_returns[PORTS][CONTEXTS];
+
+  always @(posedge clk) begin
+    for (int p = 0; p < PORTS; p++) begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (!sf_watch) begin
+          sf_seen_clear[p][c] <= 1'b0;
+        end else if (!gdm_ctx_sf[p][c]) begin
+          sf_seen_clear[p][c] <= 1'b1;
+        end else if (sf_seen_clear[p][c]) begin
+          sf_returns[p][c]++;
+          sf_seen_clear[p][c] <= 1'b0;
+          fail_check($sformatf("port %0d: context %0d failed again after its recovery", p, c));
+        end
+      end
+    end
+  end
+
+  // Port 0 loses its line twice while the ODUflex rate steps, once inside a multiframe and once
+  // across a multiframe start. After the second failure the Cm held from before it is wrong for the
+  // multiframe in which the port comes back. The LO frames found after each recovery must hold
+  // through 400 frames of clean line on both ports.
+  task automatic port_outage(input int start_frame, input int frames, input real flex_rate);
+    @(posedge clk iff (gmx_ltx_valid && gmx_ltx_word.index == ODU_ROW_WORD[3]
+        && line_frame_mf == start_frame));
+    sf_watch = 1'b0;
+    sf_force[0] = 1'b1;
+    drop_left[0] = frames;
+    set_rate(9, flex_rate);
+    @(posedge clk iff (drop_left[0] == 0 && !dropping[0]));
+    sf_force[0] = 1'b0;
+    sf_watch = 1'b1;
+    wait_frames(400);
+    check_running(9);
+    check_running(68);
+  endtask
+
+  task automatic run_gdm_slip();
+    int flex[$];
+    for (int s = 1; s <= 20; s++) flex.push_back(s);
+    map_context(0, 9, flex, 9062.0);
+    map_context(0, 68, '{41, 42}, 911.82);
+    set_rate(9, ppm(9062.0, -91.0));
+    set_rate(68, ppm(911.82, 100.0));
+    wait_multiframes(4);
+    check_running(9);
+    check_running(68);
+
+    port_outage(20, 12, 9070.0);
+    port_outage(70, 20, ppm(9062.0, -91.0));
+    $display("RESULT port 0 returns to server failure: context 9 %0d, context 68 %0d",
+             sf_returns[0][9], sf_returns[0][68]);
+    sf_watch = 1'b0;
+  endtask
+
   initial begin
     csr_gmx_cfg = '0;
     csr_gmx_cfg.ais_idle_cycles = 16'd2000;
@@ -1109,6 +1167,7 @@ module tb_gmx;
       ais_frames[c] = 0;
       ais_pos[c] = 0;
       line_syncs[c] = 0;
+      for (int p = 0; p < PORTS; p++) sf_returns[p][c] = 0;
     end
     for (int b = 0; b < 2; b++) begin
       for (int s = 0; s < SLOTS; s++) tb_slot_ctx[b][s] = -1;
@@ -1132,6 +1191,7 @@ module tb_gmx;
       "bank_ais": run_bank_ais();
       "gdm_realign": run_gdm_realign();
       "gdm_recover": run_gdm_recover();
+      "gdm_slip": run_gdm_slip();
       "carrier": run_carrier();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
