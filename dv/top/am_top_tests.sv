@@ -3,6 +3,7 @@ package am_top_tests;
   import am_tb_pkg::*;
 
   localparam int unsigned POLL_FRAMES = 400;
+  localparam int unsigned RECOVER_FRAMES = 300;
   localparam int unsigned REG_TX_OVERRUNS = 21;
   localparam bit [15:0] REG_CTX_COUNTER_LIVE = 16'h5000;
 
@@ -261,6 +262,28 @@ package am_top_tests;
                                ));
         end
       end
+    endtask
+
+    // A recovered context leaves server failure at the second LO FAS after the next
+    // multiframe start: one multiframe of 80 frames and two ODU0 frames of about 84 frames
+    // each in the worst case, so 300 frames bound it with room for the register polls.
+    task wait_relock(string when);
+      bit [31:0] failed_contexts[3];
+      bit pending;
+      for (int f = 0; f < RECOVER_FRAMES; f++) begin
+        for (int i = 0; i < 3; i++) env.reg_read(REG_CTX_SF + 16'(4 * i), failed_contexts[i]);
+        pending = 0;
+        foreach (plan[i]) begin
+          if (link[plan[i].port] == LINK_CLEAN && failed_contexts[plan[i].ctx/32][plan[i].ctx%32])
+            pending = 1;
+        end
+        if (!pending) return;
+        env.wait_frames(1);
+      end
+      env.scoreboard.error(
+          $sformatf(
+          "%s: a context is still failed %0d frames after its port came back", when, RECOVER_FRAMES
+          ));
     endtask
 
     task read_counter(int p, int unsigned k, output bit [31:0] value);
@@ -550,6 +573,7 @@ package am_top_tests;
       note("port 0 back");
       set_link(0, LINK_CLEAN);
       wait_port_bank(0);
+      wait_relock("both ports back");
       env.wait_frames(120);
       set_ais_allowed(0);
       env.wait_frames(100);
