@@ -1254,7 +1254,10 @@ in flops too, because their access forbids a one-port RAM:
 * The carrier state of the AMP mux and of each demux (three leftover lanes and
   counters for each of the 20 carrier entries, about 4,300 bits) and the mux's
   queues of decided carrier words (8 per entry, about 4,800 bits). They are read
-  and written in every cycle for different carriers.
+  and written in every cycle for different carriers. The head of each queue is
+  also held in its own register, and every context keeps the read flag and
+  sub-tributary of its entry's head (80 x 8 bits), so the mapper's request
+  reaches the ingress buffer through a single 80-to-1 selection.
 * The per-context state of each am_tbuf (80 x 124 bits, 9,920 bits) and its
   table copy (2 x 80 x 26 bits, 4,160 bits). The writers, the reader and the
   table walk each read and write a different context's row in the same cycle.

@@ -561,21 +561,40 @@ module am_amp_mux
   logic [AMP_CAR_W-1:0] pop_entry;
   logic [AMP_CARRIERS-1:0][QUEUE_W-1:0] rd_ptr_q;
   logic [AMP_CARRIERS-1:0][QUEUE_W-1:0] wr_ptr_q;
+  desc_t [AMP_CARRIERS-1:0] head_q;
+  logic [AMP_CARRIERS-1:0] head_valid_q;
+  desc_t [AMP_CARRIERS-1:0] behind;  // the descriptor behind the head
+  logic [AMP_CARRIERS-1:0] behind_valid;
+  desc_t push_desc;
   desc_t head;
   logic head_valid;
 
   assign pop = gmx_amp_rd_valid && gmx_amp_rd.carrier;
   assign pop_entry = ctx_entry[gmx_amp_rd.ctx];
-  assign head = desc_q[pop_entry][rd_ptr_q[pop_entry]];
-  assign head_valid = desc_valid_q[pop_entry][rd_ptr_q[pop_entry]];
+  assign head = head_q[pop_entry];
+  assign head_valid = head_valid_q[pop_entry];
+
+  assign push_desc = '{
+          kind: kind,
+          read: read,
+          sub: d_sub_q,
+          lo_word: lo_word_use,
+          lo_mfas: d_lo_mfas_q,
+          announce: d_q.announce,
+          odu3: d_q.odu3
+      };
 
   for (genvar e = 0; e < AMP_CARRIERS; e++) begin : g_queue
     localparam logic [AMP_CAR_W-1:0] ENTRY = AMP_CAR_W'(e);
     logic push_here;
     logic pop_here;
+    logic [QUEUE_W-1:0] rd_next;
 
     assign push_here = d_push && (d_q.entry == ENTRY);
-    assign pop_here  = pop && head_valid && (pop_entry == ENTRY);
+    assign pop_here = pop && head_valid && (pop_entry == ENTRY);
+    assign rd_next = rd_ptr_q[e] + 1'b1;
+    assign behind[e] = desc_q[e][rd_next];
+    assign behind_valid[e] = desc_valid_q[e][rd_next];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -594,7 +613,7 @@ module am_amp_mux
           desc_valid_q[e][wr_ptr_q[e]] <= 1'b1;
         end
         if (pop_here) begin
-          rd_ptr_q[e] <= rd_ptr_q[e] + 1'b1;
+          rd_ptr_q[e] <= rd_next;
           desc_valid_q[e][rd_ptr_q[e]] <= 1'b0;
         end
         count_q[e] <= count_q[e] + (QUEUE_W + 1)'(push_here) - (QUEUE_W + 1)'(pop_here);
@@ -603,26 +622,79 @@ module am_amp_mux
 
     always_ff @(posedge clk) begin
       if (push_here) begin
-        desc_q[e][wr_ptr_q[e]] <= '{
-            kind: kind,
-            read: read,
-            sub: d_sub_q,
-            lo_word: lo_word_use,
-            lo_mfas: d_lo_mfas_q,
-            announce: d_q.announce,
-            odu3: d_q.odu3
-        };
+        desc_q[e][wr_ptr_q[e]] <= push_desc;
+      end
+    end
+
+    // Head register, loaded from behind the head or from the push
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_valid_q[e] <= 1'b0;
+      end else if (alloc_valid && (alloc_entry == ENTRY)) begin
+        head_valid_q[e] <= 1'b0;
+      end else if (pop_here) begin
+        head_valid_q[e] <= behind_valid[e] || push_here;
+      end else if (push_here) begin
+        head_valid_q[e] <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (pop_here && behind_valid[e]) begin
+        head_q[e] <= behind[e];
+      end else if (push_here && (pop_here || !head_valid_q[e])) begin
+        head_q[e] <= push_desc;
       end
     end
   end
 
   assign mux_empty = pop && !head_valid;
 
+  // HEAD COPY PER CONTEXT
+  // The buffer read must leave in the cycle the mapper asks, so each context keeps the read
+  // flag and sub-tributary of its entry's head. A copy is written with the entry's head, by the
+  // pop through the requested context and by a push or allocation through the entry's context.
+  logic pop_issue;
+  logic push_write;
+  logic [CTX_W-1:0] push_ctx;
+  logic [CTX_W-1:0] alloc_ctx;
+  logic [CONTEXTS-1:0] copy_issue_q;  // head valid and read
+  logic [CONTEXTS-1:0][CTX_W-1:0] copy_sub_q;
+
+  assign pop_issue = behind_valid[pop_entry] ? behind[pop_entry].read
+      : (d_push && (d_q.entry == pop_entry) && push_desc.read);
+  assign push_write = d_push && !head_valid_q[d_q.entry];
+  assign push_ctx = entry_ctx[d_q.entry];
+  assign alloc_ctx = entry_ctx[alloc_entry];
+
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_copy
+    localparam logic [CTX_W-1:0] CTX = CTX_W'(c);
+    logic pop_write;
+
+    assign pop_write = pop && head_valid && (gmx_amp_rd.ctx == CTX);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        copy_issue_q[c] <= 1'b0;
+        copy_sub_q[c]   <= '0;
+      end else if (alloc_valid && (alloc_ctx == CTX)) begin
+        copy_issue_q[c] <= 1'b0;
+      end else if (pop_write) begin
+        copy_issue_q[c] <= pop_issue;
+        copy_sub_q[c]   <= behind_valid[pop_entry] ? behind[pop_entry].sub : d_sub_q;
+      end else if (push_write && (push_ctx == CTX)) begin
+        copy_issue_q[c] <= push_desc.read;
+        copy_sub_q[c]   <= d_sub_q;
+      end
+    end
+  end
+
   // BUFFER READ
   // The mapper's read goes to the buffer in the cycle it arrives, for a carrier on behalf of the
   // sub-tributary that owns the word, so both kinds of word return after the same delay.
-  assign amp_tbuf_rd_valid = gmx_amp_rd_valid && (!gmx_amp_rd.carrier || (head_valid && head.read));
-  assign amp_tbuf_rd_ctx = gmx_amp_rd.carrier ? head.sub : gmx_amp_rd.ctx;
+  assign amp_tbuf_rd_valid = gmx_amp_rd_valid
+      && (!gmx_amp_rd.carrier || copy_issue_q[gmx_amp_rd.ctx]);
+  assign amp_tbuf_rd_ctx = gmx_amp_rd.carrier ? copy_sub_q[gmx_amp_rd.ctx] : gmx_amp_rd.ctx;
 
   // Carrier word counters on the mapper's side
   logic [AMP_CARRIERS-1:0][WORD_W-1:0] taken_k_q;
