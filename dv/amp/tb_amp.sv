@@ -88,6 +88,19 @@ module tb_amp;
   );
 
   bind am_amp am_amp_chk u_chk (.*);
+  bind am_amp_mux am_amp_mux_chk u_mux_chk (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .pop        (pop),
+      .copy_issue (copy_issue_q[gmx_amp_rd.ctx]),
+      .copy_sub   (copy_sub_q[gmx_amp_rd.ctx]),
+      .head_valid (head_valid),
+      .head_read  (head.read),
+      .head_sub   (head.sub),
+      .queue_valid(desc_valid_q[pop_entry][rd_ptr_q[pop_entry]]),
+      .queue_read (desc_q[pop_entry][rd_ptr_q[pop_entry]].read),
+      .queue_sub  (desc_q[pop_entry][rd_ptr_q[pop_entry]].sub)
+  );
 
   // SCENARIO TABLES (the model's own copy)
   typedef struct {

@@ -9,4 +9,5 @@ rtl/amp/am_amp_dmx.sv
 rtl/amp/am_amp.sv
 rtl/sim/fakeram7_256x256.sv
 dv/amp/am_amp_chk.sv
+dv/amp/am_amp_mux_chk.sv
 dv/amp/tb_amp_looh.sv
