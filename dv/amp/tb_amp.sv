@@ -642,6 +642,30 @@ module tb_amp;
     client_on[5] = 1'b0;
   endtask
 
+  // A new ODU3 carrier with four ODU1 in the idle bank only, then a switch to it
+  localparam int unsigned NEW_CARRIER = 40;
+
+  task automatic add_carrier();
+    int idle;
+    idle = 1 - int'(gmx_tx_bank);
+    set_carrier(idle, NEW_CARRIER, ODU3);
+    write_ctx(idle, NEW_CARRIER);
+    for (int s = 0; s < 4; s++) begin
+      set_sub(idle, NEW_CARRIER + 1 + s, NEW_CARRIER, ODU1, 16'(1) << (4 * s));
+      write_ctx(idle, NEW_CARRIER + 1 + s);
+    end
+
+    // The entry is taken and its first words are decided while the old bank is in force
+    repeat (400) @(posedge clk);
+    gmx_tx_bank <= 1'(idle);
+    @(posedge clk);
+    carrier_rate[NEW_CARRIER] = 0.1;
+
+    // The clients write once the carrier has taken the new bank, as after a re-slot
+    wait (car_bank[NEW_CARRIER] == idle);
+    for (int s = 0; s < 4; s++) start_client(NEW_CARRIER + 1 + s, NEW_CARRIER, 473.98, 20.0);
+  endtask
+
   // A fault on carrier 0 at port 1 only, optionally with a table switch inside it
   task automatic port1_fault(input fault_e mode, input bit with_switch);
     for (int c = 1; c <= 16; c++) begin
@@ -783,7 +807,7 @@ module tb_amp;
         burst = 1'b1;
         setup_odu3_odu1(1'b1, 16);
       end
-      "reslot", "loss", "lck", "tap": begin
+      "reslot", "loss", "lck", "tap", "new_carrier": begin
         setup_odu3_odu1(1'b1, 15);
       end
       default: $fatal(1, "unknown test %s", test_name);
@@ -801,6 +825,11 @@ module tb_amp;
       "loss", "lck": begin
         run_frames(0, 16 * 6);
         port1_fault(test_name == "loss" ? FAULT_LOSS : FAULT_LCK, test_name == "lck");
+      end
+      "new_carrier": begin
+        run_frames(0, 16 * 2);
+        add_carrier();
+        run_frames(NEW_CARRIER, 16 * 6);
       end
       "tap": begin
         tap_ctx = 7;

@@ -27,3 +27,9 @@ test-amp-looh-clean:
 	@scripts/vsim amp-looh-clean tb_amp_looh -f dv/amp/tb_amp_looh.f -- +test=clean
 test-amp-looh-errors:
 	@scripts/vsim amp-looh-errors tb_amp_looh -f dv/amp/tb_amp_looh.f -- +test=errors
+
+TESTS += test-amp-new-carrier
+
+.PHONY: test-amp-new-carrier
+test-amp-new-carrier:
+	@scripts/vsim amp-new-carrier tb_amp -f dv/amp/tb_amp.f -- +test=new_carrier

@@ -158,12 +158,17 @@ module am_amp_mux
   car_t a_car;
   logic [AMP_SLOT_W-1:0] a_mask;
   logic [AMP_SLOT_W-1:0] a_payload_word;  // low bits of the payload word index
+  logic a_kind_bank;
 
+  // A carrier added in the idle bank is not enabled in the bank still in force, so its kind
+  // is taken from the other bank. Its multiframe then has the right length from the first frame.
   always_comb begin
     a_car.carrier = 1'b1;
     a_car.ctx = entry_ctx[a_entry_q];
     a_car.entry = a_entry_q;
-    a_car.odu3 = (tbl_ctx[bank_q[a_entry_q]][a_car.ctx].kind == ODU3);
+    a_kind_bank = tbl_ctx[bank_q[a_entry_q]][a_car.ctx].enable ? bank_q[a_entry_q]
+        : !bank_q[a_entry_q];
+    a_car.odu3 = (tbl_ctx[a_kind_bank][a_car.ctx].kind == ODU3);
     a_mask = a_car.odu3 ? 4'hF : 4'h3;
     a_car.k = k_q[a_entry_q];
     a_car.mfas = mfas_q[a_entry_q];
