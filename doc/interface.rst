@@ -459,12 +459,9 @@ Switching
 ^^^^^^^^^
 
 When a visit changes the selected port of a context, that context's egress
-buffer is flushed and refilled from the next LO frame start of the new port,
-and its pacer restarts at its target fill. No other context is touched. Egress
-therefore resumes with a whole frame of the new port, at most one LO frame
-after the switch. A copy that is out of LO frame (its CTX_SF cause from the
-demapper or the AMP demux) writes nothing to the egress buffer, so a context
-also starts, and resumes after a loss of LO frame, at a frame start. The switch counts one in
+buffer is flushed and refilled from the new port's next word, and its pacer
+restarts at its target fill. No other context is touched. The frame-start
+flags on egress follow the frames of the new port. The switch counts one in
 SNC_SWITCHES of the context and sets IRQ_STATUS bit 17.
 
 If the selected copy has failed (the CTX_SF bit is set), egress sends ODU-AIS

@@ -848,12 +848,8 @@ Switching
 
 ``snc_sel_port`` goes to the egress buffer and to the pacer. The buffer flushes
 a context whose bit changes and then takes that context's words from the new
-port only, starting with the new port's next word that carries a frame start,
-so egress never resumes in the middle of a LO frame. Words of a copy that is
-out of LO frame are not written at all. At start-up both copies lock on the
-same frame, and the working copy may be selected for a few words before a
-forced switch to protection takes effect, so without these two rules the
-egress would lose the words buffered at that moment. The pacer restarts the context at its target fill and ignores the Cm of
+port only, so the frame-start flags on egress are those of the new port's
+frames. The pacer restarts the context at its target fill and ignores the Cm of
 the other port. Both handle any number of changed bits in one cycle, although
 am_snc changes at most one per cycle. No other context's pointers move.
 

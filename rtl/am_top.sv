@@ -560,8 +560,8 @@ module am_top
   am_gdm_status_t [PORTS-1:0] gdm_status;
   logic [PORTS-1:0][CONTEXTS-1:0] gdm_ctx_sf;
 
-  assign gdm_status  = {gdm_csr_status_1, gdm_csr_status_0};
-  assign gdm_ctx_sf  = {gdm_ctx_sf_1, gdm_ctx_sf_0};
+  assign gdm_status = {gdm_csr_status_1, gdm_csr_status_0};
+  assign gdm_ctx_sf = {gdm_ctx_sf_1, gdm_ctx_sf_0};
   assign copy_ctx_sf = gdm_ctx_sf | amp_ctx_sf;
 
   for (genvar p = 0; p < PORTS; p++) begin : g_amp_port
@@ -592,10 +592,7 @@ module am_top
       end
     end
 
-    // A copy out of LO frame writes nothing, so a context starts and resumes at a frame start
-    // of the copy it takes its words from.
-    assign egr_wr_valid[p] = (direct_valid_q[p][AMP_DMX_LATENCY-1] || amp_egr_valid[p])
-        && !(32'(egr_wr_word[p].ctx) < CONTEXTS && copy_ctx_sf[p][egr_wr_word[p].ctx]);
+    assign egr_wr_valid[p] = direct_valid_q[p][AMP_DMX_LATENCY-1] || amp_egr_valid[p];
     assign egr_wr_word[p] = amp_egr_valid[p] ? amp_egr_word[p]
         : direct_word_q[p][AMP_DMX_LATENCY-1];
     assign pace_cm_valid[p] = gdm_pace_cm_valid[p] || amp_pace_cm_valid[p];

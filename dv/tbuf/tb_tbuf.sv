@@ -150,7 +150,7 @@ module tb_tbuf;
       if (flush_pend) model.flush(flush_pend_ctx);
       if (EGRESS) begin
         for (int c = 0; c < CTX; c++) begin
-          if (sel_prev[c] != sel_prev2[c]) model.flush(c, 1);
+          if (sel_prev[c] != sel_prev2[c]) model.flush(c);
         end
       end
       for (int c = 0; c < CTX; c++) begin
@@ -843,32 +843,6 @@ module tb_tbuf;
           drive(EGRESS ? int'(sel[c]) : 0, c, r);
         end
         drain(CTX);
-      end
-      "copy": begin
-        // one context changes copy in the middle of a frame while both copies carry its words
-        int unsigned served;
-        for (int c = 0; c < CTX; c++) slots_of[c] = 0;
-        slots_of[0] = 2;
-        configure(1'b1);
-        sel = '0;
-        served = 0;
-        for (int change = 0; change < 6; change++) begin
-          int unsigned stop;
-          stop = FRAME_WORDS * (2 + $urandom % 2) + 3 + $urandom % (FRAME_WORDS - 6);
-          while (serial[0] % (4 * FRAME_WORDS) != stop) begin
-            wr_valid = 2'b11;
-            wr_word[0] = make_word(0);
-            wr_word[1] = wr_word[0];
-            rd_valid = model.count(0) > 8;
-            rd_ctx = '0;
-            step();
-          end
-          sel[0] = !sel[0];
-          served++;
-        end
-        idle();
-        drain(1);
-        $display("RESULT copy_changes %0d", served);
       end
       default: $fatal(1, "unknown scenario %s", scenario);
     endcase

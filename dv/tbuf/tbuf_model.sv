@@ -80,8 +80,7 @@ class tbuf_model;
     released = 0;
   endfunction
 
-  // A copy change waits for the next frame start of the new copy
-  function void flush(int c, bit frame_wait = 0);
+  function void flush(int c);
     foreach (fifo[c][i]) begin
       if (fifo[c][i].page >= 0) page_reads.delete(fifo[c][i].page);
     end
@@ -91,7 +90,7 @@ class tbuf_model;
     ring_words[c] = 0;
     tail_page[c] = -1;
     tail_fill[c] = 0;
-    recenter[c] = frame_wait;
+    recenter[c] = 0;
     flushed_now[c] = 1;
     if (overflow_now[c]) begin
       overflow_pending[c] = 0;

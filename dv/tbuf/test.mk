@@ -1,5 +1,5 @@
 TESTS += test-tbuf-random test-tbuf-offsets test-tbuf-aligned test-tbuf-egress-random test-tbuf-egress-aligned test-tbuf-egress
-TESTS += test-tbuf-switch test-tbuf-sub test-tbuf-egress-switch test-tbuf-egress-copy
+TESTS += test-tbuf-switch test-tbuf-sub test-tbuf-egress-switch
 SIM_BUILDS += sim-tbuf-ingress sim-tbuf-egress
 
 TBUF_SIM := tb_tbuf -f dv/tbuf/tbuf.f -Idv/tbuf
@@ -39,8 +39,5 @@ test-tbuf-sub: sim-tbuf-ingress
 test-tbuf-egress-switch: sim-tbuf-egress
 	@scripts/vsim tbuf_egress_switch $(TBUF_EGRESS_SIM) -- +scenario=switch
 
-test-tbuf-egress-copy: sim-tbuf-egress
-	@scripts/vsim tbuf_egress_copy $(TBUF_EGRESS_SIM) -- +scenario=copy
-
 .PHONY: test-tbuf-random test-tbuf-offsets test-tbuf-aligned test-tbuf-egress-random test-tbuf-egress-aligned test-tbuf-egress
-.PHONY: test-tbuf-switch test-tbuf-sub test-tbuf-egress-switch test-tbuf-egress-copy
+.PHONY: test-tbuf-switch test-tbuf-sub test-tbuf-egress-switch

@@ -65,14 +65,12 @@ module am_tbuf
     return TBUF_PAGE_W'(POOL_BASE) + TBUF_PAGE_W'(index);
   endfunction
 
-  function automatic am_tbuf_ctx_t flushed(input logic [GEN_W-1:0] gen, input am_tbuf_pos_t start,
-                                           input logic frame_wait);
+  function automatic am_tbuf_ctx_t flushed(input logic [GEN_W-1:0] gen, input am_tbuf_pos_t start);
     am_tbuf_ctx_t result;
     result = '0;
     result.gen = gen + 1'b1;
     result.head_pos = start;
     result.tail_pos = start;
-    result.recenter = frame_wait;
     return result;
   endfunction
 
@@ -257,25 +255,19 @@ module am_tbuf
   end
 
   // FLUSH REQUESTS
-  // A copy change restarts the context at the next frame start of the new copy, so egress never
-  // resumes in the middle of a LO frame.
   logic [CTX_COUNT-1:0] sel_q;
   logic [CTX_COUNT-1:0] flush_q;
-  logic [CTX_COUNT-1:0] switch_q;
   logic [CTX_COUNT-1:0] flush_mask;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sel_q    <= '0;
-      flush_q  <= '0;
-      switch_q <= '0;
+      sel_q   <= '0;
+      flush_q <= '0;
     end else begin
-      sel_q    <= sel_tbuf_port;
-      flush_q  <= '0;
-      switch_q <= '0;
+      sel_q   <= sel_tbuf_port;
+      flush_q <= '0;
       if (EGRESS) begin
-        flush_q  <= sel_tbuf_port ^ sel_q;
-        switch_q <= sel_tbuf_port ^ sel_q;
+        flush_q <= sel_tbuf_port ^ sel_q;
       end
       if (flush_tbuf_valid && 32'(flush_tbuf_ctx) < CTX_COUNT) begin
         flush_q[flush_tbuf_ctx] <= 1'b1;
@@ -289,7 +281,6 @@ module am_tbuf
   // The registered state is one cycle old. A context flushed or stepped in the last cycle takes
   // the value written then instead.
   logic [CTX_COUNT-1:0] flush_last_q;
-  logic [CTX_COUNT-1:0] switch_last_q;
   logic read_last_q;
   logic [CTX_W-1:0] read_last_ctx_q;
   am_tbuf_ctx_t read_last_state_q;
@@ -299,10 +290,9 @@ module am_tbuf
 
   function automatic am_tbuf_ctx_t bypass(
       input logic [CTX_W-1:0] ctx, input am_tbuf_ctx_t state, input am_tbuf_pos_t start,
-      input logic [CTX_COUNT-1:0] flush_last, input logic [CTX_COUNT-1:0] switch_last,
-      input logic read_last, input logic [CTX_W-1:0] read_last_ctx,
-      input am_tbuf_ctx_t read_last_state, input logic [WRITERS-1:0] write_last,
-      input logic [WRITERS-1:0][CTX_W-1:0] write_last_ctx,
+      input logic [CTX_COUNT-1:0] flush_last, input logic read_last,
+      input logic [CTX_W-1:0] read_last_ctx, input am_tbuf_ctx_t read_last_state,
+      input logic [WRITERS-1:0] write_last, input logic [WRITERS-1:0][CTX_W-1:0] write_last_ctx,
       input am_tbuf_ctx_t [WRITERS-1:0] write_last_state);
     am_tbuf_ctx_t result;
     result = state;
@@ -315,7 +305,7 @@ module am_tbuf
       end
     end
     if (flush_last[ctx]) begin
-      result = flushed(state.gen, start, switch_last[ctx]);
+      result = flushed(state.gen, start);
     end
     return result;
   endfunction
@@ -329,7 +319,6 @@ module am_tbuf
       ra_state_q,
       ra_ring_q.start,
       flush_last_q,
-      switch_last_q,
       read_last_q,
       read_last_ctx_q,
       read_last_state_q,
@@ -343,7 +332,6 @@ module am_tbuf
         wa_state_q[w],
         wa_ring_q[w].start,
         flush_last_q,
-        switch_last_q,
         read_last_q,
         read_last_ctx_q,
         read_last_state_q,
@@ -428,7 +416,6 @@ module am_tbuf
         ctx_q[c] <= '0;
       end
       flush_last_q <= '0;
-      switch_last_q <= '0;
       read_last_q <= 1'b0;
       read_last_ctx_q <= '0;
       read_last_state_q <= '0;
@@ -438,7 +425,7 @@ module am_tbuf
     end else begin
       for (int unsigned c = 0; c < CTX_COUNT; c++) begin
         if (flush_mask[c]) begin
-          ctx_q[c] <= flushed(ctx_q[c].gen, ctx_ring[c].start, switch_q[c]);
+          ctx_q[c] <= flushed(ctx_q[c].gen, ctx_ring[c].start);
         end else begin
           if (read_commit && ra_ctx_q == CTX_W'(c)) begin
             ctx_q[c] <= read_state;
@@ -451,7 +438,6 @@ module am_tbuf
         end
       end
       flush_last_q <= flush_mask;
-      switch_last_q <= switch_q;
       read_last_q <= read_commit;
       read_last_ctx_q <= ra_ctx_q;
       read_last_state_q <= read_state;
