@@ -96,30 +96,35 @@ Timing figures come from synthesis and OpenSTA at the slow (WC) corner with a
 | FEC: every pattern of up to 8 byte errors is corrected | 2,879 codewords with 0 to 8 errors (row edges, split beats and parity bytes included), 0 mismatching | `make test-fecd` |
 | FEC: 9 to 16 errors match the reference decoder | 1,473 codewords with 9 to 16 errors, every byte and the uncorrectable count equal to reedsolo's. After index jumps, 4,842 half-rows decoded and 1,288 passed unchanged, as the bench model predicts | `make test-fecd` |
 | Frame alignment at every bit offset | all 256 offsets acquired and descrambled | `make test-lrx` |
-| Pacing: within 2 words of an ideal clock after 200 frames | ODU0 at +100 and -100 ppm: 0.557 words; one 80-slot ODUflex: 1.404 words; an ODU3 among 49 ODU0: 1.291 words | `make test-pace-ppm`, `test-pace-flex`, `test-pace-odu3` |
+| Pacing: within 2 words of an ideal clock after 200 frames | ODU0 at +100 and -100 ppm: 0.557 words; one 80-slot ODUflex: 1.404 words; an ODU3 among 49 ODU0: 1.291 words; all 80 slots with the top-level mix and 12% of reads refused per buffer bank: 1.866 words | `make test-pace-ppm`, `test-pace-flex`, `test-pace-odu3`, `test-pace-full` |
 | Cm at both ends of its range in a full ODU4 | Cm = P = 19,080 and Cm = 0 carried and demapped | `make test-gmx-cmrange`, `test-top-cm-range` |
 | One ODU0 end to end through each port | bytes in order and unchanged, 0 BIP-8 or FEC errors on the clean line | `make test-top-odu0-p0`, `test-top-odu0-p1` |
 | Transmit stall of 100 us on one port | 0 errors on the other line, 0 ingress overflows | `make test-top-tx-stall` |
-| Isolation over 2,000 frames with 80 tributaries | 80 ODU0 on 80 slots over 2,003 frames: 64 untouched contexts with 0 byte errors, 0 BIP-8 errors and 0 counter changes, during 4 adds, 5 removes, 10 re-slots, 5 client stops, 5 AIS rounds and 5 overflow rounds (20 overflows, each counted only on its own context) | `make test-top-isolation-odu0` |
-| Isolation with a mix of every direct type | **not met**: 22 contexts of ODU0, ODU1, ODU2, ODU2e, ODU3 and ODUflex on 80 slots over 2,001 frames give 0 byte errors and 0 BIP-8 errors on the untouched contexts, but 12 untouched contexts each count one egress underflow and the ODU3's egress fill peaks at 612 words against a target of 248 (known issue) | `make test-top-isolation-mix` |
-| ODU4 overhead through the loop | 916 injected bit errors over 150 frames: for SM, PM and every TCM the BIP-8 count, the BEI sent back and the far-end BEI counter all equal the model's 446; AIS, OCI and LCK by command, TIM, LTC and IAE declared and cleared within their persistence; BDI returned on the same port. The test still **fails** on egress words of its ODU0 and on 407 BIP-8 mismatches of TCM4 to TCM6 on line 1 in the clean part (known issue) | `make test-top-ohm` |
-| Protection moves within 3 frames of the defect | port failure moving all 80 contexts (fibre cut and random data): 83 cycles (0.158 ODU4 frames) from the port failure to the last selector move; at most 0.85 frames from the cut to the status read back over AXI4-Lite; PM (1+1) 73 cycles and TCM (SNC/P) 68 cycles in the unit bench | `make test-top-protection`, `test-top-prot-switch`, `test-snc-timing` |
-| Hold-off and WTR | WTR of 30 frames reverts after 30.150 frames, hold-off of 40 frames expires after 39.446 frames, a defect inside hold-off does not switch. `test-top-prot-wtr` fails in this tree (known issue) | `make test-top-protection`, `test-top-prot-holdoff` |
-| LO overhead engine | exact BIP-8 and BEI counts per level and port, every defect declared and cleared with its consequent action, counters zero from random RAM, 80 aligned contexts served every frame with a largest queue fill of 80 of 256 (unit bench only, see known issues) | `make test-looh-clean`, `-errors`, `-defects`, `-r10`, `-r12` |
-| AMP | 16 ODU1 in an ODU3 at +-100 ppm and 4 ODU1 in an ODU2, an ODU2 and 12 ODU1 in an ODU3, remove, re-slot and add inside a busy carrier: 0 errors on the other sub-tributaries (unit bench); carrier Cm held at 14,712 to 14,713 | `make test-amp-*`, `test-gmx-carrier` |
-| Counters from random RAM contents | every per-context counter reads zero after power-up and after a reset in traffic, with all 256 RAM words non-zero at power-up | `make test-csr` |
+| Isolation over 2,000 frames with 80 ODU0 | 80 ODU0 on 80 slots over 2,003 frames: 64 untouched contexts with 0 byte errors, 0 BIP-8 errors and 0 counter changes, during 4 adds, 5 removes, 10 re-slots, 5 client stops, 5 AIS rounds and 5 overflow rounds (20 overflows, each counted only on its own context) | `make test-top-isolation-odu0` |
+| Isolation over 2,000 frames with a mix of every direct type | ODU0, ODU1, ODU2, ODU2e, ODU3 and ODUflex on all 80 slots at up to +-100 ppm over 2,001 frames with adds, removes, re-slots, a failed tributary, one with AIS and one overflowing: 14 untouched contexts with 0 byte errors, 0 BIP-8 errors and 0 counter events. The ODU3's egress fill peaks at 254 words against the pacer's target fill of 248 | `make test-top-isolation-mix` |
+| Isolation with AMP carriers | **not met**: the nine top-level AMP tests fail because sub-tributaries send all-zero words to egress (known issue). In the same runs the ODU3 carriers' Cm stays at 14,712 to 14,713 words per multiframe on both lines (nominal 14,712.68) and no carrier frame fails on a clean line | `make test-top-amp-*` |
+| ODU4 overhead through the loop | 916 injected bit errors over 150 frames: for SM, PM and every TCM the BIP-8 count, the BEI sent back and the far-end BEI counter all equal the model's 446; AIS, OCI and LCK by command, TIM, LTC and IAE declared and cleared within their persistence; BDI returned on the same port. The test **fails** on egress words of its ODU0 after a forced switch at start-up (known issue) | `make test-top-ohm` |
+| Protection moves within 3 frames of the defect | port failure moving all 80 contexts (fibre cut and random data): 83 cycles (0.158 ODU4 frames) from the port failure to the last selector move; at most 0.85 frames from the cut to the status read back over AXI4-Lite; PM LCK 90 cycles and PM AIS 85 cycles (1+1), TCM3 AIS and TCM5 LTC 65 cycles (SNC/P), worst 0.17 frames, from the defect declaration read back to the selector move; a LO frame loss on one context 70 cycles (0.13 frames), measured in a test that fails on a later check (known issue); PM 73 and TCM 68 cycles in the selector's own bench | `make test-top-protection`, `test-top-prot-switch`, `test-top-prot-isolation`, `test-top-prot-defect`, `test-snc-timing` |
+| Hold-off, WTR and commands | WTR of 30 frames reverts after 30.150 frames, hold-off of 40 frames expires after 39.446 frames, WTR, lockout, forced and manual switches against SF and both ports failing, with the selector model. A port defect that clears inside the hold-off now **moves** the selector, because the context's LO relock takes 150 frames (`test-top-prot-holdoff`, known issue) | `make test-top-protection`, `test-top-prot-wtr`, `test-top-prot-commands`, `test-top-prot-both` |
+| LO overhead at the top level | 80 ODU0 with every level in mode both: 1,432 LO frames and 33,432 overhead bytes checked on a clean loop with 0 errors and every BIP-8 and BEI counter 0; a mix of 30 contexts of every direct type: 1,471 frames, 0 errors; 30 injected payload bits give 30 BIP-8 errors on every level (50 on TCM2 with 5 corrupted TCM2 bytes) and the matching BEI on both lines, with 0 elsewhere and 0 in the next interval; 90 of 90 injected bits counted across 4,002 PM intervals. `test-top-looh-defects` fails on a line-side word loss at start (known issue) | `make test-top-looh-clean`, `-bip`, `-defects`, `-counters` |
+| LO overhead engine, unit bench | exact BIP-8 and BEI counts per level and port, every defect declared and cleared with its consequent action, counters zero from random RAM, 80 aligned contexts served every frame with a largest queue fill of 80 of 256; AMP sub-tributaries through the inner taps with carried BIP-8 equal to the recomputed value and injected-error counts equal to the model's | `make test-looh-*`, `test-amp-looh-clean`, `test-amp-looh-errors` |
+| AMP, unit bench | 16 ODU1 in an ODU3 at +-100 ppm and 4 ODU1 in an ODU2, an ODU2 and 12 ODU1 in an ODU3, remove, re-slot and add inside a busy carrier, a new ODU3 carrier added in the idle bank: 0 errors on the other sub-tributaries; carrier Cm held at 14,712 to 14,713 | `make test-amp-*`, `test-gmx-carrier` |
+| Counters and tables from random RAM contents | every per-context counter and context table entry reads zero after power-up and after a reset in traffic, with all RAM words non-zero at power-up | `make test-csr` |
+| Coverage of the RTL, 90% of lines and branches | lines 97.7% and branches 97.3% over the unit benches (53 runs), every unit at 90% or more, with exclusions and reasons in `dv/coverage/exclusions.txt`; 33 of 34 cover points hit, `cov_pace_underflow` not hit (known issue). The top-level benches are not instrumented | `make coverage` |
 | Timing at 450 MHz, per unit | see the table below | `make syn-<unit>` |
-| Timing at 450 MHz, whole block | **not finished**: the hierarchical run was killed for lack of memory after 84 minutes, with ABC done on 4 of 126 modules | `make synth` |
-| Formal: buffer isolation and ordering at 4 contexts, 64-bit word | isolation proved unbounded (k-induction) for the pointer state, isolation of pool pages to depth 10, order and no loss or duplication to depth 9, an ingress staging queue never above 4 entries (abc pdr) | `make formal` |
-| Formal: table-switch atomicity | not closed within the time limit, so the target fails | `make formal` |
-| Mutants | 44 drawn (30 over the first nine units, 14 over am_snc, am_looh and am_amp): 35 killed by the test named in `dv/mutants.tsv`, 4 proved equivalent with eqy (`make mutants-equiv`, not rerun this time), 2 waived, 3 survivors (M26, M40, M43) | `make mutants` |
-| CI run time (aim: ten minutes) | **missed**: 3,439 s (57 minutes) on this 8-core machine with other builds running, 97 checks passed and 15 listed known issues failed; the longest items are the top-level tests of 15 to 25 minutes each | `.ci/run` |
+| Timing at 450 MHz, whole block | **not finished** in two attempts: the hierarchical run was killed for lack of memory after 84 minutes, with ABC done on 4 of 126 modules | `make synth` |
+| Formal: buffer isolation and ordering at 4 contexts, 64-bit word | isolation of the pointer state proved unbounded (k-induction, 25 s), an ingress staging queue never above 4 entries unbounded (abc pdr), order and no loss or duplication to depth 9 (520 s), isolation of pool pages to depth 10 (664 s) | `make formal` |
+| Formal: table-switch atomicity | **not closed**: the `gmx_switch` proof (abc pdr) does not finish within its limit of 1,500 s | `make formal-gmx_switch` |
+| Mutants | 44 drawn (30 over the first nine units, 14 over am_snc, am_looh and am_amp): 35 killed by the test named in `dv/mutants.tsv`, 6 proved equivalent (M02, M16, M20 and M28 with eqy, not rerun this time; M40 and M43 with a SymbiYosys miter and k-induction), 2 waived, 1 survivor (M26) | `make mutants`, `make mutants-equiv` |
+| CI run time (aim: ten minutes, half an hour with coverage, proofs and mutants) | **missed**: 3,113 s (52 minutes) on this 8-core machine, with 113 checks passed, 0 failed and 18 listed known issues; the top-level tests and the coverage builds of the unit benches are the longest items | `.ci/run` |
 
 Slow-corner timing after synthesis (`make syn-<unit>`), with input and output
-delays from `syn/constraint.sdc`. The first nine rows were measured on the
-tree before the defect fixes, the counter RAM and the AMP carrier paths, and
-have not been rerun since. am_amp, am_looh and am_snc have not been
-synthesized.
+delays from `syn/constraint.sdc` (a path from an input to an output has 839 ps).
+The rows of am_lrx to am_pace and am_tbuf were measured before this tree's
+defect fixes and carrier paths and have not been rerun. am_snc, am_looh and
+am_csr were measured on this tree before the last pacer, demapper and AMP fixes,
+and am_amp on its own branch with the queue-head registers, before its
+new-carrier fix, which changed a few lines of the carrier decode.
 
 | build | worst slack (ps) | register to register (ps) | cells | flops | macros | make target |
 |---|---|---|---|---|---|---|
@@ -130,96 +135,114 @@ synthesized.
 | am_gmx | 955 | 1,128 | 122,700 | 21,370 | 0 | `make syn-gmx` |
 | am_gdm | 1,102 | 1,102 | 85,921 | 15,447 | 0 | `make syn-gdm` |
 | am_tbuf (ingress) | 706 | 706 | 301,585 | 36,195 | 8 | `make syn-tbuf` |
-| am_pace | 614 | 614 | 151,217 | 22,355 | 0 | `make syn-pace` |
-| am_csr (counters in flops) | 1,183 | 1,183 | 241,750 | 37,923 | 0 | `make syn-csr` |
-| am_csr (four context counters in RAM) | 847 | not reported | 143,283 | 20,620 | 1 | `make syn-csr` |
 | am_tbuf (egress) | 83 | 619 | 372,408 | 39,718 | 8 | `make syn-tbuf-egress` |
+| am_pace | 614 | 614 | 151,217 | 22,355 | 0 | `make syn-pace` |
+| am_csr | 619 | 619 | 70,646 | 9,593 | 2 | `make syn-csr` |
+| am_snc | 178 | 1,425 | 87,470 | 12,506 | 0 | `make syn-snc` |
+| am_amp | 84 | 990 | 341,754 | 44,754 | 0 | `make syn-amp` |
+| am_looh | **-228** | 884 | 241,937 | 35,488 | 19 | `make syn-looh` |
 
-The egress buffer's worst path is its read ready, from the pacer's context
-number to `tbuf_dst_rd_ready`, with 83 ps left inside the 0.3-period input and
-output budgets. The pacer's half of that loop is covered only by its own unit
-budget, so the loop across both units is not confirmed.
+am_looh fails 450 MHz on 231 endpoints, all of them data bits of the word it
+returns to the mapper: the transmit outer tap rewrites the word in the cycle it
+arrives, from tables selected by the word's own context. The worst path runs
+from `tbuf_looh_word` to `looh_gmx_word` (23 cells, 15 of them buffers). The
+worst paths of am_snc and am_amp are a register read multiplexer and the
+mapper's carrier request into the ingress buffer read. No synthesis log shows a
+latch, a combinational loop or a dropped initial value.
 
 ## Known issues
 
 Each line is a missed target, a failing test, a feature not finished or a
-weakness found by a test, a probe or by reading. Failing tests are listed with
-their reason in `dv/known_failures.txt`, and `make test` reports them without
+weakness found by a test, a probe or by reading. Failing checks are listed with
+their reason in `dv/known_failures.txt`, and `make ci` reports them without
 failing.
 
-Isolation and data faults found by the top-level tests:
+Data faults found by the top-level tests:
 
-- `test-top-isolation-mix` fails, so the isolation target is not met for a mix
-  of types. No untouched context loses or repeats a word, but twelve untouched
-  contexts count one egress underflow each in the window around a table switch,
-  and the ODU3's egress fill rises to 612 words against a target of 248. The
-  cause is not found.
-- `test-top-facing` fails. In the tree with every unit connected, egress words
-  of several contexts jump forward early in the run (for example seq 471 to
-  479), as in `test-top-ohm`. On the branch it was written on, the near chip
-  delivered about 11,400 words of the far chip's contexts that were never
-  written, for about 170 frames after the far chip was reset. The management
-  rules for a reset chip also clash ("load both banks after reset" against
-  "never rewrite a bank that a port uses").
-- `test-top-ohm`, `test-top-prot-commands`, `test-top-prot-wtr` and
-  `test-top-prot-defect` fail in the tree with every unit connected, although
-  the first three passed on the branches they were written on: egress words of
-  a context lost or late, a WTR that does not end within 50 frames, and zeros
-  in the TCM3 to TCM6 columns of words in the middle of a LO frame after
-  protection switches (the egress stage of the LO overhead engine losing the
-  frame position is suspected). `test-top-ohm` also counts BIP-8 mismatches on
-  TCM4 to TCM6 of line 1 on a clean line. The causes are not found.
-- Egress frame-start flags after a protection switch were wrong on 5 words in
-  `test-top-prot-commands` and `test-top-prot-switch`, which count them but do
-  not fail on them.
+- `test-top-prot-holdoff` fails in this tree and passed before it. A port
+  defect of a few frames now holds a context's server failure for about 150
+  frames, longer than the hold-off of 40, so the selector moves. The demapper
+  now keeps a context's LO framer in hunt after a port defect until a
+  multiframe with a fresh Cm and then needs two LO FAS. That rule removes a LO
+  frame slip that raised server failure again 17 frames after every recovery
+  (which made `test-top-prot-wtr` and `test-top-prot-commands` fail), and it
+  stays until the framer can re-phase a lock found during the hold instead.
+  `test-top-protection` fails in this tree for the same reason most likely:
+  after a port comes back, three contexts still report failure on it at the
+  check, and two selectors never reach port 1 in its WTR case.
+- `test-top-looh-defects` fails: the first LO frame of one context (477 words)
+  never reaches either line. It passed on the branch it was written on, and
+  the cause is not found. Its defect checks are not reached.
+- `test-top-facing` fails. Egress words of several contexts jump forward early
+  in the run, as in `test-top-ohm` below. In a run with a change since
+  withdrawn (egress restarting at a LO frame start after a switch), the near
+  chip delivered words of other identities on two untouched contexts (13 and
+  18) after the far chip was reset, so the isolation target is not shown in the
+  two-chip case. The management rules for a reset chip also clash ("load both
+  banks after reset" against "never rewrite a bank that a port uses"). The cause
+  is not found.
+- `test-top-ohm` fails on egress words only. The bench puts its ODU0 on
+  protection with a forced switch before the client starts; the switch takes
+  effect about one LO frame after the working copy has started egress, and the
+  flush resumes from the new port's next word in the middle of a LO frame, so
+  egress jumps forward by the words in flight (seq 471 to 479). Resuming at the
+  new copy's next LO frame start fixed this test but broke three isolation
+  tests, and was withdrawn. Every ODU4 overhead check of the test passes.
+- `test-top-prot-isolation` fails: in the LO frames whose FAS was broken on
+  purpose, word 0 of the target leaves egress without its frame-start flag
+  before the demapper declares LO frame loss. The specification does not yet say
+  whether the flag must follow the broken FAS or the expected frame position.
+- The nine top-level AMP tests (`test-top-amp-*`) fail: sub-tributaries of
+  the carriers send all-zero words to egress from about 250 us, before or
+  instead of their data. The AMP demux takes a new carrier's kind from its bank
+  in force, which is the fault that the mux had, and is suspected. The
+  multiframe byte of a new ODU3 carrier is right since the mux fix
+  (`test-amp-new-carrier`). The R4, R5 and R6 cases, the carrier failure moving
+  its sub-tributaries' selectors, the AIS of one of sixteen ODU1 and the AMP
+  registers are therefore shown only by the unit bench or by earlier runs of
+  these tests.
 
-Features not finished:
+Features and behaviour to note:
 
-- The AMP transmit and receive inner taps of the LO overhead engine are built as
-  interfaces but not connected, so PM and TCM of AMP sub-tributaries are not
-  monitored or sourced.
-- No top-level test carries an AMP carrier. The carrier cases of the design
-  review (R4 at the top level, R6 on a carrier) and the corner case of one of
-  sixteen ODU1 inside an ODU3 going to AIS are covered only by the AMP unit
-  bench or not at all. The AMP register window is read by no test. During the
-  first carrier frame in LCK, OCI or AIS on one port, up to about 358 damaged
-  sub-tributary words can reach that port's egress buffer before row 4 is seen.
-- The LO overhead top-level tests (`test-top-looh-*`) fail in this tree. Two
-  stop at the bench watchdog, `test-top-looh-clean-mix` sees one context's
-  egress jump forward by about 670 words twice on a clean loop, and
-  `test-top-looh-counters` sees a context fall about 1,000 words behind its
-  line. Per-level BIP-8, BEI and defect behaviour of the LO engine is therefore
-  checked in its unit bench only, and PM and TCM selector moves are measured in
-  the selector unit bench only. `test-top-looh-defects` ran for more than 28
-  CPU-minutes with no output and without reaching the cycle watchdog, so
-  `scripts/vsim` now stops every simulation at a wall-clock limit of 2,400 s
-  (`VSIM_TIMEOUT`) and fails it.
-- The coverage target (`make coverage`) and the layout target (`make pnr`)
-  are not built.
+- The egress stage of the LO engine ignores frame-start flags for 24 egress
+  words after a context's switch. The figure is twice the pacer's output queue
+  plus its read latency and must follow any change of that queue.
+- Client OCI and LCK frames still have their sink TCM bytes cleared on egress.
+- During the first carrier frame in LCK, OCI or AIS on one port, 23 to 40
+  pattern words per sub-tributary reach egress before row 4 shows the failure.
+- The pacer's lag can grow past a context's fill when egress is short of
+  cycles, and that context then underflows when it catches up.
 
 Unmet targets and open checks:
 
+- am_looh fails 450 MHz by 228 ps on its transmit tap (table above). Registering
+  the word returned to the mapper, or looking the tables up from the mapper's
+  read request a few cycles earlier, would remove the path. It has not been done.
 - `make synth` did not finish in two attempts: ABC on the flattened block ran
   over two hours and was stopped, and the hierarchical run was killed for lack
   of memory after 84 minutes with 4 of 126 modules mapped. The unit figures above
-  are the only timing, most of them from before this tree's changes, and
-  am_amp, am_looh and am_snc have never been synthesized. The combinational
-  transmit tap of am_looh in front of am_gmx, the AMP mux output into am_gmx and
-  the AMP slot-owner search are paths to watch.
-- The read-ready loop between am_pace and the egress am_tbuf has 83 ps of slack
-  in the buffer's half alone and is not timed across both units.
+  are the only timing, and several of them are from before this tree's changes.
+- The read-ready loop between am_pace and the egress am_tbuf now also carries
+  the buffer's per-context refusal flag into the pacer's second pick and back.
+  It is not timed across both units, and neither unit was synthesized after
+  the change.
+- Coverage is measured on the unit benches only. The top-level benches are
+  built without it, because the instrumented top-level build did not finish in
+  70 minutes, so `rtl/am_top.sv` is excluded and the two top-level cover points
+  (a table switch during LOF on one port, both ports in LOF) remain directed
+  top-level tests.
 - `make formal`: the table-switch proof on `am_gmx` (`gmx_switch`) does not
-  close within its time limit, so the target fails. The bank tracking of
-  `am_gdm` and the SRAM counter bank have no proof.
-- Mutants M26, M40 and M43 survive (no test sees them and no equivalence proof
-  finished). M21 and M30 are waived with the reasons given in
-  `dv/mutants.tsv`.
-- The egress staging queue depth of 4 is asserted in every egress test but not
-  derived. A bank flip before the egress buffer's table walk ends is applied
-  when the walk ends, which the register rules prevent inside one block.
-- The context table of `am_csr` (11,840 bits) is in flops although a one-port
-  RAM would serve it.
-- `.ci/run` takes about an hour against the ten-minute aim (figure above).
+  close within its limit of 1,500 s. The bank tracking of `am_gdm` and the SRAM
+  counter bank have no proof.
+- Mutant M26 survives (no test sees it and its eqy proof was stopped after a few
+  of 1,834 partitions). M21 and M30 are waived with the reasons given in
+  `dv/mutants.tsv`. The eqy proofs of M16 and M20, which change reset values,
+  start both copies from any state and may not be sound; they have not been
+  checked again.
+- The selector settings and state of am_snc (12,080 bits) are in flops although
+  a one-port RAM would serve them if the sweep alternated reads and writes.
+- No layout has been run (`make pnr` is not built).
+- `.ci/run` takes longer than the aims (figure above).
 
 Weaknesses:
 
@@ -232,8 +255,12 @@ Weaknesses:
 - `am_pace`: the comparison with the NumPy model would not notice a fill gain
   off by a factor of 8, because both hold the fill at target.
 - One FEC index jump can cost at most one whole row of correction.
-- `am_amp_mux.sv` and `am_amp_dmx.sv` are longer than the team's split size for
-  one module file.
+- `am_csr.sv` (about 1,040 lines) and `am_amp_mux.sv` are longer than the
+  team's split size for one module file.
+- The line monitor of the top-level bench compares carried and recomputed
+  BIP-8 on every ODU4 level, including transparent ones, so it counts
+  mismatches on TCM4 to TCM6 of line 1 in `test-top-ohm`, where those levels
+  are transparent. The test does not check that figure.
 
 ## Layout
 
