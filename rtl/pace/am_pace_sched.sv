@@ -159,10 +159,14 @@ module am_pace_sched
   logic [CTX_W-1:0] issue_ctx;
   logic issue;
 
-  assign cand_ok = cand_valid_q && ctx_lag_words[cand_ctx_q] != 0
-      && (ctx_ais[cand_ctx_q] || (ctx_word_count[cand_ctx_q] != 0 && !ctx_busy[cand_ctx_q]));
-  assign alt_ok = alt_valid_q && ctx_lag_words[alt_ctx_q] != 0
-      && (ctx_ais[alt_ctx_q] || (ctx_word_count[alt_ctx_q] != 0 && !ctx_busy[alt_ctx_q]));
+  // A context can go when it lags and has a word that the buffer would give now, or sends AIS
+  function automatic logic sendable(input logic valid, input logic [CTX_W-1:0] ctx);
+    return valid && ctx_lag_words[ctx] != 0
+        && (ctx_ais[ctx] || (ctx_word_count[ctx] != 0 && !ctx_busy[ctx]));
+  endfunction
+
+  assign cand_ok = sendable(cand_valid_q, cand_ctx_q);
+  assign alt_ok = sendable(alt_valid_q, alt_ctx_q);
   assign use_alt = !cand_ok && alt_ok;
   assign issue_ctx = use_alt ? alt_ctx_q : cand_ctx_q;
   assign pick_ctx = issue_ctx;
