@@ -4,7 +4,12 @@ module am_gmx_formal
     input logic                                    clk,
     input logic                                    free_rst_n,
     input logic                                    free_tbl_valid,
-    input am_tbl_wr_t                              free_tbl,
+    input logic                                    free_tbl_bank,
+    input logic                                    free_tbl_is_ctx,
+    input logic         [     1:0]                 free_tbl_index,
+    input logic                                    free_slot_valid,
+    input logic         [     1:0]                 free_slot_ctx,
+    input am_ctx_cfg_t                             free_cfg_entry,
     input logic                                    free_switch_req,
     input am_gmx_cfg_t                             free_cfg,
     input logic                                    free_rd_valid,
@@ -13,8 +18,11 @@ module am_gmx_formal
     input logic         [   PORTS-1:0]             free_pull
 );
 
+  localparam int unsigned CTX_COUNT = 4;  // contexts and slots that management can write
+
   logic first_q = 1'b1;
   logic rst_n;
+  am_tbl_wr_t free_tbl;
   am_gmx_status_t status;
   logic tx_bank;
   logic tx_switch;
@@ -28,6 +36,19 @@ module am_gmx_formal
   end
 
   assign rst_n = !first_q && free_rst_n;
+
+  // FOUR CONTEXTS AND FOUR SLOTS
+  // The index and the context of a slot entry are two bits wide, so the table entries above
+  // them never change after reset and drop out of the proof.
+  always_comb begin
+    free_tbl = '0;
+    free_tbl.bank = free_tbl_bank;
+    free_tbl.is_ctx = free_tbl_is_ctx;
+    free_tbl.index = CTX_W'(free_tbl_index);
+    free_tbl.slot.valid = free_slot_valid;
+    free_tbl.slot.ctx = CTX_W'(free_slot_ctx);
+    free_tbl.cfg = free_cfg_entry;
+  end
 
   am_gmx u_gmx (
       .clk               (clk),

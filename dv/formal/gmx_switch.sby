@@ -8,6 +8,8 @@ abc pdr
 read_slang --top am_gmx_formal -f rtl/am_gmx.f am_gmx_formal_chk.sv am_gmx_formal_bind.sv am_gmx_formal.sv
 prep -top am_gmx_formal
 chformal -lower
+flatten
+opt -full
 
 [files]
 rtl/am_gmx.f ../../rtl/am_gmx.f
