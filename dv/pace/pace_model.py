@@ -30,7 +30,7 @@ SLOTS = {"odu0": 1, "odu1": 2, "odu2": 8, "odu3": 31}
 
 
 class Context:
-    def __init__(self, ctx, kind, first_slot, slots, cm_nominal, ppm, port):
+    def __init__(self, ctx, kind, first_slot, slots, cm_nominal, ppm, port, steady=True):
         self.ctx = ctx
         self.kind = kind
         self.first_slot = first_slot
@@ -38,6 +38,7 @@ class Context:
         self.cm_nominal = cm_nominal
         self.ppm = ppm
         self.port = port
+        self.steady = steady  # held to the ideal clock after settling
         self.words_per_mf = cm_nominal * (1 + ppm * 1e-6)
         self.rate = self.words_per_mf / MF_CYCLES
 
@@ -47,7 +48,7 @@ def scenario(name, rng):
     ctxs = []
     opts = {"frames": 450, "settle": 200, "refuse": 0.03, "drop": 0.02,
             "stalls": [], "sf": [], "reset": None, "reslot": [], "measure": True,
-            "burst": False, "skip": 0.0, "banks": False}
+            "burst": False, "skip": 0.0, "banks": False, "gaps": []}
     if name == "ppm":
         ctxs.append(Context(0, "odu0", 0, 1, 454.00, +100, 0))
         ctxs.append(Context(1, "odu0", 40, 1, 454.00, -100, 1))
@@ -98,6 +99,15 @@ def scenario(name, rng):
                 (49, 1, 0), (56, 53, 0)]):
             ctxs.append(Context(ctx, "odu0", 66 + i, 1, NOMINAL["odu0"], ppm, port))
         opts.update(frames=600, settle=200, refuse=0.12, drop=0.02, banks=True)
+    elif name == "underflow":
+        # The demapped words of one ODU0 stop twice while its selected copy stays good, once
+        # for about six words, which the fill absorbs, and once for 30 frames, which empties
+        # its buffer. Its Cm keeps arriving, so its credit keeps growing.
+        ctxs.append(Context(2, "odu0", 0, 1, 454.00, +40, 0))
+        ctxs.append(Context(11, "odu0", 1, 1, 454.00, -70, 1, steady=False))
+        ctxs.append(Context(30, "odu1", 2, 2, NOMINAL["odu1"], +25, 0))
+        ctxs.append(Context(45, "odu2", 4, 8, NOMINAL["odu2"], -15, 1))
+        opts["gaps"] = [(11, 220, 221), (11, 240, 270)]
     elif name == "reslot":
         # A 40-slot ODUflex whose other slots move while its first slot and slot count stay,
         # with the bank flip coming 40 or 2 cycles before the buffer's table walk ends
@@ -158,6 +168,10 @@ def write_stimulus(path, ctxs, opts, rng):
                 lines.append((at, 0, "C %d %d %d" % (port, ctx, cm)))
                 # The copy on the other port must be ignored
                 lines.append((at + 7, 0, "C %d %d %d" % (1 - port, ctx, (cm + 777) % 65536)))
+        for gap_ctx, start, end in opts["gaps"]:
+            if gap_ctx == c.ctx:
+                lo, hi = int(start * FRAME_CYCLES), int(end * FRAME_CYCLES)
+                words = [w for w in words if w < lo or w >= hi]
         for sf_ctx, start, end in opts["sf"]:
             if sf_ctx == c.ctx:
                 lo, hi = int(start * FRAME_CYCLES), int(end * FRAME_CYCLES)
@@ -188,8 +202,8 @@ def write_stimulus(path, ctxs, opts, rng):
         f.write("H %d %d %d %d %d\n" % (cycles, len(ctxs), int(FRAME_CYCLES * 1000),
                                        opts["settle"], 1 if opts["measure"] else 0))
         for c in ctxs:
-            f.write("X %d %d %d %d %.12e\n" % (c.ctx, c.slots, int(round(c.cm_nominal * 65536)),
-                                              c.port, c.rate))
+            f.write("X %d %d %d %d %.12e %d\n" % (c.ctx, c.slots, int(round(c.cm_nominal * 65536)),
+                                                 c.port, c.rate, 1 if c.steady else 0))
         for at, _, text in lines:
             f.write("%d %s\n" % (at, text))
         f.write("%d E\n" % cycles)
@@ -248,6 +262,7 @@ def run_model(lines, cycles, ctxs):
     ready = True
     count = [0] * m
     samples = []
+    underflows = []
     next_sample = FRAME_CYCLES
     by_cycle = {}
     for at, _, text in lines:
@@ -344,6 +359,7 @@ def run_model(lines, cycles, ctxs):
                 if avail[i] == 0 and lag[i] >= UNDERFLOW_WORDS:
                     running[i] = False
                     lag[i] = 0.0
+                    underflows.append((t, ids[i]))
             else:
                 new_rate = 0.0
                 if avail[i] >= target[i]:
@@ -359,7 +375,7 @@ def run_model(lines, cycles, ctxs):
         if t + 1 >= next_sample:
             samples.append((t + 1, list(count)))
             next_sample += FRAME_CYCLES
-    return samples
+    return samples, underflows
 
 
 def main():
@@ -374,18 +390,25 @@ def main():
     lines, cycles = write_stimulus(os.path.join(args.outdir, "stim.txt"), ctxs, opts, rng)
     if not opts["measure"]:
         open(os.path.join(args.outdir, "expect.txt"), "w").close()
+        open(os.path.join(args.outdir, "underflow.txt"), "w").close()
         return
-    samples = run_model(lines, cycles, ctxs)
+    samples, underflows = run_model(lines, cycles, ctxs)
+    with open(os.path.join(args.outdir, "underflow.txt"), "w") as f:
+        for t, ctx in underflows:
+            f.write("%d %d\n" % (t, ctx))
     settle = opts["settle"]
     worst = 0.0
     with open(os.path.join(args.outdir, "expect.txt"), "w") as f:
         for t, count in samples:
             f.write("%d %s\n" % (t, " ".join(str(v) for v in count)))
     for i, c in enumerate(ctxs):
+        if not c.steady:
+            continue
         dev = [cnt[i] - c.rate * t for t, cnt in samples[settle:]]
         worst = max(worst, (max(dev) - min(dev)) / 2)
     print("model worst deviation from the ideal clock after %d frames: %.3f words" %
           (settle, worst))
+    print("model underflows: %d" % len(underflows))
 
 
 if __name__ == "__main__":

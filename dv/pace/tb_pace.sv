@@ -7,6 +7,7 @@ module tb_pace;
   localparam int unsigned MAX_CTX = 80;
   localparam real MODEL_TOLERANCE = 2.0;
   localparam real IDEAL_TOLERANCE = 2.0;
+  localparam int UNDERFLOW_SLACK = 200;  // cycles between the model's underflow and the event
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -60,6 +61,7 @@ module tb_pace;
   int ctx_cm[MAX_CTX];
   int ctx_port[MAX_CTX];
   real ctx_rate[MAX_CTX];
+  int ctx_steady[MAX_CTX];
   int slot_of[CONTEXTS];
   int next_cycle;
   string next_text;
@@ -84,6 +86,13 @@ module tb_pace;
   int unsigned ais_frames = 0;
   int unsigned ais_cut_frames = 0;
   int unsigned underflows = 0;
+  int expect_underflow_cycle[$];
+  int expect_underflow_ctx[$];
+  int seen_underflow_cycle[$];
+  int seen_underflow_ctx[$];
+  logic refill_wait[CONTEXTS];
+  logic copy_failed[CONTEXTS];
+  int unsigned ais_starts[CONTEXTS];
   int unsigned errors = 0;
   int unsigned resyncs = 0;
   int unsigned reslots = 0;
@@ -161,6 +170,7 @@ module tb_pace;
         "F": begin
           void'($sscanf(next_text, "%d %s %d %d", at, kind, a, b));
           sf_pace_ctx[a] = 1'(b);
+          if (b != 0) copy_failed[a] = 1'b1;
         end
         "R": begin
           void'($sscanf(next_text, "%d %s %d", at, kind, a));
@@ -268,6 +278,14 @@ module tb_pace;
       int c;
       c = pace_tbuf_rd_ctx;
       read_count[c]++;
+      // The first read after an underflow comes only once the buffer holds the target again
+      if (refill_wait[c]) begin
+        if (queue_seq[c].size() < target_fill(c)) begin
+          fail($sformatf("context %0d read with %0d words after its underflow, target %0d", c,
+                         queue_seq[c].size(), target_fill(c)));
+        end
+        refill_wait[c] = 1'b0;
+      end
       if (queue_seq[c].size() == 0) begin
         fail($sformatf("read of empty context %0d", c));
       end else begin
@@ -286,6 +304,9 @@ module tb_pace;
     if (pace_csr_evt_valid && pace_csr_evt.underflow) begin
       underflows++;
       $display("cycle %0d underflow of context %0d", cycle, pace_csr_evt.ctx);
+      seen_underflow_cycle.push_back(int'(cycle));
+      seen_underflow_ctx.push_back(int'(pace_csr_evt.ctx));
+      refill_wait[pace_csr_evt.ctx] = 1'b1;
     end
   endtask
 
@@ -299,6 +320,8 @@ module tb_pace;
     if (egr_tuser && egr_tdata[WORD_BITS-1-:24] == 24'hF6F628) begin
       if (ais_active[c] && ais_index[c] != 0) fail($sformatf("AIS frame of %0d cut short", c));
       if (ais_active[c] && egr_tdata != ais0) fail($sformatf("AIS word 0 of %0d", c));
+      if (!copy_failed[c]) fail($sformatf("AIS from context %0d, whose copy never failed", c));
+      ais_starts[c]++;
       ais_mfas[c]   = egr_tdata[WORD_BITS-25-:8] + 8'd1;
       ais_active[c] = 1'b1;
       ais_index[c]  = 1;
@@ -329,6 +352,54 @@ module tb_pace;
     end
   endtask
 
+  function automatic int unsigned target_fill(int ctx);
+    for (int i = 0; i < ctx_count; i++) begin
+      if (ctx_id[i] == ctx) return ctx_slots[i] > 1 ? 8 * ctx_slots[i] : 8;
+    end
+    return 8;
+  endfunction
+
+  task automatic read_expected_underflows(string path);
+    int fd;
+    int at;
+    int ctx;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    while ($fscanf(fd, "%d %d", at, ctx) == 2) begin
+      expect_underflow_cycle.push_back(at);
+      expect_underflow_ctx.push_back(ctx);
+    end
+    $fclose(fd);
+  endtask
+
+  // Underflow events against the model, in order for each context
+  task automatic check_underflows();
+    for (int c = 0; c < CONTEXTS; c++) begin
+      int expected[$];
+      int seen[$];
+      foreach (expect_underflow_ctx[i]) begin
+        if (expect_underflow_ctx[i] == c) expected.push_back(expect_underflow_cycle[i]);
+      end
+      foreach (seen_underflow_ctx[i]) begin
+        if (seen_underflow_ctx[i] == c) seen.push_back(seen_underflow_cycle[i]);
+      end
+      if (expected.size() != seen.size()) begin
+        fail($sformatf("context %0d: %0d underflow events, the model has %0d", c, seen.size(),
+                       expected.size()));
+      end else begin
+        foreach (seen[i]) begin
+          int diff;
+          diff = seen[i] - expected[i];
+          if (diff < 0) diff = -diff;
+          $display("RESULT underflow of context %0d at cycle %0d, model %0d", c, seen[i],
+                   expected[i]);
+          if (diff > UNDERFLOW_SLACK) fail($sformatf("context %0d underflow at cycle %0d", c,
+                                                     seen[i]));
+        end
+      end
+    end
+  endtask
+
   // Counts at each ODU4 frame against the model and the ideal clock
   task automatic sample_counts();
     int t;
@@ -355,12 +426,15 @@ module tb_pace;
   initial begin
     string stim_path;
     string expect_path;
+    string underflow_path;
     string line;
     int unsigned watchdog;
     real worst_ideal;
     int worst_ctx;
     if (!$value$plusargs("stim=%s", stim_path)) $fatal(1, "no +stim");
     if (!$value$plusargs("expect=%s", expect_path)) $fatal(1, "no +expect");
+    if (!$value$plusargs("underflow=%s", underflow_path)) $fatal(1, "no +underflow");
+    read_expected_underflows(underflow_path);
     stim_fd   = $fopen(stim_path, "r");
     expect_fd = $fopen(expect_path, "r");
     if (stim_fd == 0 || expect_fd == 0) $fatal(1, "cannot open stimulus");
@@ -371,7 +445,14 @@ module tb_pace;
     for (int i = 0; i < ctx_count; i++) begin
       void'($fgets(line, stim_fd));
       void'($sscanf(
-          line, "X %d %d %d %d %f", ctx_id[i], ctx_slots[i], ctx_cm[i], ctx_port[i], ctx_rate[i]
+          line,
+          "X %d %d %d %d %f %d",
+          ctx_id[i],
+          ctx_slots[i],
+          ctx_cm[i],
+          ctx_port[i],
+          ctx_rate[i],
+          ctx_steady[i]
       ));
     end
     read_next_event();
@@ -399,6 +480,9 @@ module tb_pace;
       ais_mfas[c] = '0;
       egress_count[c] = 0;
       read_count[c] = 0;
+      refill_wait[c] = 1'b0;
+      copy_failed[c] = 1'b0;
+      ais_starts[c] = 0;
     end
     for (int i = 0; i < ctx_count; i++) sel_pace_port[ctx_id[i]] = 1'(ctx_port[i]);
     watchdog = total_cycles + 20000;
@@ -424,6 +508,7 @@ module tb_pace;
     if (measure != 0) begin
       for (int i = 0; i < ctx_count; i++) begin
         real half;
+        if (ctx_steady[i] == 0) continue;
         half = (dev_max[i] - dev_min[i]) / 2.0;
         if (half > worst_ideal) begin
           worst_ideal = half;
@@ -443,7 +528,7 @@ module tb_pace;
     $display("RESULT stall_cycles %0d", stall_cycles);
     $display("RESULT underflow_events %0d", underflows);
     $display("RESULT reslots_with_a_late_walk %0d", reslots);
-    if (underflows != 0) fail("underflow events");
+    check_underflows();
     for (int i = 0; i < ctx_count; i++) begin
       if (egress_count[ctx_id[i]] == 0) fail($sformatf("context %0d sent nothing", ctx_id[i]));
     end
