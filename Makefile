@@ -16,9 +16,18 @@ TESTS :=
 SIM_BUILDS :=
 include $(sort $(wildcard dv/*/test.mk))
 
-# The longest tests and builds start first, in this order
-LONG_TESTS := test-top-isolation-mix test-top-isolation-odu0 test-top-facing test-top-isolation test-top-cm-range test-top-tx-stall test-top-failures test-pace-odu3 test-fecd
-LONG_BUILDS := sim-top sim-top-facing sim-fecd
+# The longest tests and builds start first, in this order. The tests are listed by their run
+# time, and the top-level ones take 80 to 580 s each.
+LONG_TESTS := test-top-facing test-top-isolation-odu0 test-top-isolation test-top-protection
+LONG_TESTS += test-top-isolation-mix test-top-amp-reconfig test-top-cm-range test-top-amp-r6-maint
+LONG_TESTS += test-top-looh-defects test-top-failures test-top-tx-stall test-top-looh-counters
+LONG_TESTS += test-top-amp-sub-ais test-top-amp-r6-lof test-top-prot-wtr test-top-looh-clean
+LONG_TESTS += test-top-ohm test-top-looh-clean-mix test-top-prot-holdoff test-top-odu0-p0
+LONG_TESTS += test-top-odu0-p1 test-top-prot-both test-top-prot-commands test-top-amp-carriers
+LONG_TESTS += test-top-amp-regs test-top-prot-switch test-top-prot-isolation test-top-amp-r5
+LONG_TESTS += test-top-looh-bip test-top-amp-r4 test-top-amp-protection test-top-prot-defect
+LONG_TESTS += test-pace-burst test-pace-odu3 test-fecd
+LONG_BUILDS := sim-top sim-top-facing sim-amp-looh sim-amp sim-formal-sva sim-fecd
 
 # Line coverage and the cover points of dv/coverage in the unit benches. The top-level benches
 # build without them, because coverage adds about 75,000 points (one per instance) to the
@@ -78,13 +87,17 @@ test:
 coverage:
 	@scripts/coverage
 
-# Continuous integration: every check in one pool of jobs, with the longest first, and then
-# the coverage of the tests that ran
-CI_ORDER = elab lint $(FORMAL_TARGETS) $(MUTANT_LONG) $(TEST_ORDER) $(MUTANT_SHORT)
+# Continuous integration: every build and check in one pool of jobs, with the longest first,
+# and then the coverage of the tests that ran. A test waits outside the pool until its build has
+# ended, so the mutants and the short checks fill the pool while the top-level build runs.
+LONG_BUILD_ORDER = $(filter $(SIM_BUILDS),$(LONG_BUILDS))
+SHORT_BUILD_ORDER = $(filter-out $(LONG_BUILDS),$(SIM_BUILDS))
+CI_ORDER = $(addprefix -b ,$(LONG_BUILD_ORDER)) elab $(FORMAL_TARGETS) lint
+CI_ORDER += $(addprefix -b ,$(SHORT_BUILD_ORDER)) $(MUTANT_LONG) $(TEST_ORDER) $(MUTANT_SHORT)
 
 ci:
 	@rm -f build/sim/*/coverage.on build/sim/*/coverage.dat
-	@JOBS=2 scripts/run_tests $(addprefix -b ,$(BUILD_ORDER)) $(CI_ORDER); status=$$?; \
+	@JOBS=2 scripts/run_tests $(CI_ORDER); status=$$?; \
 	  scripts/coverage || status=1; exit $$status
 
 elab:

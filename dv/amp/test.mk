@@ -1,35 +1,46 @@
 TESTS += test-amp-odu3-odu1 test-amp-odu3-mixed test-amp-stress
+SIM_BUILDS += sim-amp sim-amp-looh
+
+AMP_SIM := tb_amp -f dv/amp/tb_amp.f
+AMP_LOOH_SIM := tb_amp_looh -f dv/amp/tb_amp_looh.f
+
+.PHONY: sim-amp sim-amp-looh
+sim-amp:
+	@VSIM_BUILD_ONLY=1 scripts/vsim sim-amp $(AMP_SIM)
+
+sim-amp-looh:
+	@VSIM_BUILD_ONLY=1 scripts/vsim sim-amp-looh $(AMP_LOOH_SIM)
 
 .PHONY: test-amp-odu3-odu1 test-amp-odu3-mixed test-amp-stress
-test-amp-odu3-odu1:
-	@scripts/vsim amp-odu3-odu1 tb_amp -f dv/amp/tb_amp.f -- +test=odu3_odu1
-test-amp-odu3-mixed:
-	@scripts/vsim amp-odu3-mixed tb_amp -f dv/amp/tb_amp.f -- +test=odu3_mixed
-test-amp-stress:
-	@scripts/vsim amp-stress tb_amp -f dv/amp/tb_amp.f -- +test=stress
+test-amp-odu3-odu1: sim-amp
+	@scripts/vsim amp-odu3-odu1 $(AMP_SIM) -- +test=odu3_odu1
+test-amp-odu3-mixed: sim-amp
+	@scripts/vsim amp-odu3-mixed $(AMP_SIM) -- +test=odu3_mixed
+test-amp-stress: sim-amp
+	@scripts/vsim amp-stress $(AMP_SIM) -- +test=stress
 
 TESTS += test-amp-reslot test-amp-loss test-amp-lck test-amp-tap
 
 .PHONY: test-amp-reslot test-amp-loss test-amp-lck test-amp-tap
-test-amp-reslot:
-	@scripts/vsim amp-reslot tb_amp -f dv/amp/tb_amp.f -- +test=reslot
-test-amp-loss:
-	@scripts/vsim amp-loss tb_amp -f dv/amp/tb_amp.f -- +test=loss
-test-amp-lck:
-	@scripts/vsim amp-lck tb_amp -f dv/amp/tb_amp.f -- +test=lck
-test-amp-tap:
-	@scripts/vsim amp-tap tb_amp -f dv/amp/tb_amp.f -- +test=tap
+test-amp-reslot: sim-amp
+	@scripts/vsim amp-reslot $(AMP_SIM) -- +test=reslot
+test-amp-loss: sim-amp
+	@scripts/vsim amp-loss $(AMP_SIM) -- +test=loss
+test-amp-lck: sim-amp
+	@scripts/vsim amp-lck $(AMP_SIM) -- +test=lck
+test-amp-tap: sim-amp
+	@scripts/vsim amp-tap $(AMP_SIM) -- +test=tap
 
 TESTS += test-amp-looh-clean test-amp-looh-errors
 
 .PHONY: test-amp-looh-clean test-amp-looh-errors
-test-amp-looh-clean:
-	@scripts/vsim amp-looh-clean tb_amp_looh -f dv/amp/tb_amp_looh.f -- +test=clean
-test-amp-looh-errors:
-	@scripts/vsim amp-looh-errors tb_amp_looh -f dv/amp/tb_amp_looh.f -- +test=errors
+test-amp-looh-clean: sim-amp-looh
+	@scripts/vsim amp-looh-clean $(AMP_LOOH_SIM) -- +test=clean
+test-amp-looh-errors: sim-amp-looh
+	@scripts/vsim amp-looh-errors $(AMP_LOOH_SIM) -- +test=errors
 
 TESTS += test-amp-new-carrier
 
 .PHONY: test-amp-new-carrier
-test-amp-new-carrier:
-	@scripts/vsim amp-new-carrier tb_amp -f dv/amp/tb_amp.f -- +test=new_carrier
+test-amp-new-carrier: sim-amp
+	@scripts/vsim amp-new-carrier $(AMP_SIM) -- +test=new_carrier

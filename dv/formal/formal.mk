@@ -1,7 +1,7 @@
 # Proofs run from dv/formal and keep their work in build/formal/<job>. Each job is its own
 # target (formal-<job>), so make ci runs them in the pool beside the tests.
 # Longest first
-FORMAL_JOBS := gmx_switch tbuf_isolation tbuf_order tbuf_isolation_core tbuf_queue
+FORMAL_JOBS := tbuf_isolation tbuf_order gmx_switch tbuf_isolation_core tbuf_queue
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_JOBS))
 
 # Per-job limit in seconds. The proofs start at the head of the make ci pool, so a job that
@@ -10,8 +10,9 @@ FORMAL_TIMEOUT ?= 1500
 export FORMAL_TIMEOUT
 
 TESTS += test-formal-sva
+SIM_BUILDS += sim-formal-sva
 
-.PHONY: formal test-formal-sva $(FORMAL_TARGETS)
+.PHONY: formal sim-formal-sva test-formal-sva $(FORMAL_TARGETS)
 
 formal:
 	@scripts/run_tests $(FORMAL_TARGETS)
@@ -19,5 +20,8 @@ formal:
 $(FORMAL_TARGETS): formal-%:
 	@scripts/formal $*
 
-test-formal-sva:
+sim-formal-sva:
+	@VSIM_BUILD_ONLY=1 scripts/vsim sim-formal-sva tb_formal_sva -f dv/formal/formal_sva.f
+
+test-formal-sva: sim-formal-sva
 	@scripts/vsim formal_sva tb_formal_sva -f dv/formal/formal_sva.f

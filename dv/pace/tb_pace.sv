@@ -260,8 +260,8 @@ module tb_pace;
     end
     due_cycle.delete();
     due_word.delete();
-    gmx_pace_bank = 1'b0;
-    tbuf_pace_bank = 1'b0;
+    gmx_pace_bank   = 1'b0;
+    tbuf_pace_bank  = 1'b0;
     tbuf_pace_moved = '0;
     repeat (cycles) @(negedge clk);
     #200 rst_n = 1'b1;
@@ -280,10 +280,11 @@ module tb_pace;
       read_count[c]++;
       // The first read after an underflow comes only once the buffer holds the target again
       if (refill_wait[c]) begin
-        if (queue_seq[c].size() < target_fill(c)) begin
-          fail($sformatf("context %0d read with %0d words after its underflow, target %0d", c,
-                         queue_seq[c].size(), target_fill(c)));
-        end
+        int unsigned held;
+        int unsigned target;
+        held   = queue_seq[c].size();
+        target = target_fill(c);
+        if (held < target) fail($sformatf("context %0d restarted with %0d words", c, held));
         refill_wait[c] = 1'b0;
       end
       if (queue_seq[c].size() == 0) begin
@@ -365,7 +366,8 @@ module tb_pace;
     int ctx;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
-    while ($fscanf(fd, "%d %d", at, ctx) == 2) begin
+    forever begin
+      if ($fscanf(fd, "%d %d", at, ctx) != 2) break;
       expect_underflow_cycle.push_back(at);
       expect_underflow_ctx.push_back(ctx);
     end
@@ -383,9 +385,12 @@ module tb_pace;
       foreach (seen_underflow_ctx[i]) begin
         if (seen_underflow_ctx[i] == c) seen.push_back(seen_underflow_cycle[i]);
       end
+      if (expected.size() != 0 || seen.size() != 0) begin
+        $display("RESULT context %0d underflow_events %0d model %0d", c, seen.size(),
+                 expected.size());
+      end
       if (expected.size() != seen.size()) begin
-        fail($sformatf("context %0d: %0d underflow events, the model has %0d", c, seen.size(),
-                       expected.size()));
+        fail($sformatf("context %0d underflow events differ from the model", c));
       end else begin
         foreach (seen[i]) begin
           int diff;
@@ -393,8 +398,7 @@ module tb_pace;
           if (diff < 0) diff = -diff;
           $display("RESULT underflow of context %0d at cycle %0d, model %0d", c, seen[i],
                    expected[i]);
-          if (diff > UNDERFLOW_SLACK) fail($sformatf("context %0d underflow at cycle %0d", c,
-                                                     seen[i]));
+          if (diff > UNDERFLOW_SLACK) fail($sformatf("context %0d underflow late or early", c));
         end
       end
     end

@@ -11,7 +11,6 @@ TOP_SIM := tb_top $(TOP_BENCH)
 
 TESTS += test-top-tb-selftest test-top-odu0-p0 test-top-odu0-p1 test-top-tx-stall test-top-failures
 TESTS += test-top-isolation test-top-cm-range test-top-protection
-TESTS += test-top-isolation test-top-cm-range
 TESTS += test-top-ohm test-top-isolation-odu0 test-top-isolation-mix
 TESTS += test-top-facing
 
@@ -155,3 +154,7 @@ test-top-amp-regs:
 	@SEED=113 scripts/vsim top-amp-regs $(TOP_SIM) -- +TEST=amp_regs
 
 .PHONY: $(AMP_TESTS)
+
+# Every other top-level test runs the one top build, so the pool starts it only once that is built
+$(filter-out test-top-tb-selftest test-top-facing,$(filter test-top-%,$(TESTS))): sim-top
+test-top-facing: sim-top-facing
