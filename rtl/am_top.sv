@@ -81,6 +81,8 @@ module am_top
   am_tti_wr_t csr_tti;
   logic csr_snc_wr_valid;
   am_snc_wr_t csr_snc_wr;
+  logic snc_csr_wr_ready;
+  logic csr_snc_rd_valid;
   am_snc_addr_t csr_snc_rd_addr;
 
   // LINE RECEIVE
@@ -206,6 +208,7 @@ module am_top
   logic [CONTEXTS-1:0] snc_ctx_sf;
   logic snc_csr_evt_valid;
   am_snc_evt_t snc_csr_evt;
+  logic snc_csr_rd_valid;
   am_snc_data_t snc_csr_rd_data;
   am_looh_sf_t [PORTS-1:0][CONTEXTS-1:0] looh_snc_sf;
   logic gmx_snc_tick;
@@ -264,6 +267,8 @@ module am_top
       .csr_tti               (csr_tti),
       .csr_snc_wr_valid      (csr_snc_wr_valid),
       .csr_snc_wr            (csr_snc_wr),
+      .snc_csr_wr_ready      (snc_csr_wr_ready),
+      .csr_snc_rd_valid      (csr_snc_rd_valid),
       .csr_snc_rd_addr       (csr_snc_rd_addr),
       .lrx_csr_status_0      (lrx_csr_status_0),
       .lrx_csr_status_1      (lrx_csr_status_1),
@@ -301,6 +306,7 @@ module am_top
       .snc_csr_ctx_sf        (snc_ctx_sf),
       .snc_csr_evt_valid     (snc_csr_evt_valid),
       .snc_csr_evt           (snc_csr_evt),
+      .snc_csr_rd_valid      (snc_csr_rd_valid),
       .snc_csr_rd_data       (snc_csr_rd_data),
       .csr_looh_req_valid    (csr_looh_req_valid),
       .csr_looh_req          (csr_looh_req),
@@ -681,7 +687,10 @@ module am_top
       .gmx_snc_tick     (gmx_snc_tick),
       .csr_snc_wr_valid (csr_snc_wr_valid),
       .csr_snc_wr       (csr_snc_wr),
+      .snc_csr_wr_ready (snc_csr_wr_ready),
+      .csr_snc_rd_valid (csr_snc_rd_valid),
       .csr_snc_rd_addr  (csr_snc_rd_addr),
+      .snc_csr_rd_valid (snc_csr_rd_valid),
       .snc_csr_rd_data  (snc_csr_rd_data),
       .snc_sel_port     (snc_sel_port),
       .snc_ctx_sf       (snc_ctx_sf),

@@ -61,3 +61,5 @@ lint_off -rule UNUSEDSIGNAL -file "*/looh/am_looh_engine.sv" -match "*s_opd_q*"
 lint_off -rule UNUSEDSIGNAL -file "*/looh/am_looh_mem.sv" -match "*rst_n*"
 // The context table entry fills the low bits of the 256-bit macro word
 lint_off -rule UNUSEDSIGNAL -file "*/csr/am_csr_tables.sv" -match "*ctx_ram_rdata*"
+// am_snc: a selector row fills the low bits of the 256-bit macro word
+lint_off -rule UNUSEDSIGNAL -file "*/snc/am_snc.sv" -match "*ram_rdata*"

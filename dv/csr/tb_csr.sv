@@ -55,10 +55,15 @@ module tb_csr;
   am_tti_wr_t tti;
   logic snc_wr_valid;
   am_snc_wr_t snc_wr;
+  logic snc_rd_valid;
   am_snc_addr_t snc_rd_addr;
   am_snc_wr_t snc_last_wr;
+  logic snc_rd_answer = 1'b0;
 
   always @(posedge clk) if (snc_wr_valid) snc_last_wr <= snc_wr;
+
+  // The selector window answers every read with 0 in the next cycle
+  always @(posedge clk) snc_rd_answer <= snc_rd_valid;
 
   logic looh_req_valid;
   am_looh_reg_req_t looh_req;
@@ -102,6 +107,8 @@ module tb_csr;
       .csr_tti               (tti),
       .csr_snc_wr_valid      (snc_wr_valid),
       .csr_snc_wr            (snc_wr),
+      .snc_csr_wr_ready      (1'b1),
+      .csr_snc_rd_valid      (snc_rd_valid),
       .csr_snc_rd_addr       (snc_rd_addr),
       .lrx_csr_status_0      (lrx_status[0]),
       .lrx_csr_status_1      (lrx_status[1]),
@@ -139,6 +146,7 @@ module tb_csr;
       .snc_csr_ctx_sf        (ctx_sf),
       .snc_csr_evt_valid     (1'b0),
       .snc_csr_evt           ('0),
+      .snc_csr_rd_valid      (snc_rd_answer),
       .snc_csr_rd_data       ('0),
       .csr_looh_req_valid    (looh_req_valid),
       .csr_looh_req          (looh_req),

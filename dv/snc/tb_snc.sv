@@ -6,10 +6,19 @@ module tb_snc;
   import snc_model_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 5_000_000;
-  localparam int FRAME_CYCLES = 1000;  // frame of the random test, one tick at its start
   localparam int TICK_CYCLES = 525;  // ODU4 frame at 450 MHz, for the timing test
   localparam real ODU4_FRAME_CYCLES = 525.46;
-  localparam int SWITCH_LIMIT_CYCLES = 90;
+  localparam int TARGET_CYCLES = 1576;  // 3 ODU4 frames, the specification's switch time
+
+  // Bounds of the interface: longest gap between two visits of a context, selector move after a
+  // defect with zero hold-off, latest timer expiry after its H-th frame, and register read wait
+  localparam int VISIT_GAP_CYCLES = 214;
+  localparam int SWITCH_LIMIT_CYCLES = 217;
+  localparam int TIMER_LATE_CYCLES = 432;
+  localparam int READ_WAIT_CYCLES = 20;
+
+  // The random test leaves every context one visit after each change before the next one
+  localparam int SETTLE_CYCLES = VISIT_GAP_CYCLES + 16;
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -26,7 +35,10 @@ module tb_snc;
   logic tick;
   logic wr_valid;
   am_snc_wr_t wr;
+  logic wr_ready;
+  logic rd_request;
   am_snc_addr_t rd_addr;
+  logic rd_valid;
   am_snc_data_t rd_data;
   logic [CONTEXTS-1:0] sel_port;
   logic [CONTEXTS-1:0] sel_sf;
@@ -42,7 +54,10 @@ module tb_snc;
       .gmx_snc_tick     (tick),
       .csr_snc_wr_valid (wr_valid),
       .csr_snc_wr       (wr),
+      .snc_csr_wr_ready (wr_ready),
+      .csr_snc_rd_valid (rd_request),
       .csr_snc_rd_addr  (rd_addr),
+      .snc_csr_rd_valid (rd_valid),
       .snc_csr_rd_data  (rd_data),
       .snc_sel_port     (sel_port),
       .snc_ctx_sf       (sel_sf),
@@ -77,8 +92,13 @@ module tb_snc;
   endfunction
 
   // REGISTER ACCESS
+  // A write is handed over once the holding register of am_snc is free. A read is one request
+  // cycle, and the address stays until the answer, as am_csr keeps it.
+  int read_wait_worst = 0;
+
   task automatic write_reg(int ctx, int k, bit [31:0] data);
     @(negedge clk);
+    while (!wr_ready) @(negedge clk);
     wr_valid = 1'b1;
     wr.addr  = {1'b0, 7'(ctx), 2'(k)};
     wr.data  = data;
@@ -86,10 +106,35 @@ module tb_snc;
     wr_valid = 1'b0;
   endtask
 
+  task automatic request_read(bit status_half, int ctx, int k);
+    rd_addr = {status_half, 7'(ctx), 2'(k)};
+    rd_request = 1'b1;
+    @(negedge clk);
+    rd_request = 1'b0;
+  endtask
+
+  task automatic wait_read(output bit [31:0] data);
+    int waited;
+    waited = 1;
+    while (!rd_valid) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 10 * READ_WAIT_CYCLES) begin
+        check("register read answered", 0, 1);
+        data = '0;
+        return;
+      end
+    end
+    data = rd_data;
+    if (waited > read_wait_worst) read_wait_worst = waited;
+    check($sformatf("read answered within %0d cycles", READ_WAIT_CYCLES),
+          waited <= READ_WAIT_CYCLES, 1);
+  endtask
+
   task automatic read_reg(bit status_half, int ctx, int k, output bit [31:0] data);
     @(negedge clk);
-    rd_addr = {status_half, 7'(ctx), 2'(k)};
-    #10 data = rd_data;
+    request_read(status_half, ctx, k);
+    wait_read(data);
   endtask
 
   task automatic clear_inputs();
@@ -99,6 +144,7 @@ module tb_snc;
     tick = 1'b0;
     wr_valid = 1'b0;
     wr = '0;
+    rd_request = 1'b0;
     rd_addr = '0;
   endtask
 
@@ -215,25 +261,20 @@ module tb_snc;
     end
   endtask
 
-  task automatic wait_until(longint unsigned when);
-    while (cycle < when) @(negedge clk);
-  endtask
-
-  // One frame: tick, register writes, defect changes, then a check on quiet inputs
+  // One frame: tick, register writes, defect changes, then a check on quiet inputs. Every
+  // context is visited between two steps, which the model takes as one visit.
   task automatic random_frame(int frame, bit with_reset);
-    longint unsigned start;
     bit counted;
-    start   = cycle;
     counted = $urandom_range(0, 99) < 90;
     @(negedge clk);
     tick = counted;
     @(negedge clk);
     tick = 1'b0;
-    wait_until(start + 200);
+    repeat (SETTLE_CYCLES) @(negedge clk);
     model_visit(counted);
     random_writes($urandom_range(0, 12));
     model_visit(0);
-    wait_until(start + 300);
+    repeat (SETTLE_CYCLES) @(negedge clk);
     random_defects($urandom_range(0, 14));
     model_visit(0);
     if (with_reset) begin
@@ -252,9 +293,8 @@ module tb_snc;
       model_visit(0);
       $display("cycle %0d reset in frame %0d", cycle, frame);
     end
-    wait_until(start + 450);
+    repeat (SETTLE_CYCLES) @(negedge clk);
     check_all(frame % 8 == 0);
-    wait_until(start + FRAME_CYCLES);
   endtask
 
   task automatic setup_random();
@@ -266,7 +306,7 @@ module tb_snc;
         write_reg(c, k, data);
       end
     end
-    repeat (200) @(negedge clk);
+    repeat (SETTLE_CYCLES) @(negedge clk);
     model_visit(0);
   endtask
 
@@ -443,8 +483,8 @@ module tb_snc;
       one = '0;
       one[c] = 1'b1;
       frames = $urandom_range(1, 4);
-      low = (frames - 1) * TICK_CYCLES - 80;
-      high = frames * TICK_CYCLES + 240;
+      low = (frames - 1) * TICK_CYCLES;
+      high = frames * TICK_CYCLES + TIMER_LATE_CYCLES;
       case (round % 3)
         0: begin
           write_reg(c, 1, frames);
@@ -497,6 +537,198 @@ module tb_snc;
     end
   endtask
 
+  // ALL 80 CONTEXTS FAILING IN ONE CYCLE
+  // Register traffic at the highest rate that am_snc takes stretches the sweep to its longest
+  // round, so the worst move is measured with and without it.
+  bit traffic_on = 0;
+  int unsigned traffic_reads = 0;
+  int unsigned traffic_writes = 0;
+
+  task automatic traffic_writer();
+    while (traffic_on) begin
+      write_reg($urandom_range(0, CONTEXTS - 1), 1, 0);
+      traffic_writes++;
+    end
+  endtask
+
+  task automatic traffic_reader();
+    while (traffic_on) begin
+      bit [31:0] data;
+      read_reg(1, $urandom_range(0, CONTEXTS - 1), 1, data);
+      traffic_reads++;
+    end
+  endtask
+
+  task automatic fail_all(int variant, bit port, output int cycles);
+    bit [CONTEXTS-1:0] all;
+    all = '1;
+    repeat ($urandom_range(1, 400)) @(negedge clk);
+    if (variant == 0) port_sf[port] = 1'b1;
+    else ctx_sf[port] = '1;
+    measure_move(all, !port, cycles);
+    port_sf = '0;
+    ctx_sf  = '0;
+    repeat (SETTLE_CYCLES) @(negedge clk);
+  endtask
+
+  task automatic test_all_fail();
+    int worst  [2];
+    int cycles;
+    for (int loaded = 0; loaded < 2; loaded++) begin
+      worst[loaded] = 0;
+      traffic_on = loaded == 1;
+      if (traffic_on) begin
+        fork
+          traffic_writer();
+          traffic_reader();
+        join_none
+      end
+      for (int round = 0; round < 24; round++) begin
+        for (int port = 0; port < 2; port++) begin
+          fail_all(round % 2, port, cycles);
+          if (cycles > worst[loaded]) worst[loaded] = cycles;
+          check($sformatf("all 80 moved within the target (%0d cycles)", TARGET_CYCLES),
+                cycles <= TARGET_CYCLES, 1);
+          check($sformatf("all 80 moved within %0d cycles", SWITCH_LIMIT_CYCLES),
+                cycles <= SWITCH_LIMIT_CYCLES, 1);
+        end
+      end
+      traffic_on = 0;
+      repeat (100) @(negedge clk);
+    end
+    check("register traffic ran", traffic_reads > 100 && traffic_writes > 100, 1);
+    $display("RESULT register traffic %0d reads %0d writes, longest read wait %0d cycles",
+             traffic_reads, traffic_writes, read_wait_worst);
+    $display("MEASURE all_80_fail_one_cycle worst_move_cycles %0d (%.3f frames) quiet", worst[0],
+             real'(worst[0]) / ODU4_FRAME_CYCLES);
+    $display("MEASURE all_80_fail_one_cycle worst_move_cycles %0d (%.3f frames) register traffic",
+             worst[1], real'(worst[1]) / ODU4_FRAME_CYCLES);
+  endtask
+
+  // ACCESS IN THE CYCLE OF A WRITE-BACK
+  // The bench watches the sweep only to time its stimulus. It changes a defect just after one
+  // visit of the context has sampled it, and asks for the access in the cycle that the next
+  // visit starts, so the access takes the next slot and its RAM read comes one cycle before
+  // that visit's write-back.
+  int unsigned aligned = 0;
+
+  task automatic wait_visit(int c);
+    @(negedge clk);
+    while (!(u_dut.visit_slot && u_dut.visit_ctx_q == 7'(c))) @(negedge clk);
+  endtask
+
+  task automatic after_visit(int c);
+    wait_visit(c);
+    @(negedge clk);
+  endtask
+
+  task automatic check_aligned(int c);
+    bit met;
+    @(negedge clk);
+    met = u_dut.reg_slot && u_dut.issue_ctx == 7'(c);
+    @(negedge clk);
+    met = met && u_dut.s2_write_q && u_dut.s2_visit_q && u_dut.s2_ctx_q == 7'(c);
+    if (met) aligned++;
+    else check($sformatf("ctx %0d access met the write-back", c), 0, 1);
+  endtask
+
+  task automatic read_at_write_back(int c, bit status_half, int k, output bit [31:0] data);
+    wait_visit(c);
+    request_read(status_half, c, k);
+    check_aligned(c);
+    wait_read(data);
+  endtask
+
+  task automatic write_at_write_back(int c, int k, bit [31:0] data);
+    wait_visit(c);
+    wr_valid = 1'b1;
+    wr.addr  = {1'b0, 7'(c), 2'(k)};
+    wr.data  = data;
+    @(negedge clk);
+    wr_valid = 1'b0;
+    check_aligned(c);
+  endtask
+
+  task automatic test_write_back_meet();
+    bit [31:0] data;
+    for (int round = 0; round < 40; round++) begin
+      int c;
+      bit [1:0] raw;
+      c = $urandom_range(0, CONTEXTS - 1);
+      case (round % 4)
+        0: begin
+          // The visit declares SF on working and moves the selector
+          after_visit(c);
+          ctx_sf[0][c] = 1'b1;
+          model_visit(0);
+          read_at_write_back(c, 1, 0, data);
+          check($sformatf("ctx %0d status read at the write-back", c), data, model[c].read(0, 1));
+        end
+        1: begin
+          // The visit drops a manual switch on SF of protection
+          write_reg(c, 3, CMD_MS_P);
+          model[c].write(3, CMD_MS_P);
+          repeat (SETTLE_CYCLES) @(negedge clk);
+          model_visit(0);
+          after_visit(c);
+          ctx_sf[1][c] = 1'b1;
+          model_visit(0);
+          read_at_write_back(c, 0, 3, data);
+          check($sformatf("ctx %0d command read at the write-back", c), data, model[c].read(3, 0));
+        end
+        2: begin
+          // The visit starts WTR, and WTR_LEFT is read at its write-back
+          write_reg(c, 0, 32'h10);
+          write_reg(c, 2, 7);
+          model[c].write(0, 32'h10);
+          model[c].write(2, 7);
+          ctx_sf[0][c] = 1'b1;
+          repeat (SETTLE_CYCLES) @(negedge clk);
+          model_visit(0);
+          after_visit(c);
+          ctx_sf[0][c] = 1'b0;
+          model_visit(0);
+          read_at_write_back(c, 1, 1, data);
+          check($sformatf("ctx %0d WTR left read at the write-back", c), data, model[c].read(1, 1));
+        end
+        default: begin
+          // A manual switch written against the SF that the visit just declared is refused
+          after_visit(c);
+          ctx_sf[0][c] = 1'b1;
+          model_visit(0);
+          write_at_write_back(c, 3, CMD_MS_P);
+          model[c].write(3, CMD_MS_P);
+          read_reg(0, c, 3, data);
+          check($sformatf("ctx %0d command written at the write-back", c), data, model[c].read(3, 0
+                ));
+        end
+      endcase
+      repeat (SETTLE_CYCLES) @(negedge clk);
+      check_all(0);
+      ctx_sf = '0;
+      write_reg(c, 0, 0);
+      model[c].write(0, 0);
+      write_reg(c, 3, CMD_CLEAR);
+      model[c].write(3, CMD_CLEAR);
+      repeat (SETTLE_CYCLES) @(negedge clk);
+      model_visit(0);
+      raw = raw_defects(c);
+      if (raw != 0) check("defects cleared", raw, 0);
+      // Non-revertive, so a manual switch brings the context back to working
+      write_reg(c, 3, CMD_MS_W);
+      model[c].write(3, CMD_MS_W);
+      repeat (SETTLE_CYCLES) @(negedge clk);
+      model_visit(0);
+      write_reg(c, 3, CMD_CLEAR);
+      model[c].write(3, CMD_CLEAR);
+      repeat (SETTLE_CYCLES) @(negedge clk);
+      model_visit(0);
+      check_all(0);
+    end
+    check("accesses that met a write-back", aligned, 40);
+    $display("RESULT accesses_at_write_back %0d", aligned);
+  endtask
+
   // MAIN
   initial begin
     string name;
@@ -513,7 +745,9 @@ module tb_snc;
         test_switch_time();
         test_timers();
       end
-      default:  $fatal(1, "unknown test %s", name);
+      "all_fail": test_all_fail();
+      "write_back": test_write_back_meet();
+      default: $fatal(1, "unknown test %s", name);
     endcase
     $display("RESULT checks %0d errors %0d", checks, errors);
     if (errors == 0 && checks > 0) $display("TEST PASSED");

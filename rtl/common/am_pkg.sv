@@ -443,6 +443,17 @@ package am_pkg;
     logic [PORTS-1:0] defect;  // raw, as sampled by the visit
     logic [PORTS-1:0] holdoff_run;
   } am_snc_state_t;
+
+  // Settings and state of one context, one row of the selector RAM
+  typedef struct packed {
+    logic revertive;
+    logic [SNC_HOLDOFF_W-1:0] holdoff;
+    logic [SNC_WTR_W-1:0] wtr;
+    am_snc_cmd_e command;
+    am_snc_state_t state;
+    logic [PORTS-1:0][SNC_HOLDOFF_W-1:0] holdoff_left;
+    logic [SNC_WTR_W-1:0] wtr_left;
+  } am_snc_row_t;
   // END am_snc
 
   // SECTION am_amp

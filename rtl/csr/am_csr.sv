@@ -43,6 +43,8 @@ module am_csr
     output am_tti_wr_t   csr_tti,
     output logic         csr_snc_wr_valid,
     output am_snc_wr_t   csr_snc_wr,
+    input  logic         snc_csr_wr_ready,
+    output logic         csr_snc_rd_valid,
     output am_snc_addr_t csr_snc_rd_addr,
 
     // STATUS AND EVENTS
@@ -82,6 +84,7 @@ module am_csr
     input logic           [CONTEXTS-1:0] snc_csr_ctx_sf,
     input logic                          snc_csr_evt_valid,
     input am_snc_evt_t                   snc_csr_evt,
+    input logic                          snc_csr_rd_valid,
     input am_snc_data_t                  snc_csr_rd_data,
 
     // LO OVERHEAD WINDOW
@@ -397,14 +400,16 @@ module am_csr
   assign s_axil_bvalid  = bvalid_q;
   assign s_axil_bresp   = bresp_q;
 
-  // A write to the LO overhead window waits while a read of the window is on its bus.
+  // A write to the LO overhead window waits while a read of the window is on its bus, and a
+  // write to the selector window while am_snc still holds the previous one.
   // A whole context word first reads its entry from the table RAM and executes a cycle later.
   logic write_ready;
   logic ctx_rmw_read;
   logic ctx_old_valid_q;
 
   assign write_ready = aw_held_q && w_held_q
-      && !(write_decode.region == REGION_LOOH && looh_read_busy_q);
+      && !(write_decode.region == REGION_LOOH && looh_read_busy_q)
+      && !(write_decode.region == REGION_SNC && !snc_csr_wr_ready);
   assign ctx_rmw_read = write_ready && write_full && write_decode.region == REGION_CTX
       && !ctx_old_valid_q && !read_s1_q;
   assign write_exec = write_ready
@@ -816,6 +821,9 @@ module am_csr
   logic count_switches;
 
   assign count_switches = read_decode_q.region == REGION_SNC && read_decode_q.word[2:1] == 2'b11;
+
+  // The selector registers sit in the RAM of am_snc, so their reads wait in stage 2 as well.
+  assign csr_snc_rd_valid = read_s2_q && read_decode_q.region == REGION_SNC && !count_switches;
   assign count_start = read_s2_q && (read_decode_q.region == REGION_COUNT || count_switches);
   assign count_ctx = read_decode_q.index;
   assign count_counter = count_switches ? COUNTER_SEL_W'(SNC_SWITCHES) :
@@ -930,7 +938,6 @@ module am_csr
       2'd1: region_data[REGION_CTX] = {16'd0, read_ctx_entry.carrier_slots};
       default: region_data[REGION_CTX] = read_ctx_entry.cm_nominal;
     endcase
-    region_data[REGION_SNC] = snc_csr_rd_data;
     case (read_decode_q.word[1:0])
       2'd0:
       region_data[REGION_AMP] = {20'd0, amp_carrier_word(amp_csr_carrier[read_decode_q.index])};
@@ -956,7 +963,8 @@ module am_csr
     end else begin
       read_s1_q <= s_axil_arvalid && s_axil_arready;
       read_s2_q <= read_s1_q;
-      read_s3_q <= (read_s2_q && !count_start) || count_done;
+      read_s3_q <= (read_s2_q && !count_start && !csr_snc_rd_valid) || count_done ||
+          snc_csr_rd_valid;
 
       if (s_axil_arvalid && s_axil_arready) begin
         ar_busy_q <= 1'b1;
@@ -975,6 +983,9 @@ module am_csr
       end
       if (count_done) begin
         region_data_q[read_region_s3_q[2:0]] <= count_data;
+      end
+      if (snc_csr_rd_valid) begin
+        region_data_q[REGION_SNC] <= snc_csr_rd_data;
       end
 
       if (read_s3_q && read_region_s3_q != REGION_LOOH) begin

@@ -14,7 +14,10 @@ module am_snc
     // REGISTERS
     input  logic         csr_snc_wr_valid,
     input  am_snc_wr_t   csr_snc_wr,
+    output logic         snc_csr_wr_ready,
+    input  logic         csr_snc_rd_valid,
     input  am_snc_addr_t csr_snc_rd_addr,
+    output logic         snc_csr_rd_valid,
     output am_snc_data_t snc_csr_rd_data,
 
     // SELECTION
@@ -26,6 +29,12 @@ module am_snc
 
   localparam logic [CTX_W-1:0] LAST_CTX = CTX_W'(CONTEXTS - 1);
   localparam int unsigned TCM_LEVELS = LEVELS - 1;
+  localparam int unsigned RAM_DEPTH = 256;
+  localparam int unsigned RAM_WIDTH = 256;
+  localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
+  localparam int unsigned DATA_W = SNC_WTR_W;  // widest register field
+  localparam int unsigned SPACING_W = 2;
+  localparam logic [SPACING_W-1:0] REG_SPACING = SPACING_W'(3);  // visits between register slots
 
   // Register words inside the window
   localparam logic [1:0] REG_CFG = 2'd0;
@@ -35,12 +44,27 @@ module am_snc
   localparam logic [1:0] REG_STATUS = 2'd0;
   localparam logic [1:0] REG_WTR_LEFT = 2'd1;
 
-  // SNC_CFG bit layout
+  localparam am_snc_row_t ROW_RESET = '{
+      revertive: 1'b0,
+      holdoff: '0,
+      wtr: SNC_WTR_RESET,
+      command: SNC_CMD_CLEAR,
+      state: '0,
+      holdoff_left: '0,
+      wtr_left: '0
+  };
+
+  // Defect source of a context, the low bits of SNC_CFG
   typedef struct packed {
-    logic revertive;
     logic [2:0] tcm;
     logic sncp;
-  } cfg_t;
+  } source_t;
+
+  typedef enum logic [1:0] {
+    OP_VISIT = 2'd0,
+    OP_WRITE = 2'd1,
+    OP_READ  = 2'd2
+  } op_e;
 
   // REQUEST RANKS
   // MS-P and MS-W share one rank, so either replaces the other.
@@ -58,78 +82,132 @@ module am_snc
     endcase
   endfunction
 
-  // REGISTER FILE
-  cfg_t [CONTEXTS-1:0] cfg_q;
-  logic [CONTEXTS-1:0][SNC_HOLDOFF_W-1:0] holdoff_q;
-  logic [CONTEXTS-1:0][SNC_WTR_W-1:0] wtr_q;
-  am_snc_cmd_e [CONTEXTS-1:0] command_q;
-  am_snc_state_t [CONTEXTS-1:0] state_q;
-  logic [CONTEXTS-1:0][PORTS-1:0][SNC_HOLDOFF_W-1:0] holdoff_left_q;
-  logic [CONTEXTS-1:0][SNC_WTR_W-1:0] wtr_left_q;
-
+  // REGISTER REQUESTS
+  // A write or read waits in its own holding register for a register slot of the sweep.
   logic wr_status_half;
   logic [CTX_W-1:0] wr_ctx;
   logic [1:0] wr_reg;
   logic wr_in_range;
-  logic wr_cfg;
-  logic wr_holdoff;
-  logic wr_wtr;
-  logic wr_command;
-  am_snc_cmd_e wr_command_value;
-  logic wr_command_legal;
-  logic wr_command_accept;
+  logic rd_status_half;
+  logic [CTX_W-1:0] rd_ctx;
+  logic [1:0] rd_reg;
+  logic rd_in_range;
+  logic rd_blank;
 
   assign {wr_status_half, wr_ctx, wr_reg} = csr_snc_wr.addr;
   assign wr_in_range = csr_snc_wr_valid && !wr_status_half && wr_ctx <= LAST_CTX;
-  assign wr_cfg = wr_in_range && wr_reg == REG_CFG;
-  assign wr_holdoff = wr_in_range && wr_reg == REG_HOLDOFF;
-  assign wr_wtr = wr_in_range && wr_reg == REG_WTR;
-  assign wr_command = wr_in_range && wr_reg == REG_COMMAND;
-  assign wr_command_value = am_snc_cmd_e'(csr_snc_wr.data[2:0]);
-  assign wr_command_legal = csr_snc_wr.data[2:0] <= 3'(SNC_CMD_MS_W);
+  assign {rd_status_half, rd_ctx, rd_reg} = csr_snc_rd_addr;
+  assign rd_in_range = csr_snc_rd_valid && rd_ctx <= LAST_CTX;
+  assign rd_blank = csr_snc_rd_valid && rd_ctx > LAST_CTX;
 
-  // A command ranked below the held command or the active request is refused. Clear always
-  // passes.
-  always_comb begin
-    wr_command_accept = 1'b0;
-    if (wr_command && wr_command_legal) begin
-      wr_command_accept = wr_command_value == SNC_CMD_CLEAR ||
-          (command_rank(wr_command_value) >= request_rank(state_q[wr_ctx].req) &&
-           command_rank(wr_command_value) >= command_rank(command_q[wr_ctx]));
-    end
-  end
+  logic wr_pending_q;
+  logic [CTX_W-1:0] wr_ctx_q;
+  logic [1:0] wr_reg_q;
+  logic [DATA_W-1:0] wr_data_q;
+  logic rd_pending_q;
+  logic [CTX_W-1:0] rd_ctx_q;
+  logic [2:0] rd_word_q;
+  logic reg_slot;
+  logic reg_write_slot;
 
-  // SWEEP
-  // One context per cycle, so a context is visited every CONTEXTS cycles and its write-back
-  // lands long before its next read.
-  logic [CTX_W-1:0] visit_ctx_q;
-  logic tick_seen_q;
-  logic round_tick_q;
-  logic tick_pending;
-  logic visit_tick;
+  assign snc_csr_wr_ready = !wr_pending_q;
 
-  assign tick_pending = tick_seen_q || gmx_snc_tick;
-  assign visit_tick   = visit_ctx_q == '0 ? tick_pending : round_tick_q;
-
-  // Ticks are at least one ODU4 frame apart, far longer than a round, so a round counts at most
-  // one and every context counts it in the same round.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      visit_ctx_q  <= '0;
-      tick_seen_q  <= 1'b0;
-      round_tick_q <= 1'b0;
+      wr_pending_q <= 1'b0;
+      wr_ctx_q <= '0;
+      wr_reg_q <= '0;
+      wr_data_q <= '0;
+      rd_pending_q <= 1'b0;
+      rd_ctx_q <= '0;
+      rd_word_q <= '0;
     end else begin
-      visit_ctx_q <= visit_ctx_q == LAST_CTX ? '0 : visit_ctx_q + CTX_W'(1'b1);
-      if (visit_ctx_q == '0) begin
-        round_tick_q <= tick_pending;
-        tick_seen_q  <= 1'b0;
-      end else begin
-        tick_seen_q <= tick_pending;
+      if (wr_in_range) begin
+        wr_pending_q <= 1'b1;
+        wr_ctx_q <= wr_ctx;
+        wr_reg_q <= wr_reg;
+        wr_data_q <= csr_snc_wr.data[DATA_W-1:0];
+      end else if (reg_write_slot) begin
+        wr_pending_q <= 1'b0;
+      end
+
+      if (rd_in_range) begin
+        rd_pending_q <= 1'b1;
+        rd_ctx_q <= rd_ctx;
+        rd_word_q <= {rd_status_half, rd_reg};
+      end else if (reg_slot && !reg_write_slot) begin
+        rd_pending_q <= 1'b0;
       end
     end
   end
 
+  // SLOTS
+  // The RAM has one port, so the cycles alternate between a read that starts an operation and
+  // the write-back of the operation started three cycles earlier. An operation is a visit of the
+  // sweep or a register access, and a register access takes a slot only after three visits.
+  // A waiting read and write take turns, so neither can hold the other off.
+  logic slot_read_q;
+  logic last_reg_write_q;
+  logic [CTX_W-1:0] visit_ctx_q;
+  logic [SPACING_W-1:0] visits_since_reg_q;
+  logic visit_slot;
+  op_e issue_op;
+  logic [CTX_W-1:0] issue_ctx;
+
+  assign reg_slot = slot_read_q && (wr_pending_q || rd_pending_q) &&
+      visits_since_reg_q == REG_SPACING;
+  assign reg_write_slot = reg_slot && wr_pending_q && !(rd_pending_q && last_reg_write_q);
+  assign visit_slot = slot_read_q && !reg_slot;
+
+  always_comb begin
+    issue_op  = OP_VISIT;
+    issue_ctx = visit_ctx_q;
+    if (reg_write_slot) begin
+      issue_op  = OP_WRITE;
+      issue_ctx = wr_ctx_q;
+    end else if (reg_slot) begin
+      issue_op  = OP_READ;
+      issue_ctx = rd_ctx_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_read_q <= 1'b1;
+      last_reg_write_q <= 1'b0;
+      visit_ctx_q <= '0;
+      visits_since_reg_q <= REG_SPACING;
+    end else begin
+      slot_read_q <= !slot_read_q;
+      if (visit_slot) begin
+        visit_ctx_q <= visit_ctx_q == LAST_CTX ? '0 : visit_ctx_q + CTX_W'(1'b1);
+        if (visits_since_reg_q != REG_SPACING) begin
+          visits_since_reg_q <= visits_since_reg_q + SPACING_W'(1'b1);
+        end
+      end else if (reg_slot) begin
+        visits_since_reg_q <= '0;
+        last_reg_write_q   <= reg_write_slot;
+      end
+    end
+  end
+
+  // FRAME TICKS
+  // Every context holds a tick until its next visit counts it. Ticks are at least 478 cycles
+  // apart and a context is visited at least every 214 cycles, so none is lost.
+  logic [CONTEXTS-1:0] tick_pending_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tick_pending_q <= '0;
+    end else if (gmx_snc_tick) begin
+      tick_pending_q <= '1;
+    end else if (visit_slot) begin
+      tick_pending_q[visit_ctx_q] <= 1'b0;
+    end
+  end
+
   // RAW DEFECTS
+  source_t [CONTEXTS-1:0] source_q;
   logic [PORTS-1:0][CONTEXTS-1:0] defect_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -140,10 +218,10 @@ module am_snc
         for (int unsigned c = 0; c < CONTEXTS; c++) begin
           logic overhead_fail;
           overhead_fail = looh_snc_sf[p][c].pm_sf;
-          if (cfg_q[c].sncp) begin
+          if (source_q[c].sncp) begin
             overhead_fail = 1'b0;
             for (int unsigned t = 0; t < TCM_LEVELS; t++) begin
-              if (cfg_q[c].tcm == 3'(t + 1) && looh_snc_sf[p][c].tcm_tsf[t]) begin
+              if (source_q[c].tcm == 3'(t + 1) && looh_snc_sf[p][c].tcm_tsf[t]) begin
                 overhead_fail = 1'b1;
               end
             end
@@ -154,46 +232,106 @@ module am_snc
     end
   end
 
+  // ROW RAM
+  logic ram_en;
+  logic ram_we;
+  logic [RAM_ADDR_W-1:0] ram_addr;
+  logic [RAM_WIDTH-1:0] ram_wdata;
+  logic [RAM_WIDTH-1:0] ram_rdata;
+  logic s2_write_q;
+  logic [CTX_W-1:0] s2_ctx_q;
+  am_snc_row_t s2_row_q;
+
+  assign ram_en = slot_read_q || s2_write_q;
+  assign ram_we = !slot_read_q;
+  assign ram_addr = RAM_ADDR_W'(slot_read_q ? issue_ctx : s2_ctx_q);
+  assign ram_wdata = RAM_WIDTH'(s2_row_q);
+
+  am_ram_sp #(
+      .DEPTH(RAM_DEPTH),
+      .WIDTH(RAM_WIDTH)
+  ) u_rows (
+      .clk      (clk),
+      .ram_en   (ram_en),
+      .ram_we   (ram_we),
+      .ram_addr (ram_addr),
+      .ram_wdata(ram_wdata),
+      .ram_rdata(ram_rdata)
+  );
+
+  // ISSUE STAGE
+  logic s0_valid_q;
+  op_e s0_op_q;
+  logic [CTX_W-1:0] s0_ctx_q;
+  logic s0_tick_q;
+  logic [2:0] s0_word_q;
+  logic [DATA_W-1:0] s0_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s0_valid_q <= 1'b0;
+      s0_op_q <= OP_VISIT;
+      s0_ctx_q <= '0;
+      s0_tick_q <= 1'b0;
+      s0_word_q <= '0;
+      s0_data_q <= '0;
+    end else begin
+      s0_valid_q <= slot_read_q;
+      if (slot_read_q) begin
+        s0_op_q   <= issue_op;
+        s0_ctx_q  <= issue_ctx;
+        s0_tick_q <= visit_slot && tick_pending_q[visit_ctx_q];
+        s0_word_q <= reg_write_slot ? {1'b0, wr_reg_q} : rd_word_q;
+        s0_data_q <= wr_data_q;
+      end
+    end
+  end
+
   // READ STAGE
+  // The row comes from the RAM, from the write-back of the operation just ahead when it names
+  // the same context, or as reset values while the context's valid bit is clear.
+  logic [CONTEXTS-1:0] row_valid_q;
+  am_snc_row_t ram_row;
   logic s1_valid_q;
+  op_e s1_op_q;
   logic [CTX_W-1:0] s1_ctx_q;
   logic s1_tick_q;
+  logic [2:0] s1_word_q;
+  logic [DATA_W-1:0] s1_data_q;
   logic [PORTS-1:0] s1_defect_q;
-  am_snc_state_t s1_state_q;
-  logic [PORTS-1:0][SNC_HOLDOFF_W-1:0] s1_holdoff_left_q;
-  logic [SNC_WTR_W-1:0] s1_wtr_left_q;
-  am_snc_cmd_e s1_command_q;
-  logic s1_revertive_q;
-  logic [SNC_HOLDOFF_W-1:0] s1_holdoff_q;
-  logic [SNC_WTR_W-1:0] s1_wtr_q;
+  am_snc_row_t s1_row_q;
+
+  assign ram_row = am_snc_row_t'(ram_rdata[$bits(am_snc_row_t)-1:0]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_valid_q <= 1'b0;
+      s1_op_q <= OP_VISIT;
       s1_ctx_q <= '0;
       s1_tick_q <= 1'b0;
+      s1_word_q <= '0;
+      s1_data_q <= '0;
       s1_defect_q <= '0;
-      s1_state_q <= '0;
-      s1_holdoff_left_q <= '0;
-      s1_wtr_left_q <= '0;
-      s1_command_q <= SNC_CMD_CLEAR;
-      s1_revertive_q <= 1'b0;
-      s1_holdoff_q <= '0;
-      s1_wtr_q <= '0;
+      s1_row_q <= ROW_RESET;
     end else begin
-      s1_valid_q <= 1'b1;
-      s1_ctx_q   <= visit_ctx_q;
-      s1_tick_q  <= visit_tick;
-      for (int unsigned p = 0; p < PORTS; p++) begin
-        s1_defect_q[p] <= defect_q[p][visit_ctx_q];
+      s1_valid_q <= s0_valid_q;
+      if (s0_valid_q) begin
+        s1_op_q   <= s0_op_q;
+        s1_ctx_q  <= s0_ctx_q;
+        s1_tick_q <= s0_tick_q;
+        s1_word_q <= s0_word_q;
+        s1_data_q <= s0_data_q;
+        for (int unsigned p = 0; p < PORTS; p++) begin
+          s1_defect_q[p] <= defect_q[p][s0_ctx_q];
+        end
+        if (s2_write_q && s2_ctx_q == s0_ctx_q) begin
+          s1_row_q <= s2_row_q;
+        end else if (row_valid_q[s0_ctx_q]) begin
+          s1_row_q <= ram_row;
+        end else begin
+          s1_row_q <= ROW_RESET;
+        end
       end
-      s1_state_q <= state_q[visit_ctx_q];
-      s1_holdoff_left_q <= holdoff_left_q[visit_ctx_q];
-      s1_wtr_left_q <= wtr_left_q[visit_ctx_q];
-      s1_command_q <= command_q[visit_ctx_q];
-      s1_revertive_q <= cfg_q[visit_ctx_q].revertive;
-      s1_holdoff_q <= holdoff_q[visit_ctx_q];
-      s1_wtr_q <= wtr_q[visit_ctx_q];
     end
   end
 
@@ -207,13 +345,13 @@ module am_snc
   am_snc_eval u_eval (
       .tick             (s1_tick_q),
       .defect           (s1_defect_q),
-      .state            (s1_state_q),
-      .holdoff_left     (s1_holdoff_left_q),
-      .wtr_left         (s1_wtr_left_q),
-      .command          (s1_command_q),
-      .revertive        (s1_revertive_q),
-      .holdoff          (s1_holdoff_q),
-      .wtr              (s1_wtr_q),
+      .state            (s1_row_q.state),
+      .holdoff_left     (s1_row_q.holdoff_left),
+      .wtr_left         (s1_row_q.wtr_left),
+      .command          (s1_row_q.command),
+      .revertive        (s1_row_q.revertive),
+      .holdoff          (s1_row_q.holdoff),
+      .wtr              (s1_row_q.wtr),
       .state_next       (eval_state),
       .holdoff_left_next(eval_holdoff_left),
       .wtr_left_next    (eval_wtr_left),
@@ -221,127 +359,158 @@ module am_snc
       .switched         (eval_switched)
   );
 
-  logic s2_valid_q;
-  logic [CTX_W-1:0] s2_ctx_q;
-  am_snc_state_t s2_state_q;
-  logic [PORTS-1:0][SNC_HOLDOFF_W-1:0] s2_holdoff_left_q;
-  logic [SNC_WTR_W-1:0] s2_wtr_left_q;
-  logic s2_drop_q;
-  am_snc_cmd_e s2_command_q;
-  logic s2_switched_q;
+  am_snc_row_t visit_row;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s2_valid_q <= 1'b0;
-      s2_ctx_q <= '0;
-      s2_state_q <= '0;
-      s2_holdoff_left_q <= '0;
-      s2_wtr_left_q <= '0;
-      s2_drop_q <= 1'b0;
-      s2_command_q <= SNC_CMD_CLEAR;
-      s2_switched_q <= 1'b0;
-    end else begin
-      s2_valid_q <= s1_valid_q;
-      s2_ctx_q <= s1_ctx_q;
-      s2_state_q <= eval_state;
-      s2_holdoff_left_q <= eval_holdoff_left;
-      s2_wtr_left_q <= eval_wtr_left;
-      s2_drop_q <= s1_valid_q && eval_drop;
-      s2_command_q <= s1_command_q;
-      s2_switched_q <= s1_valid_q && eval_switched;
+  always_comb begin
+    visit_row = s1_row_q;
+    visit_row.state = eval_state;
+    visit_row.holdoff_left = eval_holdoff_left;
+    visit_row.wtr_left = eval_wtr_left;
+    if (eval_drop) begin
+      visit_row.command = SNC_CMD_CLEAR;
     end
   end
 
-  // WRITE-BACK STAGE AND REGISTER WRITES
+  // Register write into the row. A command ranked below the held command or the active request
+  // is refused. Clear always passes.
+  am_snc_cmd_e command_value;
+  logic command_legal;
+  logic command_accept;
+  am_snc_row_t write_row;
+
+  assign command_value = am_snc_cmd_e'(s1_data_q[2:0]);
+  assign command_legal = s1_data_q[2:0] <= 3'(SNC_CMD_MS_W);
+  assign command_accept = command_legal && (command_value == SNC_CMD_CLEAR || (command_rank(
+      command_value
+  ) >= request_rank(
+      s1_row_q.state.req
+  ) && command_rank(
+      command_value
+  ) >= command_rank(
+      s1_row_q.command
+  )));
+
+  always_comb begin
+    write_row = s1_row_q;
+    case (s1_word_q[1:0])
+      REG_CFG: write_row.revertive = s1_data_q[4];
+      REG_HOLDOFF: write_row.holdoff = s1_data_q[SNC_HOLDOFF_W-1:0];
+      REG_WTR: write_row.wtr = s1_data_q[SNC_WTR_W-1:0];
+      default: begin
+        if (command_accept) begin
+          write_row.command = command_value;
+        end
+      end
+    endcase
+  end
+
+  // Register read from the row
+  am_snc_data_t read_word;
+
+  always_comb begin
+    read_word = '0;
+    case (s1_word_q)
+      {1'b0, REG_CFG} : read_word = AXIL_DATA_W'({s1_row_q.revertive, source_q[s1_ctx_q]});
+      {1'b0, REG_HOLDOFF} : read_word = AXIL_DATA_W'(s1_row_q.holdoff);
+      {1'b0, REG_WTR} : read_word = AXIL_DATA_W'(s1_row_q.wtr);
+      {1'b0, REG_COMMAND} : read_word = AXIL_DATA_W'(s1_row_q.command);
+      {
+        1'b1, REG_STATUS
+      } : begin
+        read_word = {
+          20'd0,
+          s1_row_q.state.holdoff_run,
+          s1_row_q.state.defect,
+          s1_row_q.state.sf,
+          s1_row_q.state.req == SNC_REQ_WTR,
+          s1_row_q.state.sel,
+          s1_row_q.state.req
+        };
+      end
+      {1'b1, REG_WTR_LEFT} : read_word = AXIL_DATA_W'(s1_row_q.wtr_left);
+      default: ;
+    endcase
+  end
+
+  // WRITE-BACK STAGE
+  logic s1_visit;
+  logic s1_write;
+  logic s1_read;
+  logic s2_visit_q;
+  logic s2_switched_q;
+  logic rd_valid_q;
+  am_snc_data_t rd_data_q;
+
+  assign s1_visit = s1_valid_q && s1_op_q == OP_VISIT;
+  assign s1_write = s1_valid_q && s1_op_q == OP_WRITE;
+  assign s1_read  = s1_valid_q && s1_op_q == OP_READ;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_write_q <= 1'b0;
+      s2_visit_q <= 1'b0;
+      s2_ctx_q <= '0;
+      s2_row_q <= ROW_RESET;
+      s2_switched_q <= 1'b0;
+      rd_valid_q <= 1'b0;
+      rd_data_q <= '0;
+    end else begin
+      s2_write_q <= s1_visit || s1_write;
+      s2_visit_q <= s1_visit;
+      s2_switched_q <= s1_visit && eval_switched;
+      if (s1_valid_q) begin
+        s2_ctx_q <= s1_ctx_q;
+      end
+      if (s1_visit) begin
+        s2_row_q <= visit_row;
+      end else if (s1_write) begin
+        s2_row_q <= write_row;
+      end
+
+      // A blank read (context 80 to 127) cannot meet a read in the pipeline, because the
+      // register block waits for each answer.
+      rd_valid_q <= s1_read || rd_blank;
+      if (s1_read) begin
+        rd_data_q <= read_word;
+      end else if (rd_blank) begin
+        rd_data_q <= '0;
+      end
+    end
+  end
+
+  assign snc_csr_rd_valid  = rd_valid_q;
+  assign snc_csr_rd_data   = rd_data_q;
+  assign snc_csr_evt_valid = s2_switched_q;
+  assign snc_csr_evt.ctx   = s2_ctx_q;
+
+  // PER-CONTEXT FLOPS
+  // The defect source changes when its register write leaves the evaluate stage, so a read
+  // behind it sees the new value. The selected port moves with the write-back of its visit.
+  logic [CONTEXTS-1:0] sel_q;
+
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_ctx
     localparam logic [CTX_W-1:0] CTX_ID = CTX_W'(c);
-    logic visit_here;
-    logic write_here;
-
-    assign visit_here = s2_valid_q && s2_ctx_q == CTX_ID;
-    assign write_here = wr_ctx == CTX_ID;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        cfg_q[c] <= '0;
-        holdoff_q[c] <= '0;
-        wtr_q[c] <= SNC_WTR_RESET;
-        command_q[c] <= SNC_CMD_CLEAR;
-        state_q[c] <= '0;
-        holdoff_left_q[c] <= '0;
-        wtr_left_q[c] <= '0;
+        source_q[c] <= '0;
+        sel_q[c] <= 1'b0;
+        row_valid_q[c] <= 1'b0;
       end else begin
-        if (wr_cfg && write_here) begin
-          cfg_q[c] <= csr_snc_wr.data[4:0];
+        if (s1_write && s1_ctx_q == CTX_ID && s1_word_q[1:0] == REG_CFG) begin
+          source_q[c] <= s1_data_q[3:0];
         end
-        if (wr_holdoff && write_here) begin
-          holdoff_q[c] <= csr_snc_wr.data[SNC_HOLDOFF_W-1:0];
+        if (s2_visit_q && s2_ctx_q == CTX_ID) begin
+          sel_q[c] <= s2_row_q.state.sel;
         end
-        if (wr_wtr && write_here) begin
-          wtr_q[c] <= csr_snc_wr.data[SNC_WTR_W-1:0];
-        end
-
-        // A drop removes only the command that the visit read.
-        if (wr_command_accept && write_here) begin
-          command_q[c] <= wr_command_value;
-        end else if (visit_here && s2_drop_q && command_q[c] == s2_command_q) begin
-          command_q[c] <= SNC_CMD_CLEAR;
-        end
-
-        if (visit_here) begin
-          state_q[c] <= s2_state_q;
-          holdoff_left_q[c] <= s2_holdoff_left_q;
-          wtr_left_q[c] <= s2_wtr_left_q;
+        if (s2_write_q && s2_ctx_q == CTX_ID) begin
+          row_valid_q[c] <= 1'b1;
         end
       end
     end
 
-    assign snc_sel_port[c] = state_q[c].sel;
-    assign snc_ctx_sf[c]   = defect_q[state_q[c].sel][c];
-  end
-
-  assign snc_csr_evt_valid = s2_switched_q;
-  assign snc_csr_evt.ctx   = s2_ctx_q;
-
-  // READ DATA
-  // The register block registers this word, so the context multiplexer has a cycle of its own.
-  logic rd_status_half;
-  logic [CTX_W-1:0] rd_ctx;
-  logic [1:0] rd_reg;
-  am_snc_state_t rd_state;
-  cfg_t rd_cfg;
-
-  assign {rd_status_half, rd_ctx, rd_reg} = csr_snc_rd_addr;
-  assign rd_state = state_q[rd_ctx];
-  assign rd_cfg = cfg_q[rd_ctx];
-
-  always_comb begin
-    snc_csr_rd_data = '0;
-    if (rd_ctx <= LAST_CTX) begin
-      case ({
-        rd_status_half, rd_reg
-      })
-        {1'b0, REG_CFG} : snc_csr_rd_data = AXIL_DATA_W'(rd_cfg);
-        {1'b0, REG_HOLDOFF} : snc_csr_rd_data = AXIL_DATA_W'(holdoff_q[rd_ctx]);
-        {1'b0, REG_WTR} : snc_csr_rd_data = AXIL_DATA_W'(wtr_q[rd_ctx]);
-        {1'b0, REG_COMMAND} : snc_csr_rd_data = AXIL_DATA_W'(command_q[rd_ctx]);
-        {
-          1'b1, REG_STATUS
-        } : begin
-          snc_csr_rd_data = {
-            20'd0,
-            rd_state.holdoff_run,
-            rd_state.defect,
-            rd_state.sf,
-            rd_state.req == SNC_REQ_WTR,
-            rd_state.sel,
-            rd_state.req
-          };
-        end
-        {1'b1, REG_WTR_LEFT} : snc_csr_rd_data = AXIL_DATA_W'(wtr_left_q[rd_ctx]);
-        default: ;
-      endcase
-    end
+    assign snc_sel_port[c] = sel_q[c];
+    assign snc_ctx_sf[c]   = defect_q[sel_q[c]][c];
   end
 
 endmodule
