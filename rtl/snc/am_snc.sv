@@ -107,6 +107,7 @@ module am_snc
   logic rd_pending_q;
   logic [CTX_W-1:0] rd_ctx_q;
   logic [2:0] rd_word_q;
+  logic read_first_q;  // the waiting read arrived before the waiting write
   logic reg_slot;
   logic reg_write_slot;
 
@@ -121,6 +122,7 @@ module am_snc
       rd_pending_q <= 1'b0;
       rd_ctx_q <= '0;
       rd_word_q <= '0;
+      read_first_q <= 1'b0;
     end else begin
       if (wr_in_range) begin
         wr_pending_q <= 1'b1;
@@ -135,8 +137,11 @@ module am_snc
         rd_pending_q <= 1'b1;
         rd_ctx_q <= rd_ctx;
         rd_word_q <= {rd_status_half, rd_reg};
+        read_first_q <= !(wr_pending_q && !reg_write_slot) && !wr_in_range;
       end else if (reg_slot && !reg_write_slot) begin
         rd_pending_q <= 1'b0;
+      end else if (reg_write_slot) begin
+        read_first_q <= 1'b1;
       end
     end
   end
@@ -145,9 +150,9 @@ module am_snc
   // The RAM has one port, so the cycles alternate between a read that starts an operation and
   // the write-back of the operation started three cycles earlier. An operation is a visit of the
   // sweep or a register access, and a register access takes a slot only after three visits.
-  // A waiting read and write take turns, so neither can hold the other off.
+  // A waiting read and write go in the order they arrived, so neither passes the other and
+  // neither can hold the other off.
   logic slot_read_q;
-  logic last_reg_write_q;
   logic [CTX_W-1:0] visit_ctx_q;
   logic [SPACING_W-1:0] visits_since_reg_q;
   logic visit_slot;
@@ -156,7 +161,7 @@ module am_snc
 
   assign reg_slot = slot_read_q && (wr_pending_q || rd_pending_q) &&
       visits_since_reg_q == REG_SPACING;
-  assign reg_write_slot = reg_slot && wr_pending_q && !(rd_pending_q && last_reg_write_q);
+  assign reg_write_slot = reg_slot && wr_pending_q && !(rd_pending_q && read_first_q);
   assign visit_slot = slot_read_q && !reg_slot;
 
   always_comb begin
@@ -174,7 +179,6 @@ module am_snc
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_read_q <= 1'b1;
-      last_reg_write_q <= 1'b0;
       visit_ctx_q <= '0;
       visits_since_reg_q <= REG_SPACING;
     end else begin
@@ -186,7 +190,6 @@ module am_snc
         end
       end else if (reg_slot) begin
         visits_since_reg_q <= '0;
-        last_reg_write_q   <= reg_write_slot;
       end
     end
   end
