@@ -124,7 +124,10 @@ a time. The address and data of a write may arrive in either order. A read
 returns its data on the third rising edge after its address handshake, except
 a read of a per-context counter (0x4000 to 0x5FFF and SNC_SWITCHES), which
 waits for a RAM and returns its data between the 6th and the 16th rising edge,
-and a read of the LO overhead window (see below).
+a read of the other selector registers (0x6000 to 0x6FFF), which waits for the
+selector RAM and returns its data between the 7th and the 22nd rising edge, and
+a read of the LO overhead window (see below). A write to the selector registers
+can wait up to 16 cycles for the previous one before it is taken.
 
 * A register is written only when all four ``wstrb`` bits are set. Otherwise
   the write is ignored with an OKAY response.
@@ -356,18 +359,21 @@ The raw defect of context c on port p is set when any of the following holds:
   on port p. The TCM values 0 and 7 add no term.
 
 The PM and TCM terms come from the LO overhead engine (``looh_snc_sf``). A
-change of SNC_CFG changes the raw defect in the next
-cycle.
+change of SNC_CFG changes the raw defect within 20 cycles of the write
+response.
 
 Visits and hold-off
 ^^^^^^^^^^^^^^^^^^^
 
 The selectors are served by one sweep that visits context 0 to 79 in turn, one
-per cycle, so every context is visited once every 80 cycles. A visit samples
-the raw defects and the command, advances the timers, evaluates the request
-and may move the selector. Each frame tick is counted once by every context,
-at a visit less than 160 cycles after the tick. A defect that lasts less than
-80 cycles can be missed.
+every second cycle, so every context is visited once every 160 cycles. A
+register access to the selector window takes the place of one visit, and at
+least three visits come between two accesses, so with register traffic the
+visits of a context are up to 214 cycles apart. A visit samples the raw
+defects and the command, advances the timers, evaluates the request and may
+move the selector. Each frame tick is counted once by every context, at its
+first visit that starts after the tick. A defect that lasts less than 214
+cycles can be missed.
 
 Signal fail (SF) is declared per port from the raw defect:
 
@@ -379,9 +385,9 @@ Signal fail (SF) is declared per port from the raw defect:
 * SF clears at the first visit that finds the defect clear. There is no
   hold-off on clearing.
 
-A defect is therefore declared no earlier than H-1 frames less 80 cycles and
-no later than H frames plus 240 cycles after it appears. A defect that clears
-more than 160 cycles before H-1 frames have passed is never declared. A change
+A defect is therefore declared no earlier than H-1 frames and no later than H
+frames plus 432 cycles after it appears. A defect that clears before H-1 frames
+have passed is never declared. A change
 of SNC_HOLDOFF applies to the next hold-off that starts, except that a change
 to 0 declares SF at the next visit of a context whose hold-off is running.
 
@@ -468,10 +474,10 @@ If the selected copy has failed (the CTX_SF bit is set), egress sends ODU-AIS
 for the context as described under egress pacing. When both copies have
 failed, SF-P selects working and egress carries ODU-AIS at the context's rate.
 
-With SNC_HOLDOFF at 0, the selected port changes within 90 cycles of the
+With SNC_HOLDOFF at 0, the selected port changes within 217 cycles of the
 defect declaration (well inside the 3 ODU4 frames that the specification
 allows), also when a port failure sets the defect of all 80 contexts in one
-cycle.
+cycle. Without accesses to the selector registers the bound is 163 cycles.
 =======
 AMP registers
 ~~~~~~~~~~~~~
@@ -660,7 +666,8 @@ Requests that meet
 * A write takes effect at the end of the cycle after both its address and data
   have been accepted. A read returns the new value when its address is
   accepted in the same cycle as the later of the two write handshakes, or
-  later. An earlier read returns the old value.
+  later. An earlier read returns the old value. The selector registers are
+  the exception, described below.
 * An IRQ_STATUS bit that is set by an event in the same cycle as a write of 1
   to it stays set, so no event is lost.
 * SWITCH written while SWITCH_PENDING is set is ignored with OKAY.
@@ -673,15 +680,23 @@ Requests that meet
 * A table write and a switch request cannot meet, because one write is handled
   at a time. A table write in the cycle where the transmit bank flips is
   checked against the bank in force before the flip.
-* A visit reads the command of its context in its first cycle and writes the
-  result two cycles later. A command write accepted between those cycles is
-  evaluated at the next visit, and an MS dropped by that visit stays dropped
-  only if the command was not changed in between.
-* A command write is checked against SNC_STATUS and SNC_COMMAND as they are in
-  the cycle the write takes effect, so a request that a visit finds in the same
-  cycle is seen only by the next write.
-* The two switch counter sources cannot meet, because one context is visited
-  per cycle.
+* Reads and writes of the selector registers (0x6000 to 0x6FFF, except
+  SNC_SWITCHES) are served in the order that am_snc receives them, between
+  the visits. A read returns the registers as the last visit served before it
+  left them, also when that visit writes its result back in the cycle of the
+  read, and a write of SNC_HOLDOFF, SNC_WTR or REVERTIVE applies from the next
+  visit.
+* A read whose address is accepted after the response of a write to the
+  selector registers returns the new value. A read accepted before that
+  response can return the old value, because the write can wait for the
+  previous one.
+* A command write is checked against SNC_STATUS and SNC_COMMAND as the last
+  visit served before it left them, also when that visit writes its result back
+  in the cycle of the check. A command accepted after a visit is evaluated at
+  the next visit, and an MS dropped by a visit stays dropped unless a later
+  write sets it again.
+* The two switch counter sources cannot meet, because at most one visit ends
+  in a cycle.
 * A job whose BIP-8 or BEI count meets ``pm_tick`` counts in the new interval
   when the engine processes it in the cycle of the strobe or later. The engine
   processes a job within 2,000 cycles of its overhead word.

@@ -779,69 +779,111 @@ start ODU-AIS at once when both copies are down.
 Sweep
 ~~~~~
 
-One pipeline serves the 80 selectors in turn, one context per cycle. It visits
-context 0 in the first cycle after reset and every context once per 80 cycles.
+The settings and state of the 80 selectors are held in one 256 x 256 RAM
+behind ``am_ram_sp``, one row of 147 bits per context at the context's
+address. The RAM has one port, so the cycles alternate between a read, which
+starts an operation, and a write-back. An operation is a visit of the sweep or
+a register access, and one starts every second cycle.
 
 =====  ==============================================================
 Stage  Work
 =====  ==============================================================
-S0     Context counter, frame tick of the round
-S1     Read the context's state, timers, registers and raw defects
-S2     Hold-off and WTR timers, request priority, command drop
-S3     Write back the state, move the selector, raise the event
+S0     Pick the operation, read its row, take the context's tick
+S1     Register the row and the context's raw defects
+S2     Visit: hold-off and WTR timers, request priority, command drop.
+       Register access: change a field, check a command, or form
+       the read word
+S3     Write back the row, move the selector, raise the event
 =====  ==============================================================
 
-The write-back of a context lands two cycles after its read and 78 cycles
-before its next read, so the pipeline needs no forwarding. A port failure that
-fails all 80 contexts in one cycle moves all of them within one round, so the
-worst switch time is 83 cycles after the defect reaches am_snc, against 3 ODU4
-frames (1,576 cycles) allowed. S2 holds two 24-bit decrements and a 30-bit
-decrement in parallel, then a priority chain of seven terms, which fits the
-2.22 ns period. The read in S1 is an 80-to-1 multiplexer of about 160 bits.
+The write-back of an operation lands in the cycle after the read of the next
+one. When the two name the same context, S1 takes the row from S3 instead of
+the RAM, and operations further apart need no forwarding. While the valid bit
+of a context is clear, S1 takes the reset values instead of the RAM word. The
+80 valid bits are in flops, cleared at reset and set by the first write-back
+of the row, so nothing depends on the RAM contents after reset. A read
+operation writes nothing back.
+
+The visits go through the contexts in order. A register access waits in a
+holding register of its own, one for a write and one for a read, and takes the
+next slot once three visits have passed since the previous access. A waiting
+read and write are served in the order they arrived. This gives the following
+bounds:
+
+* Without register traffic a context is visited every 160 cycles.
+* With accesses at the highest rate, the 79 visits between two visits of one
+  context share the slots with at most 27 accesses, so the gap is at most 107
+  slots or 214 cycles.
+* An access waits at most 16 cycles for its slot, which is one access of the
+  other kind followed by its own.
+
+A raw defect is registered in the cycle after it arrives and sampled in S1.
+In the worst case the previous visit of the context sampled it one cycle too
+early, its next visit starts 214 cycles later, and the selector moves at the
+end of S3, four cycles after that start. A port failure that fails all 80
+contexts in one cycle therefore moves every selector within 217 cycles
+(0.413 ODU4 frames), or 163 cycles (0.310 frames) without register traffic,
+against the 3 ODU4 frames (1,576 cycles) allowed. S2 holds two 24-bit
+decrements and a 30-bit decrement in parallel, then a priority chain of seven
+terms, which fits the 2.22 ns period. The RAM output reaches its S1 register
+about 220 ps after the clock through a two-way multiplexer.
 
 Timers count frame ticks. A tick is the ODU4 frame start of the transmit
 timebase, taken at the top as the mapper's word with index 0
-(``gmx_ltx_valid`` and ``gmx_ltx_word.index == 0``). Ticks are at least 478
-cycles apart, so a round of 80 cycles sees at most one. The tick is latched
-when context 0 enters S0 and is applied to every context of that round, which
-counts each tick exactly once per context. While no transmitter pulls from the
-mapper the ticks stop and the timers hold.
+(``gmx_ltx_valid`` and ``gmx_ltx_word.index == 0``). A tick sets a pending bit
+in flops for every context, and the next visit of each context that starts
+after the tick counts it and clears the bit. Ticks are at least 478 cycles
+apart, more than two visit gaps, so each tick is counted exactly once by
+every context, at most 214 cycles after it. While no transmitter pulls from
+the mapper the ticks stop and the timers hold.
 
-The command of a context has two writers: the register write from am_csr and
-the drop of a manual switch decided in S2. A register write wins a conflict in
-the same cycle. A drop clears the command only while it still equals the value
-that S1 read, so a command written between the read and the write-back is
-never lost.
+The command of a context lives in its row, so the drop of a manual switch by
+a visit and a command write are operations of one pipeline and take effect in
+the order they are served.
 
 Registers and state
 ~~~~~~~~~~~~~~~~~~~
 
-am_csr decodes the window 0x6000 to 0x6FFF and hands am_snc each write as a
-word address and data. Reads go through a multiplexer inside am_snc that the
-read pipeline of am_csr registers, except the switch counters, which am_csr
-keeps in its own per-context counter scheme as column 4. Every switch is one
-event, and as only one context is visited per cycle, one source per counter is
-enough.
+am_csr decodes the window 0x6000 to 0x6FFF. It hands am_snc each write as a
+word address and data (``csr_snc_wr_valid``), and holds the next write to the
+window while ``snc_csr_wr_ready`` is low. It passes each read as a request in
+its read stage 2 (``csr_snc_rd_valid`` with ``csr_snc_rd_addr``) and waits
+there until ``snc_csr_rd_valid`` returns the word. Reads of contexts 80 to 127
+are answered with 0 in the next cycle without a slot. The switch counters are
+not in am_snc. am_csr keeps them in its own per-context counter scheme as
+column 4. Every switch is one event, and at most one visit ends in a cycle, so
+one source per counter is enough.
 
-All state is in flops, and no array reaches 4,096 bits.
-
-=====================  ==========================  ======
-array                  per context                 bits
-=====================  ==========================  ======
-hold-off counters      2 x 24                      3,840
-WTR counters           30                          2,400
-WTR setting            30                          2,400
-hold-off setting       24                          1,920
-state                  11 (selected, request, SF,    880
+=====================  ==========================  ======  ===========
+array                  per context                 bits    held in
+=====================  ==========================  ======  ===========
+hold-off counters      2 x 24                      3,840   RAM
+WTR counter            30                          2,400   RAM
+WTR setting            30                          2,400   RAM
+hold-off setting       24                          1,920   RAM
+state                  11 (selected, request, SF,    880   RAM
                        defects, hold-off flags)
-configuration          5                             400
-command                3                             240
-raw defects            2                             160
-=====================  ==========================  ======
+command                3                             240   RAM
+revertive              1                              80   RAM
+defect source          4 (SNCP, TCM)                 320   flops
+raw defects            2                             160   flops
+selected port          1                              80   flops
+pending tick           1                              80   flops
+row valid              1                              80   flops
+=====================  ==========================  ======  ===========
 
-Reset clears every selector to working with no request, and the registers to
-their reset values. After reset the selectors are visited in order from
-context 0, so the first visit of every context takes place within 83 cycles.
+The flops hold only what is seen for every context in the same cycle. The
+defect source selects the overhead term of each raw defect in every cycle, the
+egress buffer and the pacer read the selected port and the failure of the
+selected copy of every context in every cycle, and a tick sets every pending
+bit at once. The selected port is also kept in the row's state, and a visit
+moves the flop with the write-back. A write of SNC_CFG changes the defect
+source when it leaves S2, so a read behind it sees the new value.
+
+Reset clears every valid bit, so every selector reads as working with no
+request and its registers as their reset values. After reset the sweep starts
+at context 0, so the first visit of every context starts within 160 cycles,
+or 214 cycles with register traffic.
 
 Switching
 ~~~~~~~~~
@@ -853,17 +895,23 @@ frames. The pacer restarts the context at its target fill and ignores the Cm of
 the other port. Both handle any number of changed bits in one cycle, although
 am_snc changes at most one per cycle. No other context's pointers move.
 
-Measured in the unit testbench (``make test-snc-timing``), from the cycle the
-defect reaches am_snc to the move of the last selector:
+Measured in the unit testbench (``make test-snc-timing`` and
+``make test-snc-all-fail``), from the cycle the defect reaches am_snc to the
+move of the last selector:
 
 ==========================================  =======  ==========
 case                                        cycles   ODU4 frames
 ==========================================  =======  ==========
-port failure, all 80 contexts               83       0.158
-LO frame loss, one context                  80       0.152
-PM defect, one context, 1+1                 73       0.139
-TCM defect, one context, SNC/P              68       0.129
+port failure, all 80 contexts               163      0.310
+all 80 contexts, register traffic           217      0.413
+LO frame loss, one context                  159      0.303
+PM defect, one context, 1+1                 145      0.276
+TCM defect, one context, SNC/P              128      0.244
 ==========================================  =======  ==========
+
+The second row fails all 80 contexts in one cycle, by a port failure or by the
+LO frame loss of every context, while selector registers are read and written
+at the highest rate that am_snc takes.
 
 Measured at the top level (``make test-top-protection``), from the change of
 the port failure to the move of the last of the 80 selectors:
@@ -1231,7 +1279,7 @@ The drain visits every row of both sets within about 320 cycles. A pending
 count holds up to 15 events, far more than one counter of one context sees in
 that time. A buffer overflow or a pacer underflow is followed by a recenter and
 a refill before the next one, a JC error comes at most once per multiframe and
-port, and the selectors visit each context once every 80 cycles. Only reads of an empty egress buffer could come faster, if the pacer read
+port, and the selectors visit each context at most once every 160 cycles. Only reads of an empty egress buffer could come faster, if the pacer read
 an empty context on most cycles. A bound checker asserts that no pending count
 wraps.
 
@@ -1251,6 +1299,7 @@ am_looh            transmit TTI, 1280 rows of 4 bytes x 7 levels                
 am_looh            expected SAPI/DAPI, 640 rows of 4 bytes x 7 levels                3 x 256x256
 am_looh            counters, BIP-8 and BEI x 2 banks, 160 rows of 7 x 32 bits each   4 x 256x256
 am_looh            job queues, 6 x 256 jobs                                          6 x 256x256
+am_snc             selector settings and state, 80 x 147 bits                        1 x 256x256 (80 words)
 =================  ================================================================  =======================
 
 Everything under 4,096 bits is in flops. The arrays below are larger and are
@@ -1279,12 +1328,6 @@ in flops too, because their access forbids a one-port RAM:
   7,680 bits) and of am_pace (2 x 80 x 47 bits, 7,520 bits). The slot walk reads
   one entry in every cycle while table writes arrive, and the pacer compares
   every context's entry in both banks at once when the bank flips.
-* The selector settings and state of am_snc (hold-off, WTR, command, state and
-  the hold-off and WTR counts, 151 bits per context, 12,080 bits). The sweep
-  reads one context and writes back another in every cycle, and the register
-  block reads any context within the cycle. A one-port RAM would still serve it
-  if the sweep alternated reads and write-backs, because a round of 160 cycles
-  is far inside the switch time. It is in flops and is listed as a known issue.
 
 RAMs are reached only through ``am_ram_sp``, which maps a 256 x 256 or 64 x 256
 array to the ASAP7 fakeram macro of that size and has a behavioural model for
