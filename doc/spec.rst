@@ -933,10 +933,10 @@ read that shows the move:
 ==============================================  =======  ==========
 case                                            cycles   ODU4 frames
 ==============================================  =======  ==========
-PM LCK, 1+1                                     25       0.05
-PM AIS, 1+1                                     25       0.05
-TCM3 AIS, SNC/P on TCM3                         25       0.05
-TCM5 LTC, SNC/P on TCM5                         45       0.09
+PM LCK, 1+1                                     159      0.30
+PM AIS, 1+1                                     29       0.06
+TCM3 AIS, SNC/P on TCM3                         99       0.19
+TCM5 LTC, SNC/P on TCM5                         179      0.34
 ==============================================  =======  ==========
 
 LO overhead engine
