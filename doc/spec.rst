@@ -872,11 +872,11 @@ pending tick           1                              80   flops
 row valid              1                              80   flops
 =====================  ==========================  ======  ===========
 
-The flops hold only what is seen for every context in the same cycle. The
-defect source selects the overhead term of each raw defect in every cycle, the
-egress buffer and the pacer read the selected port and the failure of the
-selected copy of every context in every cycle, and a tick sets every pending
-bit at once. The selected port is also kept in the row's state, and a visit
+The flops hold only what is seen or changed for every context in the same
+cycle. The defect source selects the overhead term of each raw defect in every
+cycle, the egress buffer and the pacer read the selected port and the failure
+of the selected copy of every context in every cycle, a tick sets every
+pending bit at once, and reset clears every valid bit. The selected port is also kept in the row's state, and a visit
 moves the flop with the write-back. A write of SNC_CFG changes the defect
 source when it leaves S2, so a read behind it sees the new value.
 
