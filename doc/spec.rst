@@ -919,10 +919,10 @@ the port failure to the move of the last of the 80 selectors:
 ==============================================  =======  ==========
 case                                            cycles   ODU4 frames
 ==============================================  =======  ==========
-fibre cut on port 0 (rx valid held low)         83       0.158
-random data on port 1                           83       0.158
-WTR of 30 frames, port 0 recovered              15,843   30.150
-hold-off of 40 frames, port 0 cut               20,729   39.448
+fibre cut on port 0 (rx valid held low)         163      0.310
+random data on port 1                           163      0.310
+WTR of 30 frames, port 0 recovered              15,658   29.798
+hold-off of 40 frames, port 0 cut               20,896   39.766
 ==============================================  =======  ==========
 
 With the overhead engine connected (``make test-top-prot-defect``), a defect
