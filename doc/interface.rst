@@ -682,10 +682,10 @@ Requests that meet
   checked against the bank in force before the flip.
 * Reads and writes of the selector registers (0x6000 to 0x6FFF, except
   SNC_SWITCHES) are served in the order that am_snc receives them, between
-  the visits. A read returns the registers as the last visit served before it
-  left them, also when that visit writes its result back in the cycle of the
-  read, and a write of SNC_HOLDOFF, SNC_WTR or REVERTIVE applies from the next
-  visit.
+  the visits. A read returns the registers as the accesses and the last visit
+  served before it left them, also when that visit writes its result back in
+  the cycle of the read. A write of SNC_HOLDOFF, SNC_WTR or REVERTIVE applies
+  from the next visit.
 * A read whose address is accepted after the response of a write to the
   selector registers returns the new value. A read accepted before that
   response can return the old value, because the write can wait for the
