@@ -658,13 +658,13 @@ module tb_amp;
   // A new ODU3 carrier with four ODU1 in the idle bank only, then a switch to it
   localparam int unsigned NEW_CARRIER = 40;
 
-  task automatic add_carrier();
+  task automatic add_carrier(input int sub_slot[4]);
     int idle;
     idle = 1 - int'(gmx_tx_bank);
     set_carrier(idle, NEW_CARRIER, ODU3);
     write_ctx(idle, NEW_CARRIER);
     for (int s = 0; s < 4; s++) begin
-      set_sub(idle, NEW_CARRIER + 1 + s, NEW_CARRIER, ODU1, 16'(1) << (4 * s));
+      set_sub(idle, NEW_CARRIER + 1 + s, NEW_CARRIER, ODU1, 16'(1) << sub_slot[s]);
       write_ctx(idle, NEW_CARRIER + 1 + s);
     end
 
@@ -820,7 +820,7 @@ module tb_amp;
         burst = 1'b1;
         setup_odu3_odu1(1'b1, 16);
       end
-      "reslot", "loss", "lck", "tap", "new_carrier": begin
+      "reslot", "loss", "lck", "tap", "new_carrier", "new_carrier_jc": begin
         setup_odu3_odu1(1'b1, 15);
       end
       default: $fatal(1, "unknown test %s", test_name);
@@ -841,7 +841,16 @@ module tb_amp;
       end
       "new_carrier": begin
         run_frames(0, 16 * 2);
-        add_carrier();
+        add_carrier('{0, 4, 8, 12});
+        run_frames(NEW_CARRIER, 16 * 6);
+      end
+
+      // Clients on carrier slots 2 and 3 get their first JC in the frames where the demux takes
+      // the new bank, and slots 6 and 7 stay unused. A demux that switches banks inside the
+      // carrier's first multiframe then delivers zero words to those two clients.
+      "new_carrier_jc": begin
+        run_frames(0, 16 * 2);
+        add_carrier('{2, 3, 9, 13});
         run_frames(NEW_CARRIER, 16 * 6);
       end
       "tap": begin

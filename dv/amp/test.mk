@@ -33,3 +33,9 @@ TESTS += test-amp-new-carrier
 .PHONY: test-amp-new-carrier
 test-amp-new-carrier:
 	@scripts/vsim amp-new-carrier tb_amp -f dv/amp/tb_amp.f -- +test=new_carrier
+
+TESTS += test-amp-new-carrier-jc
+
+.PHONY: test-amp-new-carrier-jc
+test-amp-new-carrier-jc:
+	@scripts/vsim amp-new-carrier-jc tb_amp -f dv/amp/tb_amp.f -- +test=new_carrier_jc

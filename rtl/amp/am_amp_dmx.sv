@@ -128,16 +128,20 @@ module am_amp_dmx
   logic [1:0] jc_vote;
   logic jc_differ;
   car_t x1_car;
+  logic kind_bank;
 
   assign st   = car_q[x1_entry_q];
   assign prev = prev_q[x1_entry_q];
   assign data = x1_q.data;
 
+  // A carrier added in the idle bank is not enabled in the bank its entry starts in, so its
+  // kind is taken from the other bank, as in the mux. Its first multiframe then has 16 frames.
   always_comb begin
     x1_car = '0;
     x1_car.ctx = x1_q.ctx;
     x1_car.entry = x1_entry_q;
-    x1_car.odu3 = (tbl_ctx[st.bank][x1_q.ctx].kind == ODU3);
+    kind_bank = tbl_ctx[st.bank][x1_q.ctx].enable ? st.bank : !st.bank;
+    x1_car.odu3 = (tbl_ctx[kind_bank][x1_q.ctx].kind == ODU3);
     mask = x1_car.odu3 ? 4'hF : 4'h3;
     k = x1_q.sof ? '0 : ((st.k == LAST_WORD) ? '0 : st.k + 1'b1);
     st_new = st;
