@@ -44,3 +44,9 @@ TESTS += test-amp-new-carrier
 .PHONY: test-amp-new-carrier
 test-amp-new-carrier: sim-amp
 	@scripts/vsim amp-new-carrier $(AMP_SIM) -- +test=new_carrier
+
+TESTS += test-amp-new-carrier-jc
+
+.PHONY: test-amp-new-carrier-jc
+test-amp-new-carrier-jc: sim-amp
+	@scripts/vsim amp-new-carrier-jc $(AMP_SIM) -- +test=new_carrier_jc
