@@ -177,6 +177,8 @@ class am_tb_amp_demux;
   am_tb_amp_jc_model jc_model;
   bit bip_check;  // the carrier's PM is sourced
   bit maintenance;  // the carrier's maintenance signal may start or end mid-frame
+  am_tb_looh_setting looh;  // the chip's levels of the carrier, null while not checked
+  longint unsigned looh_from;  // first carrier frame whose levels are checked
 
   // FRAME
   logic [WORD_BITS-1:0] words[ODU_WORDS];
@@ -219,6 +221,14 @@ class am_tb_amp_demux;
   int words_min[CONTEXTS];
   int words_max[CONTEXTS];
 
+  // LEVELS OF THE CARRIER
+  longint unsigned level_frames;
+  longint unsigned level_bip_frames;
+  longint unsigned level_errors;
+  longint unsigned level_bip_bits[LEVELS];  // carried against recomputed
+  longint unsigned level_bei[LEVELS];
+  longint unsigned level_bdi_frames[LEVELS];
+
   function new(int port, int unsigned carrier, am_odu_kind_e kind, am_tb_tables tables,
                am_tb_scoreboard scoreboard, am_tb_amp_jc_model jc_model);
     this.port = port;
@@ -230,6 +240,9 @@ class am_tb_amp_demux;
     slot_total = am_tb_amp_geometry::slots_of(kind);
     bip_check = 0;
     maintenance = 0;
+    looh = null;
+    looh_from = 0;
+    clear_levels();
     frames = 0;
     failed_frames = 0;
     resyncs = 0;
@@ -248,6 +261,23 @@ class am_tb_amp_demux;
     end
     locked = 0;
     restart();
+  endfunction
+
+  function void clear_levels();
+    level_frames = 0;
+    level_bip_frames = 0;
+    level_errors = 0;
+    for (int l = 0; l < LEVELS; l++) begin
+      level_bip_bits[l] = 0;
+      level_bei[l] = 0;
+      level_bdi_frames[l] = 0;
+    end
+  endfunction
+
+  // The first carrier frames after ENABLE may carry no TTI and a stale BIP-8
+  function void watch_levels(am_tb_looh_setting setting);
+    looh = setting;
+    looh_from = frames + 3;
   endfunction
 
   function void restart();
@@ -347,6 +377,45 @@ class am_tb_amp_demux;
     return am_tb_line_code::fold_bip(sum);
   endfunction
 
+  // Every source level of the carrier carries the chip's TTI byte, the BIP-8
+  // of the previous carrier frame as sent and the chip's STAT. BEI and BDI
+  // come from the far end and are counted.
+  function void check_levels(bit [7:0] mfas, bit have_bip);
+    level_frames++;
+    if (have_bip) level_bip_frames++;
+    for (int l = 0; l < LEVELS; l++) begin
+      bit [7:0] tti;
+      bit [7:0] bip;
+      bit [7:0] status;
+      if (!looh.sources(l)) continue;
+      tti = lane_byte(words[ODU_ROW_WORD[1]], ROW_LANE[1], l);
+      bip = lane_byte(words[ODU_ROW_WORD[2]], ROW_LANE[2], l);
+      status = lane_byte(words[ODU_ROW_WORD[3]], ROW_LANE[3], l);
+      level_bei[l] += am_tb_looh_map::bei_count(status[7:4]);
+      if (status[3]) level_bdi_frames[l]++;
+      if (have_bip) level_bip_bits[l] += $countones(bip ^ last_bip);
+      if (tti != looh.tx_tti[l][mfas%TTI_BYTES] || status[2:0] != looh.tx_stat[l] ||
+          (have_bip && bip != last_bip)) begin
+        level_errors++;
+        if (level_errors <= 5) begin
+          scoreboard.error($sformatf(
+                           "line%0d carrier %0d MFAS %02h level %0d: TTI %02h BIP-8 %02h status %02h, model %02h %02h STAT %0d",
+                           port,
+                           carrier,
+                           mfas,
+                           l,
+                           tti,
+                           bip,
+                           status,
+                           looh.tx_tti[l][mfas%TTI_BYTES],
+                           last_bip,
+                           looh.tx_stat[l]
+                           ));
+        end
+      end
+    end
+  endfunction
+
   function int owner(bit b, int unsigned slot);
     for (int c = 0; c < CONTEXTS; c++) begin
       if (is_sub(b, c) && tables.contexts[b][c].carrier_slots[slot]) return c;
@@ -412,6 +481,9 @@ class am_tb_amp_demux;
                          last_bip
                          ));
       end
+    end
+    if (looh != null && frames > looh_from && !maintenance) begin
+      check_levels(mfas, last_bip_valid && have_last && mfas == 8'(last_mfas + 1));
     end
     last_bip = frame_bip();
     last_bip_valid = 1;
@@ -566,13 +638,18 @@ class am_tb_amp_demux;
              mf_errors, bank_errors, jc_errors, stuff_errors);
     $display("RESULT %s_count_errors %0d bip_checks %0d bip_errors %0d maintenance_jc %0d", name,
              count_errors, bip_checks, bip_errors, maintenance_jc);
+    if (looh != null) begin
+      $display("RESULT %s_level_frames %0d bip_frames %0d level_errors %0d", name, level_frames,
+               level_bip_frames, level_errors);
+    end
   endfunction
 endclass
 
 // SCOREBOARD WITH CARRIERS
 // Words of a carrier go to its demux on that line instead of being checked as
-// a stream of their own.
-class am_tb_amp_scoreboard extends am_tb_scoreboard;
+// a stream of their own. Sub-tributaries and direct contexts under the LO
+// overhead engine get the overhead checks of the base class.
+class am_tb_amp_scoreboard extends am_tb_looh_scoreboard;
   am_tb_env env;
   am_tb_amp_demux demux[PORTS][CONTEXTS];
   bit pattern_allowed[CONTEXTS];  // LCK or OCI words of a carrier in maintenance

@@ -10,8 +10,8 @@ package am_tb_pkg;
   `include "am_tb_ohm.svh"
   `include "am_tb_axil.svh"
   `include "am_tb_env.svh"
+  `include "am_tb_looh_model.svh"
   `include "am_tb_amp_model.svh"
   `include "am_tb_prot_model.svh"
-  `include "am_tb_looh_model.svh"
   `include "am_tb_looh_injector.svh"
 endpackage
