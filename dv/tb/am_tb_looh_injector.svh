@@ -4,6 +4,7 @@
 // the monitor's GMP positions to find the words of a context in that frame
 // and flips bits of them in the queue, before the receive gearbox takes them.
 // A flipped bit of the scrambled stream is the same bit after descrambling.
+// An AMP sub-tributary is reached through the words of its carrier.
 class am_tb_looh_injector;
   localparam int unsigned CHANNEL_DELAY = 1200;
   am_tb_env env;
@@ -13,6 +14,7 @@ class am_tb_looh_injector;
 
   // BIP-8 ERRORS
   int bip_ctx;
+  int bip_carrier;  // carrier of a sub-tributary target, -1 for a direct one
   bit [7:0] bip_mask;  // bit columns to flip in one LO frame
   int unsigned bip_frames_left;
   int bip_lo_frame;
@@ -52,6 +54,7 @@ class am_tb_looh_injector;
     this.port = port;
     frames_seen = 0;
     bip_ctx = -1;
+    bip_carrier = -1;
     rewrite_ctx = -1;
     bip_frames_hit = 0;
     bip_bits = 0;
@@ -72,13 +75,18 @@ class am_tb_looh_injector;
   endfunction
 
   // ODU4 frames in which context c carries one LO frame at 80% of its
-  // positions, or 0 where c is not a direct context of either bank
+  // positions, or 0 where c is not a context of either bank. A sub-tributary
+  // counts its nominal rate as its positions.
   function int unsigned lo_frame_span(int c);
     int unsigned positions;
     positions = 0;
     for (int bank = 0; bank < 2; bank++) begin
       if (env.tables.direct(bank, c) && env.tables.positions(bank, c) > positions) begin
         positions = env.tables.positions(bank, c);
+      end
+      if (env.tables.contexts[bank][c].enable && env.tables.contexts[bank][c].sub &&
+          env.tables.contexts[bank][c].cm_nominal[31:16] > positions) begin
+        positions = env.tables.contexts[bank][c].cm_nominal[31:16];
       end
     end
     if (positions == 0) return 0;
@@ -113,8 +121,9 @@ class am_tb_looh_injector;
     return (bip_ctx < 0 || bip_frames_left == 0) && (rewrite_ctx < 0 || rewrite_left == 0);
   endfunction
 
-  function void start_bip(int c, bit [7:0] mask, int unsigned lo_frames);
+  function void start_bip(int c, bit [7:0] mask, int unsigned lo_frames, int carrier = -1);
     bip_ctx = c;
+    bip_carrier = carrier;
     bip_mask = mask;
     bip_frames_left = lo_frames;
     bip_lo_frame = -1;
@@ -259,10 +268,13 @@ class am_tb_looh_injector;
     rewrites_before = rewrite_words;
     if (bip_ctx >= 0 && bip_frames_left > 0) begin
       c = bip_ctx;
-      data_words(bip_ctx, words);
+      data_words((bip_carrier >= 0) ? bip_carrier : bip_ctx, words);
       if (words.size() == 0) missed_frames++;
       words_found += words.size();
-      foreach (words[i]) inject_bip(words[i]);
+      foreach (words[i]) begin
+        if (bip_carrier >= 0) inject_sub_bip(words[i]);
+        else inject_bip(words[i]);
+      end
     end
     if (rewrite_ctx >= 0 && rewrite_left != 0) begin
       c = rewrite_ctx;
@@ -283,16 +295,54 @@ class am_tb_looh_injector;
     end
   endfunction
 
-  // One bit column of the mask per word, all in one LO frame, so the BIP-8
-  // errors of a frame are the bits injected into it. A frame is begun only
-  // in its first rows, to leave room for every bit of the mask.
   function void inject_bip(int unsigned w);
     longint seq;
-    int lo_frame;
-    int unsigned lo_word;
     seq = word_seq(bip_ctx, w);
     if (seq < 0) identity_misses++;
-    if (seq < 0 || bip_frames_left == 0) return;
+    if (seq >= 0) inject_lane(seq, w, 3, 3);
+  endfunction
+
+  // A sub-tributary word lies in its carrier's payload at any lane offset,
+  // so each lane of a carrier word is matched against the four lanes that the
+  // target could have put there
+  function void inject_sub_bip(int unsigned w);
+    for (int lane = 0; lane < LANES; lane++) begin
+      longint seq;
+      int sub_lane;
+      sub_lane = lane_seq(bip_ctx, w, lane, seq);
+      if (sub_lane >= 0) inject_lane(seq, w, lane, sub_lane);
+    end
+  endfunction
+
+  // Lane of context c's word that the given lane of payload word w holds, or
+  // -1. The identity byte is read first, since most lanes are not c's.
+  function int lane_seq(int c, int unsigned w, int unsigned lane, output longint seq);
+    bit [7:0] id[8];
+    bit [23:0] tag;
+    int unsigned first;
+    seq = -1;
+    first = w * WORD_BYTES + lane * LANE_BITS / 8;
+    id[0] = read_byte(am_tb_line_monitor::payload_index[first]);
+    if (id[0] != 8'(8'h80 | c)) return -1;
+    for (int k = 1; k < 8; k++) id[k] = read_byte(am_tb_line_monitor::payload_index[first+k]);
+    seq = longint'({id[1], id[2], id[3], id[4]});
+    tag = {id[5], id[6], id[7]};
+    for (int k = 0; k < LANES; k++) begin
+      if (scoreboard.streams[c].hash(int'(seq), k) == tag) return k;
+    end
+    seq = -1;
+    return -1;
+  endfunction
+
+  // Lane odu_lane of payload word w holds lane ctx_lane of the target's word
+  // seq. One bit column of the mask per word, all in one LO frame, so the
+  // BIP-8 errors of a frame are the bits injected into it. A frame is begun
+  // only in its first rows, to leave room for every bit of the mask.
+  function void inject_lane(longint seq, int unsigned w, int unsigned odu_lane,
+                            int unsigned ctx_lane);
+    int lo_frame;
+    int unsigned lo_word;
+    if (bip_frames_left == 0) return;
     lo_frame = int'(seq / ODU_WORDS);
     lo_word  = seq % ODU_WORDS;
     if (am_tb_lo_stream::overhead_row(lo_word) >= 0) return;
@@ -309,9 +359,9 @@ class am_tb_looh_injector;
     for (int b = 0; b < 8; b++) begin
       int unsigned byte_in_word;
       if (!bip_mask[b] || bip_done[b]) continue;
-      byte_in_word = 3 * LANE_BITS / 8 + b;
+      byte_in_word = odu_lane * LANE_BITS / 8 + b;
       if (!flip(am_tb_line_monitor::payload_index[w*WORD_BYTES+byte_in_word], b)) return;
-      note_error(bip_ctx, int'(seq), byte_in_word, b);
+      note_error(bip_ctx, int'(seq), ctx_lane * LANE_BITS / 8 + b, b);
       bip_done[b] = 1;
       bip_bits++;
       break;
