@@ -5,7 +5,7 @@ TOP_TB := +incdir+dv/tb dv/tb/am_tb_if.sv dv/tb/am_tb_pkg.sv
 TOP_RTL := -f rtl/am_top.f $(wildcard rtl/sim/*.sv) +define+AM_TB_TBUF_PROBE +define+AM_TB_SNC_PROBE
 
 TOP_TESTS := dv/top/am_top_tests.sv dv/top/am_top_line_tests.sv dv/top/am_top_prot_tests.sv
-TOP_TESTS += dv/top/am_top_amp_tests.sv
+TOP_TESTS += dv/top/am_top_amp_tests.sv dv/top/am_top_looh_amp_tests.sv
 TOP_BENCH := $(TOP_RTL) $(TOP_TB) $(TOP_TESTS) dv/tb/tb_top.sv
 TOP_SIM := tb_top $(TOP_BENCH)
 
@@ -155,3 +155,19 @@ test-top-amp-regs:
 	@SEED=113 scripts/vsim top-amp-regs $(TOP_SIM) -- +TEST=amp_regs
 
 .PHONY: $(AMP_TESTS)
+
+# LO overhead on AMP carriers and sub-tributaries
+LOOH_AMP_TESTS := test-top-looh-amp-clean test-top-looh-amp-bip test-top-looh-amp-ais
+
+TESTS += $(LOOH_AMP_TESTS)
+
+test-top-looh-amp-clean:
+	@SEED=127 scripts/vsim top-looh-amp-clean $(TOP_SIM) -- +TEST=looh_amp_clean +FRAMES=300
+
+test-top-looh-amp-bip:
+	@SEED=131 scripts/vsim top-looh-amp-bip $(TOP_SIM) -- +TEST=looh_amp_bip
+
+test-top-looh-amp-ais:
+	@SEED=137 scripts/vsim top-looh-amp-ais $(TOP_SIM) -- +TEST=looh_amp_ais
+
+.PHONY: $(LOOH_AMP_TESTS)
