@@ -304,13 +304,12 @@ class am_tb_looh_injector;
 
   // A sub-tributary word lies in its carrier's payload at any lane offset,
   // so each lane of a carrier word is matched against the four lanes that the
-  // target could have put there
+  // target could have put there. Only its lane 3 is hit, as for a direct
+  // context, because the scoreboard names a word by its lane 1.
   function void inject_sub_bip(int unsigned w);
     for (int lane = 0; lane < LANES; lane++) begin
       longint seq;
-      int sub_lane;
-      sub_lane = lane_seq(bip_ctx, w, lane, seq);
-      if (sub_lane >= 0) inject_lane(seq, w, lane, sub_lane);
+      if (lane_seq(bip_ctx, w, lane, seq) == 3) inject_lane(seq, w, lane, 3);
     end
   endfunction
 
