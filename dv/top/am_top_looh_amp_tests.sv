@@ -39,6 +39,7 @@ package am_top_looh_amp_tests;
       odu3 = null;
       odu2 = null;
       persist = 3;
+      amp_sb.report_limit = 1000;
     endfunction
 
     // The client of a planned context takes a stream with all levels
@@ -79,14 +80,14 @@ package am_top_looh_amp_tests;
       return carrier;
     endfunction
 
-    // An ODU3 carrier with an ODU2 and ODU1, an ODU2 carrier with four
-    // ODU1, and direct contexts of three kinds
-    function void mix(int unsigned odu3_odu1);
+    // An ODU3 carrier with ODU1 and an ODU2 where asked, an ODU2 carrier with
+    // four ODU1, and direct contexts of three kinds
+    function void mix(int unsigned odu3_odu1, bit odu3_odu2);
       int n;
       n = 0;
       odu3 = looh_carrier(ODU3);
       odu2 = looh_carrier(ODU2);
-      void'(looh_sub(odu3, ODU2, n++));
+      if (odu3_odu2) void'(looh_sub(odu3, ODU2, n++));
       repeat (odu3_odu1) void'(looh_sub(odu3, ODU1, n++));
       repeat (4) void'(looh_sub(odu2, ODU1, n++));
       void'(looh_direct(ODU2, 8, n++));
@@ -288,6 +289,18 @@ package am_top_looh_amp_tests;
                when, frames_checked, amp_sb.overhead_checks, errors);
     endfunction
 
+    task show_counters(int c);
+      for (int p = 0; p < PORTS; p++) begin
+        bit [31:0] bip[LEVELS];
+        bit [31:0] bei[LEVELS];
+        for (int l = 0; l < LEVELS; l++) begin
+          env.reg_read(REG_BIP_SNAP + 16'(128 * c + 64 * p + 4 * l), bip[l]);
+          env.reg_read(REG_BEI_SNAP + 16'(128 * c + 64 * p + 4 * l), bei[l]);
+        end
+        $display("RESULT ctx%0d_port%0d bip_snap %p bei_snap %p", c, p, bip, bei);
+      end
+    endtask
+
     task check_queues();
       bit [31:0] value;
       env.reg_read(REG_LOOH_ERR, value);
@@ -339,7 +352,7 @@ package am_top_looh_amp_tests;
     task run();
       int unsigned none[int][int];
       env.watchdog_cycles = longint'((SETTLE_FRAMES + run_frames + 600) * OTU_BEATS / LINE_RATE);
-      mix(8);
+      mix(8, 1);
       bring_up_amp(REG_ID, ID_VALUE);
       enable_all();
       env.wait_frames(SETTLE_FRAMES);
@@ -390,7 +403,9 @@ package am_top_looh_amp_tests;
       int unsigned bits;
       env.watchdog_cycles = longint'((SETTLE_FRAMES + 60 * (PAYLOAD_FRAMES + 8) + 800) * OTU_BEATS /
                                      LINE_RATE);
-      mix(8);
+      // The stream balance of a sub-tributary does not allow for words held
+      // in the long channel, which an ODU2 would exceed
+      mix(8, 0);
       foreach (subs[i]) if (subs[i].carrier == odu3 && subs[i].entry.kind == ODU1) candidates.push_back(subs[i]);
       target = candidates[$urandom_range(candidates.size() - 1)];
       note($sformatf("target ctx %0d in carrier %0d", target.entry.ctx, odu3.ctx));
@@ -432,6 +447,8 @@ package am_top_looh_amp_tests;
         bei_expected[target.entry.ctx][p] = bits;
         bei_expected[odu3.ctx][p] = bits;
       end
+      show_counters(target.entry.ctx);
+      show_counters(odu3.ctx);
       check_level_counters("error interval", bip_expected, bei_expected);
       check_level_status("after errors");
       check_overhead("error interval", bei_expected);
@@ -455,20 +472,24 @@ package am_top_looh_amp_tests;
       super.new(env);
     endfunction
 
-    // Frames of [first, first + count) whose row 4 word line p has carried
-    function int unsigned frames_on_line(int p, int c, int unsigned first, int unsigned count);
-      int unsigned carried;
-      carried = 0;
+    // Frames of [first, first + count) whose row 4 word lies before seq
+    static function int unsigned frames_before(int unsigned seq, int unsigned first,
+                                               int unsigned count);
+      int unsigned passed;
+      passed = 0;
       for (int unsigned f = first; f < first + count; f++) begin
-        if (f * ODU_WORDS + ODU_ROW_WORD[3] < amp_sb.next_seq[p][c]) carried++;
+        if (f * ODU_WORDS + ODU_ROW_WORD[3] < seq) passed++;
       end
-      return carried;
+      return passed;
     endfunction
 
-    // Polls both ports until every level shows the defect byte. A port that
-    // shows it before the line has carried the persistence of frames, or
-    // still lacks it a frame after, is wrong. Returns the frames carried when
-    // it was first seen.
+    // Polls both ports until every level shows the defect byte. The frames
+    // that the client has written bound those a receiver can have seen, so a
+    // port that shows the change before the client has written the
+    // persistence of frames is early. The bench's demux hands over a carrier
+    // frame only when the next one starts, so its count lags the receiver,
+    // and a port that still lacks the change once the bench has seen one
+    // frame more than the persistence is late.
     task expect_change(am_top_context entry, int unsigned first, int unsigned count,
                        bit [7:0] want, string what);
       bit done[PORTS];
@@ -480,11 +501,13 @@ package am_top_looh_amp_tests;
       while (!(done[0] && done[1])) begin
         if (env.cycle_count > limit) abort($sformatf("%s: not seen on ctx %0d", what, entry.ctx));
         for (int p = 0; p < PORTS; p++) begin
+          int unsigned written;
           int unsigned carried;
           bit all;
           bit any;
           if (done[p]) continue;
-          carried = frames_on_line(p, entry.ctx, first, count);
+          written = frames_before(streams[entry.ctx].next_seq, first, count);
+          carried = frames_before(amp_sb.next_seq[p][entry.ctx], first, count);
           level_status(entry.ctx, p, defects);
           all = 1;
           any = 0;
@@ -492,18 +515,19 @@ package am_top_looh_amp_tests;
             if (defects[l] != want) all = 0;
             else any = 1;
           end
-          if (any && carried < persist) begin
+          if (any && written < persist) begin
             env.scoreboard.error($sformatf(
-                                 "%s: port %0d shows it after %0d frames, persistence %0d",
+                                 "%s: port %0d shows it with %0d frames written, persistence %0d",
                                  what,
                                  p,
-                                 carried,
+                                 written,
                                  persist
                                  ));
           end
           if (all) begin
             done[p] = 1;
-            $display("RESULT %s port%0d after %0d frames on the line", what, p, carried);
+            $display("RESULT %s port%0d with %0d frames written and %0d demapped by the bench", what,
+                     p, written, carried);
           end else if (carried > persist) begin
             env.scoreboard.error($sformatf(
                                  "%s: port %0d has %02h %02h %02h %02h %02h %02h %02h after %0d frames",
@@ -530,6 +554,7 @@ package am_top_looh_amp_tests;
       am_amp_sub target;
       int unsigned first;
       longint unsigned ais_before;
+      longint unsigned inserted;
       env.watchdog_cycles = longint'((SETTLE_FRAMES + 60 * (AIS_FRAMES + persist + 8) + 800) *
                                      OTU_BEATS / LINE_RATE);
       odu3 = looh_carrier(ODU3);
@@ -555,14 +580,21 @@ package am_top_looh_amp_tests;
 
       // BACK TO DATA
       expect_change(target.entry, first + AIS_FRAMES, persist + 4, 8'h00, "ais_cleared");
-      $display("RESULT ctx%0d egress_ais_words %0d", target.entry.ctx,
-               amp_sb.ais_words[am_tb_scoreboard::EGRESS][target.entry.ctx] - ais_before);
-      if (amp_sb.ais_words[am_tb_scoreboard::EGRESS][target.entry.ctx] - ais_before <
-          (AIS_FRAMES - 1) * ODU_WORDS) begin
-        env.scoreboard.error($sformatf("ctx %0d: only %0d egress AIS words", target.entry.ctx,
-                                       amp_sb.ais_words[am_tb_scoreboard::EGRESS][target.entry.ctx] - ais_before));
-      end
       wait_ctx_frames(target.entry, 2);
+
+      // The client's own AIS words match what it sent and count as its words.
+      // The consequent AIS replaces the clean frames that follow until the
+      // clear, which comes at row 4 of the last of the persistence frames.
+      inserted = amp_sb.ais_words[am_tb_scoreboard::EGRESS][target.entry.ctx] - ais_before;
+      $display("RESULT ctx%0d egress_ais_words_after_the_burst %0d", target.entry.ctx, inserted);
+      if (inserted < (persist - 1) * ODU_WORDS || inserted > persist * ODU_WORDS) begin
+        env.scoreboard.error($sformatf(
+                             "ctx %0d: %0d egress AIS words after its AIS burst, persistence %0d frames",
+                             target.entry.ctx,
+                             inserted,
+                             persist
+                             ));
+      end
       pm_tick();
       env.wait_cycles(4000);
 
