@@ -28,6 +28,15 @@ localparam bit [31:0] VERSION_VALUE = 32'h0001_0000;
 // OTU4 beats per clk cycle (436.75 M beats/s at 450 MHz)
 localparam real LINE_RATE = 436.75 / 450.0;
 
+// Skew between the two receive paths on top of the channel delays: the two
+// transmit skew FIFOs and the receive alignment, in cycles
+localparam int unsigned PORT_SKEW_CYCLES = 64;
+
+// Receive path from the line to the egress buffer, generously: framer, two
+// rows of decoder delay, demapper delay line and AMP demux
+localparam int unsigned RX_PATH_CYCLES = 4000;
+localparam int unsigned SWITCH_NOTE_LIMIT = 40;
+
 // TOP-LEVEL ENVIRONMENT
 class am_tb_env;
   virtual am_line_if line_vif[PORTS];
@@ -58,6 +67,10 @@ class am_tb_env;
   int unsigned fill_last[2][CONTEXTS];
   int unsigned fill_step_max[2][CONTEXTS];
   int unsigned fill_step_limit;
+  bit [CONTEXTS-1:0] sel_last;
+  bit sel_known;
+  bit track_switches;  // selector moves bound the egress of the moved context
+  int unsigned switch_notes;
 
   function new(virtual am_line_if line0, virtual am_line_if line1, virtual am_axis_if ing,
                virtual am_axis_if egr, virtual am_axil_if axil_vif, virtual am_ctl_if ctl);
@@ -92,6 +105,10 @@ class am_tb_env;
       fill_step_max[1][c] = 0;
     end
     fill_step_limit = 0;
+    sel_last = '0;
+    sel_known = 0;
+    track_switches = 0;
+    switch_notes = 0;
     cycle_count = 0;
     watchdog_cycles = 2_000_000;
     egress_words = 0;
@@ -191,6 +208,19 @@ class am_tb_env;
     end
     egr_vif.tready <= sink.next_ready();
 
+    // SELECTOR MOVES
+    if (ctl_vif.snc_probe_valid === 1'b1 && reset_off && track_switches) begin
+      if (sel_known) begin
+        for (int c = 0; c < CONTEXTS; c++) begin
+          if (ctl_vif.sel_port[c] !== sel_last[c]) selector_moved(c, int'(ctl_vif.sel_port[c]));
+        end
+      end
+      sel_last  = ctl_vif.sel_port;
+      sel_known = 1;
+    end else begin
+      sel_known = 0;
+    end
+
     // BUFFER ISOLATION
     if (ctl_vif.probe_valid && reset_off) begin
       for (int c = 0; c < CONTEXTS; c++) begin
@@ -208,6 +238,51 @@ class am_tb_env;
         if (fill_watch[c]) watch_fill(c);
       end
     end
+  endfunction
+
+  // Bounds of the egress resume after a switch of context c to new_port. The
+  // flush loses at most what the egress buffer can hold (20 words per slot and
+  // 64 pool words), and the two copies differ by the words sent in the skew
+  // of the two receive paths. GMP places a context's words in its slots,
+  // one in every 80 payload words per slot, so a span of k cycles carries at
+  // most slots * (k / 80 + 2) of them.
+  function void selector_moved(int c, int new_port);
+    int unsigned slots;
+    int unsigned skew_cycles;
+    int unsigned skew_words;
+    int unsigned path_words;
+    int unsigned flushed;
+    int unsigned line_next;
+    int unsigned low;
+    int unsigned high;
+    bit [31:0] nominal;
+    nominal = tables.contexts[0][c].cm_nominal;
+    if (tables.contexts[1][c].cm_nominal > nominal) nominal = tables.contexts[1][c].cm_nominal;
+    slots = (int'(nominal >> 16) + PAYLOAD_WORDS - 1) / PAYLOAD_WORDS;
+    if (slots == 0) slots = 1;
+    skew_cycles = PORT_SKEW_CYCLES;
+    skew_cycles += (channel[0].delay > channel[1].delay) ? channel[0].delay - channel[1].delay :
+        channel[1].delay - channel[0].delay;
+    skew_words = slots * (skew_cycles / SLOTS + 2);
+    flushed = 20 * slots + 64 + 4;
+
+    // The first word of a context that had none yet is the new port's next
+    // word, which lies a receive path behind what the line monitor has seen
+    // (the monitor demaps a whole frame at a time, so it can lag a frame)
+    path_words = slots * ((channel[new_port].delay + RX_PATH_CYCLES) / SLOTS + 2);
+    if (scoreboard.words[new_port][c] != 0) begin
+      line_next = scoreboard.next_seq[new_port][c];
+      low  = (line_next > path_words) ? line_next - path_words : 0;
+      high = line_next + slots * (PAYLOAD_WORDS / SLOTS + 2);
+    end else begin
+      low  = 0;
+      high = (scoreboard.streams[c] != null) ? scoreboard.streams[c].next_seq : 0;
+    end
+    scoreboard.selector_moved(c, flushed + skew_words, skew_words, low, high);
+    switch_notes++;
+    if (switch_notes <= SWITCH_NOTE_LIMIT) $display("NOTE %0t: ctx %0d selects port %0d (egress at seq %0d, resume within %0d ahead and %0d behind)",
+             $time, c, new_port, scoreboard.next_seq[am_tb_scoreboard::EGRESS][c],
+             flushed + skew_words, skew_words);
   endfunction
 
   // A flush or recenter shows as a step larger than the context's own

@@ -124,9 +124,13 @@ class am_tb_ohm_monitor extends am_tb_line_monitor;
     for (int r = 0; r < ROWS; r++) begin
       for (int c = 8; c <= ODU_COLS; c++) bip ^= bytes[at(r, c)];
     end
+    // Only SM and the levels that the transmitter sources carry a BIP-8 that
+    // it recomputed. A transparent or sink-only level passes its bytes on
+    // unchanged, which is the intermediate-node rule, so they are not judged.
     if (follows) begin
       bip_frames++;
       for (int v = 0; v < INDICES; v++) begin
+        if (v > 0 && !is_source(mode[v-1])) continue;
         carried  = (v == 0) ? bytes[at(0, 6)] : bytes[at(2, v)];
         mismatch = $countones(carried ^ bip_previous);
         bip_mismatch[v] += mismatch;

@@ -4,10 +4,14 @@
 // unchanged. A resync (armed at a reset or a failure) accepts one forward jump,
 // and words in order before it leave the resync armed. Egress may
 // start at any LO frame start, because the demapper needs two FAS to lock.
+// A selector switch lets the switched context's egress jump once, within the
+// bounds that the environment gives (see selector_moved).
 class am_tb_scoreboard;
   localparam int SINKS = 3;
   localparam int EGRESS = 2;
   localparam int REPORT_LIMIT = 20;
+  // Words read by the pacer before a flush that still leave in order
+  localparam int unsigned SWITCH_OLD_WORDS = 24;
 
   am_tb_lo_stream streams[CONTEXTS];
   int unsigned next_seq[SINKS][CONTEXTS];
@@ -40,6 +44,20 @@ class am_tb_scoreboard;
   int unsigned jumps[CONTEXTS];
   bit after_foreign[SINKS][CONTEXTS];  // name the next good word
 
+  // SELECTOR SWITCHES
+  bit switch_expected[CONTEXTS];  // the test allows this selector to move
+  bit switch_armed[CONTEXTS];
+  int unsigned switch_ahead_limit[CONTEXTS];
+  int unsigned switch_behind_limit[CONTEXTS];
+  int unsigned switch_first_low[CONTEXTS];
+  int unsigned switch_first_high[CONTEXTS];
+  int unsigned switch_window[CONTEXTS];  // in-order words left before the arm lapses
+  int unsigned switches[CONTEXTS];
+  int unsigned switch_resumes[CONTEXTS];
+  int unsigned switch_errors[CONTEXTS];
+  int switch_step_min[CONTEXTS];
+  int switch_step_max[CONTEXTS];
+
   // LO PM BIP-8, recomputed per sink
   logic [WORD_BITS-1:0] bip_sum[SINKS][CONTEXTS];
   bit bip_open[SINKS][CONTEXTS];
@@ -63,6 +81,13 @@ class am_tb_scoreboard;
       foreign_words[c] = 0;
       sof_errors[c] = 0;
       jumps[c] = 0;
+      switch_expected[c] = 0;
+      switch_armed[c] = 0;
+      switches[c] = 0;
+      switch_resumes[c] = 0;
+      switch_errors[c] = 0;
+      switch_step_min[c] = 0;
+      switch_step_max[c] = 0;
       for (int p = 0; p < PORTS; p++) begin
         cm_sum[p][c] = 0;
         cm_clear(p, c);
@@ -131,6 +156,53 @@ class am_tb_scoreboard;
     if (started[sink][ctx]) resync[sink][ctx] = 1;
   endfunction
 
+  // The selector of the context moved. Its egress buffer is flushed and
+  // refilled from the new port's next word, so egress may still carry old
+  // words in order, then resumes once at a word no more than ahead words
+  // past the one due or behind words before it. A context that had no
+  // egress word yet starts at a word from first_low to first_high.
+  function void selector_moved(int unsigned ctx, int unsigned ahead, int unsigned behind,
+                               int unsigned first_low, int unsigned first_high);
+    if (ctx >= CONTEXTS || streams[ctx] == null) return;
+    if (!switch_expected[ctx]) begin
+      switch_errors[ctx]++;
+      error($sformatf("egress ctx %0d: the selector moved where nothing should move it", ctx));
+    end
+    switches[ctx]++;
+    switch_armed[ctx] = 1;
+    switch_ahead_limit[ctx] = ahead;
+    switch_behind_limit[ctx] = behind;
+    switch_first_low[ctx] = first_low;
+    switch_first_high[ctx] = first_high;
+    switch_window[ctx] = ahead + SWITCH_OLD_WORDS;
+  endfunction
+
+  // Checks the resume of a switched context. A context that is already
+  // allowed forward jumps (after a failure of its old copy, a reset or a
+  // table change) keeps that allowance, and only its repeat is bounded.
+  function bit switch_step(int unsigned ctx, int unsigned seq, bit forward_free, string where);
+    int step;
+    if (!started[EGRESS][ctx]) begin
+      if (seq >= switch_first_low[ctx] && seq <= switch_first_high[ctx]) return 1;
+      switch_errors[ctx]++;
+      error($sformatf("%s: first word after a switch is seq %0d, the new port allows %0d to %0d",
+                      where, seq, switch_first_low[ctx], switch_first_high[ctx]));
+      return 0;
+    end
+    step = int'(seq) - int'(next_seq[EGRESS][ctx]);
+    if ((step > int'(switch_ahead_limit[ctx]) && !forward_free) ||
+        -step > int'(switch_behind_limit[ctx])) begin
+      switch_errors[ctx]++;
+      error($sformatf("%s: seq %0d where %0d was due, a switch allows %0d ahead and %0d behind",
+                      where, seq, next_seq[EGRESS][ctx], switch_ahead_limit[ctx],
+                      switch_behind_limit[ctx]));
+      return 0;
+    end
+    if (switch_resumes[ctx] == 0 || step < switch_step_min[ctx]) switch_step_min[ctx] = step;
+    if (switch_resumes[ctx] == 0 || step > switch_step_max[ctx]) switch_step_max[ctx] = step;
+    return 1;
+  endfunction
+
   static function bit is_ais(logic [WORD_BITS-1:0] data);
     return data[WORD_BITS-1-LANE_BITS-:LANE_BITS] == '1;
   endfunction
@@ -193,7 +265,21 @@ class am_tb_scoreboard;
             "%s: seq %0d was never written (next written %0d)", where, seq, streams[ctx].next_seq));
       return;
     end
-    if (!started[sink][ctx]) begin
+    if (sink == EGRESS && switch_armed[ctx] && (started[sink][ctx] || !lenient[ctx]) &&
+        (!started[sink][ctx] || seq != next_seq[sink][ctx])) begin
+      // The one resume that the switch allows
+      if (!switch_step(ctx, seq, lenient[ctx] || resync[sink][ctx], where)) begin
+        order_errors++;
+        ctx_errors[ctx]++;
+      end else if (started[sink][ctx]) begin
+        jumps[ctx]++;
+        if (seq % ODU_WORDS != 0) unaligned_resumes[ctx]++;
+      end
+      switch_armed[ctx] = 0;
+      switch_resumes[ctx]++;
+      started[sink][ctx] = 1;
+      resync[sink][ctx] = 0;
+    end else if (!started[sink][ctx]) begin
       if (sink == EGRESS && expect_zero[sink][ctx] && seq % ODU_WORDS == 0) begin
         skipped_frames[ctx] += seq / ODU_WORDS;
       end else if (expect_zero[sink][ctx] && seq != 0) begin
@@ -218,6 +304,10 @@ class am_tb_scoreboard;
       ctx_errors[ctx]++;
       if (seq > next_seq[sink][ctx]) lost_words[sink][ctx] += seq - next_seq[sink][ctx];
       error($sformatf("%s: seq %0d where %0d was due", where, seq, next_seq[sink][ctx]));
+    end
+    if (sink == EGRESS && switch_armed[ctx] && seq == next_seq[sink][ctx]) begin
+      if (switch_window[ctx] > 0) switch_window[ctx]--;
+      else switch_armed[ctx] = 0;
     end
     if (after_foreign[sink][ctx]) begin
       $display("NOTE %0t: %s: next good word is seq %0d", $time, where, seq);
@@ -291,6 +381,15 @@ class am_tb_scoreboard;
       bip_last[sink][ctx] = am_tb_line_code::fold_bip(bip_sum[sink][ctx]);
       bip_last_frame[sink][ctx] = frame;
       bip_open[sink][ctx] = 0;
+    end
+  endfunction
+
+  function void report_switches(string name);
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (switches[c] == 0) continue;
+      $display("RESULT %s_ctx%0d switches %0d resumes %0d step %0d to %0d errors %0d", name, c,
+               switches[c], switch_resumes[c], switch_step_min[c], switch_step_max[c],
+               switch_errors[c]);
     end
   endfunction
 

@@ -122,6 +122,23 @@ module tb_facing;
   assign b_ctl.ing_fill = '0;
   assign b_ctl.egr_fill = '0;
 
+  // PROTECTION PROBES
+`ifdef AM_TB_SNC_PROBE
+  assign a_ctl.snc_probe_valid = 1'b1;
+  assign a_ctl.port_sf = {u_chip_a.ohm_port_sf_1, u_chip_a.ohm_port_sf_0};
+  assign a_ctl.sel_port = u_chip_a.snc_sel_port;
+  assign b_ctl.snc_probe_valid = 1'b1;
+  assign b_ctl.port_sf = {u_chip_b.ohm_port_sf_1, u_chip_b.ohm_port_sf_0};
+  assign b_ctl.sel_port = u_chip_b.snc_sel_port;
+`else
+  assign a_ctl.snc_probe_valid = 1'b0;
+  assign a_ctl.port_sf = '0;
+  assign a_ctl.sel_port = '0;
+  assign b_ctl.snc_probe_valid = 1'b0;
+  assign b_ctl.port_sf = '0;
+  assign b_ctl.sel_port = '0;
+`endif
+
   // PROTOCOL CHECKS
   default clocking cb @(posedge clk);
   endclocking

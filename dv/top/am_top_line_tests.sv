@@ -29,6 +29,45 @@ package am_top_line_tests;
 
   localparam int unsigned INDICES = LEVELS + 1;
 
+  // Selector status of a context
+  localparam bit [15:0] REG_SNC_STATUS = 16'h6800;
+  localparam int unsigned SNC_SELECTED = 4;
+
+  // SELECTORS SETTLED BEFORE TRAFFIC
+  // Until its client starts, a context is sent as ODU-AIS, on which both
+  // copies find their LO frame. A forced switch held over a failed protection
+  // copy then takes effect before any data reaches egress, as it would for a
+  // user who commands the selectors before the traffic is turned up.
+  task automatic wait_selectors(am_top_test test, string when);
+    bit [31:0] status;
+    bit pending;
+    for (int f = 0; f <= RECOVER_FRAMES; f++) begin
+      pending = 0;
+      foreach (test.plan[i]) begin
+        test.env.reg_read(REG_SNC_STATUS + 16'(16 * test.plan[i].ctx), status);
+        if (status[SNC_SELECTED] != test.plan[i].port[0]) pending = 1;
+      end
+      if (!pending) begin
+        $display("RESULT %s_selectors_settled_frames %0d", when, f);
+        return;
+      end
+      test.env.wait_frames(1);
+    end
+    foreach (test.plan[i]) begin
+      test.env.reg_read(REG_SNC_STATUS + 16'(16 * test.plan[i].ctx), status);
+      if (status[SNC_SELECTED] != test.plan[i].port[0]) begin
+        test.env.scoreboard.error($sformatf(
+                                  "%s: ctx %0d SNC_STATUS %03h after %0d frames, port %0d wanted",
+                                  when,
+                                  test.plan[i].ctx,
+                                  status[11:0],
+                                  RECOVER_FRAMES,
+                                  test.plan[i].port
+                                  ));
+      end
+    end
+  endtask
+
   // ODU4 OVERHEAD THROUGH THE LOOP
   // Port 0 is the port under test. One ODU0 runs on port 1 throughout, so
   // the other port keeps carrying traffic while port 0 is disturbed.
@@ -552,7 +591,11 @@ package am_top_line_tests;
       env.wait_cycles(3);
       env.reset_dut(20, REG_ID, ID_VALUE);
       entry = add_odu0(1);
+      env.track_switches = 1;
+      env.scoreboard.switch_expected[entry.ctx] = 1;
       bring_up();
+      wait_selectors(this, "bring_up");
+      env.scoreboard.switch_expected[entry.ctx] = 0;
       start(entry);
 
       // OVERHEAD SETTINGS
@@ -594,6 +637,7 @@ package am_top_line_tests;
       ltc_iae_case();
       $display("RESULT persistence_window_errors %0d", window_errors);
       for (int p = 0; p < PORTS; p++) tx_view[p].report_overhead($sformatf("end_line%0d", p));
+      env.scoreboard.report_switches("egress");
       finish();
     endtask
   endclass
@@ -1073,6 +1117,7 @@ package am_top_line_tests;
         foreach (chip[c].plan[i]) begin
           clients_of[c].lenient[chip[c].plan[i].ctx] = 0;
           clients_of[c].ais_allowed[chip[c].plan[i].ctx] = 0;
+          clients_of[c].switch_expected[chip[c].plan[i].ctx] = 0;
         end
       end
     endfunction
@@ -1117,7 +1162,12 @@ package am_top_line_tests;
       bit [31:0] data;
       bit [ 1:0] resp;
       note($sformatf("chip %0d reset under traffic", c));
-      foreach (chip[c].plan[i]) resync_context(chip[c].plan[i].ctx);
+      foreach (chip[c].plan[i]) begin
+        resync_context(chip[c].plan[i].ctx);
+
+        // Both chips' selectors move while the line recovers
+        for (int k = 0; k < 2; k++) clients_of[k].switch_expected[chip[c].plan[i].ctx] = 1;
+      end
       clients_of[c].resync_all();
       env[c].ctl_vif.rst_n <= 1'b0;
       env[c].axil.idle();
@@ -1133,7 +1183,11 @@ package am_top_line_tests;
         error($sformatf("chip %0d: first read after reset %08h resp %0d", c, data, resp));
       end
 
-      // Both banks loaded again before traffic, by the management rule
+      // Selector commands first, so that a context is forced onto its port
+      // as soon as both copies return, then both banks loaded again by the
+      // management rule. The far chip's traffic arrives throughout, so a
+      // forced switch can still land after the working copy has started.
+      chip[c].select_ports();
       chip[c].configure_lines();
       read_bank(c);
       $display("RESULT chip%0d_bank_after_reset %0d other_chip_bank %0d", c, chip[c].bank,
@@ -1178,6 +1232,7 @@ package am_top_line_tests;
             "RESULT %s_clients_of_chip%0d data_errors %0d order_errors %0d bip_errors %0d %0d %0d",
             when, c, sb.data_errors, sb.order_errors, sb.bip_errors[0], sb.bip_errors[1],
             sb.bip_errors[2]);
+        sb.report_switches($sformatf("%s_chip%0d_egress", when, 1 - c));
       end
     endtask
 
@@ -1204,6 +1259,13 @@ package am_top_line_tests;
       for (int c = 0; c < 2; c++) clients_of[c] = env[c].scoreboard;
       env[0].scoreboard = clients_of[1];
       env[1].scoreboard = clients_of[0];
+
+      // Every selector settles on its port before the clients start, and
+      // moves again only while the far chip recovers from its reset
+      for (int c = 0; c < 2; c++) begin
+        env[c].track_switches = 1;
+        foreach (chip[c].plan[i]) clients_of[c].switch_expected[chip[c].plan[i].ctx] = 1;
+      end
       fork
         chip[0].configure_lines();
         chip[1].configure_lines();
@@ -1211,6 +1273,13 @@ package am_top_line_tests;
       read_bank(0);
       read_bank(1);
       change_both();
+      fork
+        wait_selectors(chip[0], "chip0_bring_up");
+        wait_selectors(chip[1], "chip1_bring_up");
+      join
+      for (int c = 0; c < 2; c++) begin
+        foreach (chip[c].plan[i]) clients_of[c].switch_expected[chip[c].plan[i].ctx] = 0;
+      end
       for (int c = 0; c < 2; c++) begin
         for (int p = 0; p < PORTS; p++) env[c].starve_check[p] = 1;
         foreach (chip[c].plan[i]) chip[c].start(chip[c].plan[i]);
