@@ -1103,9 +1103,11 @@ package am_top_line_tests;
 
     // A touched context may jump forward more than once and lose egress
     // frame-start flags while LO delineation recovers, as in the isolation
-    // test, so both are counted for it until it is held strict again
+    // test, so both are counted for it until it is held strict again. Its
+    // selectors may move while a copy is lost.
     function void resync_context(int ctx);
       for (int c = 0; c < 2; c++) begin
+        clients_of[c].switch_expected[ctx] = 1;
         clients_of[c].ais_allowed[ctx] = 1;
         clients_of[c].lenient[ctx] = 1;
         for (int s = 0; s < am_tb_scoreboard::SINKS; s++) clients_of[c].resync_context(s, ctx);
@@ -1162,12 +1164,7 @@ package am_top_line_tests;
       bit [31:0] data;
       bit [ 1:0] resp;
       note($sformatf("chip %0d reset under traffic", c));
-      foreach (chip[c].plan[i]) begin
-        resync_context(chip[c].plan[i].ctx);
-
-        // Both chips' selectors move while the line recovers
-        for (int k = 0; k < 2; k++) clients_of[k].switch_expected[chip[c].plan[i].ctx] = 1;
-      end
+      foreach (chip[c].plan[i]) resync_context(chip[c].plan[i].ctx);
       clients_of[c].resync_all();
       env[c].ctl_vif.rst_n <= 1'b0;
       env[c].axil.idle();
