@@ -68,6 +68,7 @@ class am_tb_env;
   int unsigned fill_step_max[2][CONTEXTS];
   int unsigned fill_step_limit;
   bit [CONTEXTS-1:0] sel_last;
+  bit [PORTS-1:0] port_sf_last;
   bit sel_known;
   bit track_switches;  // selector moves bound the egress of the moved context
   int unsigned switch_notes;
@@ -106,6 +107,7 @@ class am_tb_env;
     end
     fill_step_limit = 0;
     sel_last = '0;
+    port_sf_last = '0;
     sel_known = 0;
     track_switches = 0;
     switch_notes = 0;
@@ -212,10 +214,17 @@ class am_tb_env;
     if (ctl_vif.snc_probe_valid === 1'b1 && reset_off && track_switches) begin
       if (sel_known) begin
         for (int c = 0; c < CONTEXTS; c++) begin
-          if (ctl_vif.sel_port[c] !== sel_last[c]) selector_moved(c, int'(ctl_vif.sel_port[c]));
+          if (ctl_vif.sel_port[c] !== sel_last[c] && scoreboard.streams[c] != null) begin
+            selector_moved(c, int'(ctl_vif.sel_port[c]));
+          end
         end
       end
-      sel_last  = ctl_vif.sel_port;
+      if (sel_known && ctl_vif.port_sf != port_sf_last) begin
+        $display("NOTE %0t: cycle %0d port server failure %02b", $time, cycle_count,
+                 ctl_vif.port_sf);
+      end
+      port_sf_last = ctl_vif.port_sf;
+      sel_last = ctl_vif.sel_port;
       sel_known = 1;
     end else begin
       sel_known = 0;

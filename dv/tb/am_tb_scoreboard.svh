@@ -40,6 +40,9 @@ class am_tb_scoreboard;
   bit lenient[CONTEXTS];  // forward jumps and frame start flags only counted
   bit foreign_allowed[CONTEXTS];  // random words of a failing line before its failure is declared
   longint unsigned foreign_words[CONTEXTS];
+  longint unsigned misrouted_words[CONTEXTS];
+  longint unsigned foreign_first_cycle[CONTEXTS];
+  longint unsigned foreign_last_cycle[CONTEXTS];
   int unsigned sof_errors[CONTEXTS];
   int unsigned jumps[CONTEXTS];
   bit after_foreign[SINKS][CONTEXTS];  // name the next good word
@@ -79,6 +82,9 @@ class am_tb_scoreboard;
       lenient[c] = 0;
       foreign_allowed[c] = 0;
       foreign_words[c] = 0;
+      misrouted_words[c] = 0;
+      foreign_first_cycle[c] = 0;
+      foreign_last_cycle[c] = 0;
       sof_errors[c] = 0;
       jumps[c] = 0;
       switch_expected[c] = 0;
@@ -203,6 +209,25 @@ class am_tb_scoreboard;
     return 1;
   endfunction
 
+  function void foreign_seen(int unsigned ctx, longint unsigned now);
+    if (foreign_first_cycle[ctx] == 0) foreign_first_cycle[ctx] = now;
+    foreign_last_cycle[ctx] = now;
+  endfunction
+
+  // A word that another context wrote, as opposed to random line data. It is
+  // never allowed, also where random words are.
+  function bit misrouted(logic [WORD_BITS-1:0] data);
+    logic [LANE_BITS-1:0] id_lane;
+    int unsigned other;
+    int unsigned seq;
+    id_lane = data[WORD_BITS-1-LANE_BITS-:LANE_BITS];
+    if (!id_lane[63]) return 0;
+    other = int'(id_lane[62:56]);
+    seq = id_lane[55:24];
+    if (other >= CONTEXTS || streams[other] == null || seq >= streams[other].next_seq) return 0;
+    return data === streams[other].word(seq);
+  endfunction
+
   static function bit is_ais(logic [WORD_BITS-1:0] data);
     return data[WORD_BITS-1-LANE_BITS-:LANE_BITS] == '1;
   endfunction
@@ -234,7 +259,17 @@ class am_tb_scoreboard;
     end
     id_lane = data[WORD_BITS-1-LANE_BITS-:LANE_BITS];
     seq = id_lane[55:24];
+    if (id_lane[63:56] != 8'(8'h80 | ctx) && misrouted(data)) begin
+      data_errors++;
+      ctx_errors[ctx]++;
+      misrouted_words[ctx]++;
+      error($sformatf("%s: word %0d of ctx %0d (next due %0d)", where, seq, id_lane[62:56],
+                      next_seq[sink][ctx]));
+      after_foreign[sink][ctx] = 1;
+      return;
+    end
     if (id_lane[63:56] != 8'(8'h80 | ctx) && foreign_allowed[ctx]) begin
+      if (sink == EGRESS) foreign_seen(ctx, now);
       foreign_words[ctx]++;
       after_foreign[sink][ctx] = 1;
       return;
@@ -254,6 +289,7 @@ class am_tb_scoreboard;
       return;
     end
     if (seq >= streams[ctx].next_seq && foreign_allowed[ctx]) begin
+      if (sink == EGRESS) foreign_seen(ctx, now);
       foreign_words[ctx]++;
       after_foreign[sink][ctx] = 1;
       return;

@@ -994,6 +994,7 @@ package am_top_line_tests;
     am_tb_scoreboard clients_of[2];
     longint unsigned egress_before[2][CONTEXTS];
     int unsigned foreign_before;
+    longint unsigned reset_cycle;
 
     function new(am_tb_env a, am_tb_env b);
       am_tb_cross_channel crossed[2];
@@ -1120,6 +1121,7 @@ package am_top_line_tests;
           clients_of[c].lenient[chip[c].plan[i].ctx] = 0;
           clients_of[c].ais_allowed[chip[c].plan[i].ctx] = 0;
           clients_of[c].switch_expected[chip[c].plan[i].ctx] = 0;
+          clients_of[c].foreign_allowed[chip[c].plan[i].ctx] = 0;
         end
       end
     endfunction
@@ -1160,12 +1162,25 @@ package am_top_line_tests;
       resync_context(odu1.ctx);
     endfunction
 
+    // ODU4 frames from the far chip's reset to an egress cycle
+    function real frames_after(longint unsigned cycle);
+      return (real'(cycle) - real'(reset_cycle)) * LINE_RATE / OTU_BEATS;
+    endfunction
+
     task reset_chip(int c);
       bit [31:0] data;
       bit [ 1:0] resp;
-      note($sformatf("chip %0d reset under traffic", c));
+      reset_cycle = env[c].cycle_count;
+      note($sformatf("chip %0d reset under traffic at cycle %0d", c, reset_cycle));
       foreach (chip[c].plan[i]) resync_context(chip[c].plan[i].ctx);
       clients_of[c].resync_all();
+
+      // The reset chip restarts its frames at another phase, and the near
+      // chip's framers flywheel over the old phase for about five frames
+      // before they hunt. Until then they pass random words into the chip
+      // (as after random data on a line), so the near chip's egress may
+      // carry them on any context. Words of another context never.
+      foreach (chip[c].plan[i]) clients_of[c].foreign_allowed[chip[c].plan[i].ctx] = 1;
       env[c].ctl_vif.rst_n <= 1'b0;
       env[c].axil.idle();
       for (int p = 0; p < PORTS; p++) begin
@@ -1309,6 +1324,18 @@ package am_top_line_tests;
       report("recovered");
       $display("RESULT foreign_or_changed_words_while_recovering %0d",
                foreign_words() - foreign_before);
+      for (int c = 0; c < 2; c++) begin
+        foreach (chip[c].plan[i]) begin
+          int ctx;
+          ctx = chip[c].plan[i].ctx;
+          if (clients_of[c].foreign_words[ctx] == 0) continue;
+          $display(
+              "RESULT chip%0d_egress_ctx%0d random_words_after_far_reset %0d from frame %0.1f to %0.1f",
+              1 - c, ctx, clients_of[c].foreign_words[ctx],
+              frames_after(clients_of[c].foreign_first_cycle[ctx]),
+              frames_after(clients_of[c].foreign_last_cycle[ctx]));
+        end
+      end
 
       // Every context must now run in order and unchanged
       hold_strict();
