@@ -989,6 +989,11 @@ package am_top_line_tests;
     localparam int unsigned RUN_FRAMES = 150;
     localparam int unsigned RECOVER_FRAMES = 250;
     localparam int unsigned STRICT_FRAMES = 100;
+    // Random words after the far chip's reset: five frames to go out of
+    // frame, two to lock on the new phase, one more for the first broken
+    // multiframe index, and the egress buffer of an ODU0 (84 words) drained
+    // at its rate of about six words a frame
+    localparam int unsigned FOREIGN_FRAMES = 30;
     am_top_isolation_test chip[2];
     am_tb_env env[2];
     am_tb_scoreboard clients_of[2];
@@ -1175,12 +1180,18 @@ package am_top_line_tests;
       foreach (chip[c].plan[i]) resync_context(chip[c].plan[i].ctx);
       clients_of[c].resync_all();
 
-      // The reset chip restarts its frames at another phase, and the near
-      // chip's framers flywheel over the old phase for about five frames
-      // before they hunt. Until then they pass random words into the chip
-      // (as after random data on a line), so the near chip's egress may
-      // carry them on any context. Words of another context never.
+      // The reset chip restarts its frames at another phase. The near chip's
+      // framers flywheel over the old phase, passing random words, until they
+      // go out of frame after five frames and lock again, and its egress may
+      // carry those words on any context for FOREIGN_FRAMES. Words of another
+      // context are never allowed.
       foreach (chip[c].plan[i]) clients_of[c].foreign_allowed[chip[c].plan[i].ctx] = 1;
+      fork
+        begin
+          env[c].wait_frames(FOREIGN_FRAMES);
+          foreach (chip[c].plan[i]) clients_of[c].foreign_allowed[chip[c].plan[i].ctx] = 0;
+        end
+      join_none
       env[c].ctl_vif.rst_n <= 1'b0;
       env[c].axil.idle();
       for (int p = 0; p < PORTS; p++) begin
