@@ -989,11 +989,6 @@ package am_top_line_tests;
     localparam int unsigned RUN_FRAMES = 150;
     localparam int unsigned RECOVER_FRAMES = 250;
     localparam int unsigned STRICT_FRAMES = 100;
-    // Random words after the far chip's reset: five frames to go out of
-    // frame, two to lock on the new phase, one more for the first broken
-    // multiframe index, and the egress buffer of an ODU0 (84 words) drained
-    // at its rate of about six words a frame
-    localparam int unsigned FOREIGN_FRAMES = 30;
     am_top_isolation_test chip[2];
     am_tb_env env[2];
     am_tb_scoreboard clients_of[2];
@@ -1126,7 +1121,6 @@ package am_top_line_tests;
           clients_of[c].lenient[chip[c].plan[i].ctx] = 0;
           clients_of[c].ais_allowed[chip[c].plan[i].ctx] = 0;
           clients_of[c].switch_expected[chip[c].plan[i].ctx] = 0;
-          clients_of[c].foreign_allowed[chip[c].plan[i].ctx] = 0;
         end
       end
     endfunction
@@ -1167,11 +1161,6 @@ package am_top_line_tests;
       resync_context(odu1.ctx);
     endfunction
 
-    // ODU4 frames from the far chip's reset to an egress cycle
-    function real frames_after(longint unsigned cycle);
-      return (real'(cycle) - real'(reset_cycle)) * LINE_RATE / OTU_BEATS;
-    endfunction
-
     task reset_chip(int c);
       bit [31:0] data;
       bit [ 1:0] resp;
@@ -1180,18 +1169,6 @@ package am_top_line_tests;
       foreach (chip[c].plan[i]) resync_context(chip[c].plan[i].ctx);
       clients_of[c].resync_all();
 
-      // The reset chip restarts its frames at another phase. The near chip's
-      // framers flywheel over the old phase, passing random words, until they
-      // go out of frame after five frames and lock again, and its egress may
-      // carry those words on any context for FOREIGN_FRAMES. Words of another
-      // context are never allowed.
-      foreach (chip[c].plan[i]) clients_of[c].foreign_allowed[chip[c].plan[i].ctx] = 1;
-      fork
-        begin
-          env[c].wait_frames(FOREIGN_FRAMES);
-          foreach (chip[c].plan[i]) clients_of[c].foreign_allowed[chip[c].plan[i].ctx] = 0;
-        end
-      join_none
       env[c].ctl_vif.rst_n <= 1'b0;
       env[c].axil.idle();
       for (int p = 0; p < PORTS; p++) begin
@@ -1335,18 +1312,6 @@ package am_top_line_tests;
       report("recovered");
       $display("RESULT foreign_or_changed_words_while_recovering %0d",
                foreign_words() - foreign_before);
-      for (int c = 0; c < 2; c++) begin
-        foreach (chip[c].plan[i]) begin
-          int ctx;
-          ctx = chip[c].plan[i].ctx;
-          if (clients_of[c].foreign_words[ctx] == 0) continue;
-          $display(
-              "RESULT chip%0d_egress_ctx%0d random_words_after_far_reset %0d from frame %0.1f to %0.1f",
-              1 - c, ctx, clients_of[c].foreign_words[ctx],
-              frames_after(clients_of[c].foreign_first_cycle[ctx]),
-              frames_after(clients_of[c].foreign_last_cycle[ctx]));
-        end
-      end
 
       // Every context must now run in order and unchanged
       hold_strict();
