@@ -281,7 +281,7 @@ class am_tb_env;
     path_words = slots * ((channel[new_port].delay + RX_PATH_CYCLES) / SLOTS + 2);
     if (scoreboard.words[new_port][c] != 0) begin
       line_next = scoreboard.next_seq[new_port][c];
-      low  = (line_next > path_words) ? line_next - path_words : 0;
+      low = (line_next > path_words) ? line_next - path_words : 0;
       high = line_next + slots * (PAYLOAD_WORDS / SLOTS + 2);
     end else begin
       low  = 0;
@@ -289,9 +289,16 @@ class am_tb_env;
     end
     scoreboard.selector_moved(c, flushed + skew_words, skew_words, low, high);
     switch_notes++;
-    if (switch_notes <= SWITCH_NOTE_LIMIT) $display("NOTE %0t: ctx %0d selects port %0d (egress at seq %0d, resume within %0d ahead and %0d behind)",
-             $time, c, new_port, scoreboard.next_seq[am_tb_scoreboard::EGRESS][c],
-             flushed + skew_words, skew_words);
+    if (switch_notes <= SWITCH_NOTE_LIMIT)
+      $display(
+          "NOTE %0t: ctx %0d selects port %0d (egress at seq %0d, resume within %0d ahead and %0d behind)",
+          $time,
+          c,
+          new_port,
+          scoreboard.next_seq[am_tb_scoreboard::EGRESS][c],
+          flushed + skew_words,
+          skew_words
+      );
   endfunction
 
   // A flush or recenter shows as a step larger than the context's own

@@ -191,17 +191,27 @@ class am_tb_scoreboard;
     if (!started[EGRESS][ctx]) begin
       if (seq >= switch_first_low[ctx] && seq <= switch_first_high[ctx]) return 1;
       switch_errors[ctx]++;
-      error($sformatf("%s: first word after a switch is seq %0d, the new port allows %0d to %0d",
-                      where, seq, switch_first_low[ctx], switch_first_high[ctx]));
+      error($sformatf(
+            "%s: first word after a switch is seq %0d, the new port allows %0d to %0d",
+            where,
+            seq,
+            switch_first_low[ctx],
+            switch_first_high[ctx]
+            ));
       return 0;
     end
     step = int'(seq) - int'(next_seq[EGRESS][ctx]);
     if ((step > int'(switch_ahead_limit[ctx]) && !forward_free) ||
         -step > int'(switch_behind_limit[ctx])) begin
       switch_errors[ctx]++;
-      error($sformatf("%s: seq %0d where %0d was due, a switch allows %0d ahead and %0d behind",
-                      where, seq, next_seq[EGRESS][ctx], switch_ahead_limit[ctx],
-                      switch_behind_limit[ctx]));
+      error($sformatf(
+            "%s: seq %0d where %0d was due, a switch allows %0d ahead and %0d behind",
+            where,
+            seq,
+            next_seq[EGRESS][ctx],
+            switch_ahead_limit[ctx],
+            switch_behind_limit[ctx]
+            ));
       return 0;
     end
     if (switch_resumes[ctx] == 0 || step < switch_step_min[ctx]) switch_step_min[ctx] = step;
@@ -223,7 +233,7 @@ class am_tb_scoreboard;
     id_lane = data[WORD_BITS-1-LANE_BITS-:LANE_BITS];
     if (!id_lane[63]) return 0;
     other = int'(id_lane[62:56]);
-    seq = id_lane[55:24];
+    seq   = id_lane[55:24];
     if (other >= CONTEXTS || streams[other] == null || seq >= streams[other].next_seq) return 0;
     return data === streams[other].word(seq);
   endfunction
@@ -263,8 +273,10 @@ class am_tb_scoreboard;
       data_errors++;
       ctx_errors[ctx]++;
       misrouted_words[ctx]++;
-      error($sformatf("%s: word %0d of ctx %0d (next due %0d)", where, seq, id_lane[62:56],
-                      next_seq[sink][ctx]));
+      error(
+          $sformatf(
+          "%s: word %0d of ctx %0d (next due %0d)", where, seq, id_lane[62:56], next_seq[sink][ctx]
+          ));
       after_foreign[sink][ctx] = 1;
       return;
     end
@@ -314,7 +326,7 @@ class am_tb_scoreboard;
       switch_armed[ctx] = 0;
       switch_resumes[ctx]++;
       started[sink][ctx] = 1;
-      resync[sink][ctx] = 0;
+      resync[sink][ctx]  = 0;
     end else if (!started[sink][ctx]) begin
       if (sink == EGRESS && expect_zero[sink][ctx] && seq % ODU_WORDS == 0) begin
         skipped_frames[ctx] += seq / ODU_WORDS;
