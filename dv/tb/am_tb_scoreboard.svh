@@ -41,8 +41,6 @@ class am_tb_scoreboard;
   bit foreign_allowed[CONTEXTS];  // random words of a failing line before its failure is declared
   longint unsigned foreign_words[CONTEXTS];
   longint unsigned misrouted_words[CONTEXTS];
-  longint unsigned foreign_first_cycle[CONTEXTS];
-  longint unsigned foreign_last_cycle[CONTEXTS];
   int unsigned sof_errors[CONTEXTS];
   int unsigned jumps[CONTEXTS];
   bit after_foreign[SINKS][CONTEXTS];  // name the next good word
@@ -83,8 +81,6 @@ class am_tb_scoreboard;
       foreign_allowed[c] = 0;
       foreign_words[c] = 0;
       misrouted_words[c] = 0;
-      foreign_first_cycle[c] = 0;
-      foreign_last_cycle[c] = 0;
       sof_errors[c] = 0;
       jumps[c] = 0;
       switch_expected[c] = 0;
@@ -219,11 +215,6 @@ class am_tb_scoreboard;
     return 1;
   endfunction
 
-  function void foreign_seen(int unsigned ctx, longint unsigned now);
-    if (foreign_first_cycle[ctx] == 0) foreign_first_cycle[ctx] = now;
-    foreign_last_cycle[ctx] = now;
-  endfunction
-
   // A word that another context wrote, as opposed to random line data. It is
   // never allowed, also where random words are.
   function bit misrouted(logic [WORD_BITS-1:0] data);
@@ -281,7 +272,6 @@ class am_tb_scoreboard;
       return;
     end
     if (id_lane[63:56] != 8'(8'h80 | ctx) && foreign_allowed[ctx]) begin
-      if (sink == EGRESS) foreign_seen(ctx, now);
       foreign_words[ctx]++;
       after_foreign[sink][ctx] = 1;
       return;
@@ -301,7 +291,6 @@ class am_tb_scoreboard;
       return;
     end
     if (seq >= streams[ctx].next_seq && foreign_allowed[ctx]) begin
-      if (sink == EGRESS) foreign_seen(ctx, now);
       foreign_words[ctx]++;
       after_foreign[sink][ctx] = 1;
       return;
