@@ -478,7 +478,7 @@ With SNC_HOLDOFF at 0, the selected port changes within 217 cycles of the
 defect declaration (well inside the 3 ODU4 frames that the specification
 allows), also when a port failure sets the defect of all 80 contexts in one
 cycle. Without accesses to the selector registers the bound is 163 cycles.
-=======
+
 AMP registers
 ~~~~~~~~~~~~~
 
