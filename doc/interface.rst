@@ -32,7 +32,7 @@ Signal                            Dir    Description
 ``egr_tvalid``                    out    Egress valid
 ``egr_tready``                    in     Egress ready
 ``egr_tdest[6:0]``                out    Egress context number
-``egr_tuser``                     out    Egress frame start
+``egr_tuser``                     out    Egress frame start, from the selected port's framer
 ``s_axil_*``                      \-     AXI4-Lite slave, 16-bit address, 32-bit data
 ``irq``                           out    Interrupt, level, active high
 ``pm_tick``                       in     PM interval strobe, one cycle
@@ -71,6 +71,12 @@ the ingress overflow bit of IRQ_STATUS and count in no context counter.
 ``ing_tready`` drops only while a bank queue of the ingress buffer is full,
 never because one context is full. A context whose buffer overflows loses its
 own words, is recentered at its next frame start and counts the event.
+
+On egress, ``tuser`` follows the LO frame delineation of the selected port.
+While that port is in frame for the context, the flag marks the word where the
+FAS is due, also when the FAS is errored, until the port declares LO frame loss
+at the fifth errored FAS. After a port defect the flag comes back at the first
+FAS found.
 
 On egress, each context leaves at its own rate, which the pacer recovers
 from the Cm of the selected port and from the fill of the egress buffer. The

@@ -685,12 +685,26 @@ Mapper and demapper details:
   count. The GMP positions of the interrupted multiframe are then unknown, so
   the port delivers no context word from that frame until the next frame with
   index 0, where its bank flips as usual.
-* A context's LO framer stays in hunt on every word that the port does not
-  deliver or that has no fresh Cm. After a failure or a realignment the data
-  and stuff positions come from a stale Cm or a broken count until the next
-  multiframe start, and a frame found on them would be lost again a few frames
-  after the true positions return. A recovered context therefore leaves server
-  failure only at the second FAS after that multiframe start.
+* A context's LO framer sees only the words whose positions are known, that is
+  the words the port delivers with a fresh Cm. It declares LO frame loss at the
+  fifth consecutive frame position without a FAS, and clears it at the second of
+  two FAS 478 words apart. While in frame, the frame-start flag stays on the
+  flywheel position through errored FAS, up to and including the frame at
+  which the loss is declared.
+* A port defect or a hold neither declares nor clears LO frame loss. After a
+  failure or a realignment the positions come from a stale Cm or a broken
+  count until the next multiframe with a fresh Cm, so the framer skips those
+  words. Words were lost in between, so a framer in frame is marked for a
+  re-phase, and the first FAS it finds once positions are known again becomes
+  its frame start at once, wherever it falls. Until then it flags no frame
+  start without a FAS. A framer that was not in frame needs 2 FAS as usual.
+* A context in frame therefore leaves server failure with its port, at the
+  multiframe start that ends the hold, which is the first multiframe start
+  after the port has seen 3 good frames. Its words flow again from the first multiframe with a fresh
+  Cm (one more multiframe when its JC frame was lost), and its first frame start
+  follows within one LO frame. A frame found on stale positions would slip a
+  few frames after the true positions return, which is why the framer never
+  hunts on them.
 * While every word of the tracked LO frame has been ODU-AIS since its FAS, a
   FAS at any other word starts a new frame there at once. The mapper cuts its
   AIS frame short when it moves to data, and this keeps the start flag on the

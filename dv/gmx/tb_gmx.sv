@@ -619,6 +619,49 @@ module tb_gmx;
     end
   endtask
 
+  // FRAME START FLAGS
+  // A flag marks a FAS, or the flywheel position 478 delivered words after the last flag of a
+  // locked frame, for at most 5 frames in a row (the last where the loss is declared). After a
+  // port failure the next flag must be a FAS.
+  int flag_gap[PORTS][CONTEXTS];  // delivered words since the last flag, -1 if unknown
+  int unsigned flywheel_flags[PORTS][CONTEXTS];
+  longint unsigned first_flag_frame[PORTS][CONTEXTS];  // line frame of the first flag since cleared
+  longint unsigned first_word_frame[PORTS][CONTEXTS];  // line frame of the first word since cleared
+  longint unsigned line_frames = 0;
+
+  task automatic check_sof(input int p, input am_ctx_word_t w);
+    int c;
+    bit fas;
+    c   = w.ctx;
+    fas = (w.data[255:232] == 24'hF6F628);
+    if (first_word_frame[p][c] == 0) first_word_frame[p][c] = line_frames;
+    if (w.sof) begin
+      if (first_flag_frame[p][c] == 0) first_flag_frame[p][c] = line_frames;
+      if (fas) begin
+        flywheel_flags[p][c] = 0;
+      end else if (flag_gap[p][c] == ODU_WORDS && flywheel_flags[p][c] < 5) begin
+        flywheel_flags[p][c]++;
+      end else begin
+        fail_check($sformatf(
+                   "port %0d context %0d: frame start without FAS, %0d words after the last",
+                   p,
+                   c,
+                   flag_gap[p][c]
+                   ));
+      end
+      flag_gap[p][c] = 0;
+      sof_words[p]++;
+    end else if (fas && flag_gap[p][c] == ODU_WORDS) begin
+      fail_check($sformatf("port %0d context %0d: FAS on the flywheel without a frame start",
+                           p, c));
+    end
+    if (flag_gap[p][c] >= 0) flag_gap[p][c]++;
+  endtask
+
+  always @(posedge clk) begin
+    if (gmx_ltx_valid && gmx_ltx_word.index == ODU_WORDS - 1) line_frames++;
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       for (int p = 0; p < PORTS; p++) begin
@@ -630,10 +673,7 @@ module tb_gmx;
             fail_check($sformatf("port %0d context %0d: word of context %0d delivered", p,
                                  gdm_tbuf_word[p].ctx, gdm_tbuf_word[p].data[255:248]));
           end
-          if (gdm_tbuf_word[p].sof && gdm_tbuf_word[p].data[255:232] != 24'hF6F628) begin
-            fail_check($sformatf("port %0d context %0d: sof without FAS", p, gdm_tbuf_word[p].ctx));
-          end
-          if (gdm_tbuf_word[p].sof) sof_words[p]++;
+          check_sof(p, gdm_tbuf_word[p]);
         end
         if (gdm_pace_cm_valid[p]) begin
           cm_report_checks++;
@@ -649,6 +689,7 @@ module tb_gmx;
         end
         if (sf_force[p] || gdm_reset) begin
           port_fail_serial[p] = mf_serial;
+          for (int c = 0; c < CONTEXTS; c++) flag_gap[p][c] = -1;
           for (int c = 0; c < CONTEXTS; c++) begin
             port_resync[p][c] = 1'b1;
             port_first_serial[p][c] = -1;
@@ -1148,6 +1189,87 @@ module tb_gmx;
     sf_watch = 1'b0;
   endtask
 
+  // Port 0 loses the frames after frame start_frame of a multiframe. A context in frame must leave
+  // server failure with the port, at the multiframe start that ends the hold, and its first frame
+  // start after the failure must be a FAS within one LO frame of its first delivered word.
+  task automatic relock_outage(input int start_frame, input int frames, input int ctx_list[$],
+                               input real lo_frame_list[$]);
+    longint unsigned start;
+    longint unsigned clear[int];
+    int bound;
+    @(posedge clk iff (gmx_ltx_valid && gmx_ltx_word.index == ODU_ROW_WORD[3]
+        && line_frame_mf == start_frame));
+    start = line_frames;
+    sf_watch = 1'b0;
+    sf_force[0] = 1'b1;
+    drop_left[0] = frames;
+    @(posedge clk iff (drop_left[0] == 0 && !dropping[0]));
+    sf_force[0] = 1'b0;
+    foreach (ctx_list[i]) begin
+      first_flag_frame[0][ctx_list[i]] = 0;
+      first_word_frame[0][ctx_list[i]] = 0;
+    end
+    sf_watch = 1'b1;
+
+    // The port accepts a bank after 3 good frames, and its hold ends at the next multiframe start
+    bound = MF_FRAMES - start_frame + 2;
+    while (clear.size() < ctx_list.size() && line_frames < start + 3 * MF_FRAMES) begin
+      @(posedge clk);
+      foreach (ctx_list[i]) begin
+        if (!clear.exists(i) && !gdm_ctx_sf[0][ctx_list[i]]) clear[i] = line_frames;
+      end
+    end
+    wait_frames(400);
+    foreach (ctx_list[i]) begin
+      int  c;
+      real relock;
+      real flag_delay;
+      c = ctx_list[i];
+      relock = clear.exists(i) ? real'(clear[i] - start) : -1.0;
+      flag_delay = real'(first_flag_frame[0][c]) - real'(first_word_frame[0][c]);
+      $display("RESULT outage of %0d frames from frame %0d: context %0d relocked after %0.0f %s",
+               frames, start_frame, c, relock, $sformatf(
+               "frames (bound %0d), first frame start %0.0f frames after its first word (LO frame %0.1f)",
+               bound, flag_delay, lo_frame_list[i]));
+      if (!clear.exists(i) || relock > real'(bound)) begin
+        fail_check($sformatf(
+                   "context %0d: server failure held %0.0f frames after an outage of %0d",
+                   c,
+                   relock,
+                   frames
+                   ));
+      end
+      if (first_flag_frame[0][c] == 0 || first_word_frame[0][c] == 0
+          || flag_delay > lo_frame_list[i] + 1.0) begin
+        fail_check($sformatf("context %0d: no frame start within a LO frame of delivery", c));
+      end
+      check_running(c);
+    end
+    sf_watch = 1'b0;
+  endtask
+
+  // Three contexts, one of whose JC frames falls in each outage, so that its positions stay
+  // unknown for one more multiframe
+  task automatic run_gdm_relock();
+    int flex[$];
+    for (int s = 1; s <= 20; s++) flex.push_back(s);
+    map_context(0, 9, flex, 9062.0);
+    map_context(0, 68, '{22}, 454.0);
+    map_context(0, 70, '{50, 51}, 911.82);
+    set_rate(9, ppm(9062.0, -91.0));
+    set_rate(68, ppm(454.0, 100.0));
+    set_rate(70, ppm(911.82, -100.0));
+    wait_multiframes(4);
+    check_running(9);
+    check_running(68);
+    check_running(70);
+
+    relock_outage(20, 4, '{9, 68, 70}, '{4.2, 84.2, 42.0});
+    relock_outage(44, 12, '{9, 68, 70}, '{4.2, 84.2, 42.0});
+    $display("RESULT port 0 returns to server failure: context 9 %0d, 68 %0d, 70 %0d",
+             sf_returns[0][9], sf_returns[0][68], sf_returns[0][70]);
+  endtask
+
   initial begin
     csr_gmx_cfg = '0;
     csr_gmx_cfg.ais_idle_cycles = 16'd2000;
@@ -1167,7 +1289,13 @@ module tb_gmx;
       ais_frames[c] = 0;
       ais_pos[c] = 0;
       line_syncs[c] = 0;
-      for (int p = 0; p < PORTS; p++) sf_returns[p][c] = 0;
+      for (int p = 0; p < PORTS; p++) begin
+        sf_returns[p][c] = 0;
+        flag_gap[p][c] = -1;
+        flywheel_flags[p][c] = 0;
+        first_flag_frame[p][c] = 0;
+        first_word_frame[p][c] = 0;
+      end
     end
     for (int b = 0; b < 2; b++) begin
       for (int s = 0; s < SLOTS; s++) tb_slot_ctx[b][s] = -1;
@@ -1192,6 +1320,7 @@ module tb_gmx;
       "gdm_realign": run_gdm_realign();
       "gdm_recover": run_gdm_recover();
       "gdm_slip": run_gdm_slip();
+      "gdm_relock": run_gdm_relock();
       "carrier": run_carrier();
       default: $fatal(1, "unknown test %s", test_name);
     endcase

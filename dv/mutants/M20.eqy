@@ -16,6 +16,10 @@ gold-nomatch data_word
 gate-nomatch data_word
 gold-nomatch lo_new*
 gate-nomatch lo_new*
+gold-nomatch lo_delin*
+gate-nomatch lo_delin*
+gold-nomatch lo_write*
+gate-nomatch lo_write*
 gold-nomatch sof
 gate-nomatch sof
 gold-nomatch d3_write

@@ -21,7 +21,8 @@ module am_lo_delin
   assign ais_word = (word == '1);
 
   // 2 hits to lock, 5 misses to lose
-  // A FAS seen while hunting marks a frame start too, so the first frame after lock-up
+  // A locked frame keeps its start flag on the flywheel position through errored FAS until the
+  // loss. A FAS seen while hunting marks a frame start too, so the first frame after lock-up
   // leaves with its start flag.
   always_comb begin
     frame_new = frame;
@@ -31,26 +32,30 @@ module am_lo_delin
       frame_new.ais = (frame.pos != '0) && frame.ais && ais_word;
       if (frame.locked) begin
         if (frame.pos == '0) begin
+          sof = fas || !frame.rephase;
           if (fas) begin
-            sof = 1'b1;
             frame_new.miss = '0;
             frame_new.ais = ais_start;
+            frame_new.rephase = 1'b0;
           end else if (frame.miss == MISS_LIMIT - 1'b1) begin
             frame_new.locked = 1'b0;
-            frame_new.cand   = 1'b0;
-            frame_new.miss   = '0;
+            frame_new.cand = 1'b0;
+            frame_new.miss = '0;
+            frame_new.rephase = 1'b0;
           end else begin
             frame_new.miss = frame.miss + 1'b1;
           end
 
           // The mapper ends ODU-AIS at the first frame start it reads, which cuts the AIS
           // frame short. A FAS inside a frame that has been all AIS so far restarts the frame
-          // there, so the first data frame keeps its start flag.
-        end else if (fas && frame.ais) begin
+          // there, so the first data frame keeps its start flag. A lock held over lost words
+          // is moved to its first FAS in the same way.
+        end else if (fas && (frame.ais || frame.rephase)) begin
           sof = 1'b1;
           frame_new.pos = WORD_W'(1);
           frame_new.miss = '0;
           frame_new.ais = ais_start;
+          frame_new.rephase = 1'b0;
         end
       end else if (frame.cand && (frame.pos == '0)) begin
         if (fas) begin
@@ -66,6 +71,7 @@ module am_lo_delin
         frame_new.cand = 1'b1;
         frame_new.pos = WORD_W'(1);
         frame_new.ais = ais_start;
+        frame_new.rephase = 1'b0;
       end
     end
   end

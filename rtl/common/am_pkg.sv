@@ -487,6 +487,7 @@ package am_pkg;
     logic locked;
     logic [2:0] miss;
     logic ais;  // every word of the frame so far is ODU-AIS
+    logic rephase;  // words were lost since the last FAS
   } am_lo_frame_t;
 
   // A carrier or direct word on its way back from the ingress buffer

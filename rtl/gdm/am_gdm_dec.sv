@@ -25,6 +25,15 @@ module am_gdm_dec
     output logic         [CONTEXTS-1:0] dec_lo_locked
 );
 
+  // LO frame over lost words, locked but waiting for a FAS
+  function automatic am_lo_frame_t lo_held(input am_lo_frame_t frame);
+    am_lo_frame_t held;
+    held = frame;
+    held.cand = 1'b0;
+    held.rephase = 1'b1;
+    return held;
+  endfunction
+
   // STAGE 1 SLOT LOOKUP
   logic d1_valid_q;
   logic [WORD_BITS-1:0] d1_data_q;
@@ -115,6 +124,7 @@ module am_gdm_dec
   logic [CTX_W-1:0] d3_ctx_q;
   logic [CM_W-1:0] acc_new;
   am_lo_frame_t lo_new;
+  am_lo_frame_t lo_write;
   logic forward;
   logic [CM_W-1:0] acc_op;
   am_lo_frame_t lo_op;
@@ -131,10 +141,8 @@ module am_gdm_dec
     end else begin
       acc_op = acc_q[d2_ctx_q];
     end
-    if (port_fail) begin
-      lo_op = '0;
-    end else if (forward) begin
-      lo_op = lo_new;
+    if (forward) begin
+      lo_op = lo_write;
     end else begin
       lo_op = lo_q[d2_ctx_q];
     end
@@ -192,8 +200,9 @@ module am_gdm_dec
 
   // LO DELINEATION
   // Until a multiframe starts with a fresh Cm after a failure or realignment, the data and stuff
-  // positions come from a stale Cm or a broken count. The framer stays in hunt over those words,
-  // because a frame found on them slips once the true positions return.
+  // positions come from a stale Cm or a broken count. The framer skips those words and keeps its
+  // lock, marked for a re-phase at the next FAS, because the words lost in between leave its
+  // flywheel position wrong. A frame found on them would slip once the true positions return.
   assign positions_known = d3_deliver_q && d3_cm_valid_q;
 
   am_lo_delin u_delin (
@@ -204,7 +213,8 @@ module am_gdm_dec
       .sof      (sof)
   );
 
-  assign lo_new = positions_known ? lo_delin : '0;
+  assign lo_new   = positions_known ? lo_delin : lo_held(d3_lo_q);
+  assign lo_write = port_fail ? lo_held(lo_new) : lo_new;
 
   // Context state write
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_state
@@ -234,10 +244,10 @@ module am_gdm_dec
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         lo_q[c] <= '0;
-      end else if (port_fail) begin
-        lo_q[c] <= '0;
       end else if (state_wr_en) begin
-        lo_q[c] <= lo_new;
+        lo_q[c] <= lo_write;
+      end else if (port_fail) begin
+        lo_q[c] <= lo_held(lo_q[c]);
       end
     end
 
