@@ -698,11 +698,11 @@ Mapper and demapper details:
   re-phase, and the first FAS it finds once positions are known again becomes
   its frame start at once, wherever it falls. Until then it flags no frame
   start without a FAS. A framer that was not in frame needs 2 FAS as usual.
-* A context in frame therefore leaves server failure with its port, at the
-  multiframe start that ends the hold, which is the first multiframe start
-  after the port has seen 3 good frames. Its words flow again from the first multiframe with a fresh
-  Cm (one more multiframe when its JC frame was lost), and its first frame start
-  follows within one LO frame. A frame found on stale positions would slip a
+* A context in frame leaves server failure as soon as its words flow again,
+  at the first multiframe start after the port has seen 3 good frames. A
+  context whose JC for that multiframe was lost in the failure has no fresh Cm
+  there and waits one more multiframe. Its first frame start follows within
+  one LO frame of its first word. A frame found on stale positions would slip a
   few frames after the true positions return, which is why the framer never
   hunts on them.
 * While every word of the tracked LO frame has been ODU-AIS since its FAS, a

@@ -1211,8 +1211,8 @@ module tb_gmx;
     end
     sf_watch = 1'b1;
 
-    // The port accepts a bank after 3 good frames, and its hold ends at the next multiframe start
-    bound = MF_FRAMES - start_frame + 2;
+    // The port accepts a bank after 3 good frames, and its hold ends at the next multiframe start.
+    // A context whose JC frame was lost, or came first after the gap, waits one more multiframe.
     while (clear.size() < ctx_list.size() && line_frames < start + 3 * MF_FRAMES) begin
       @(posedge clk);
       foreach (ctx_list[i]) begin
@@ -1225,6 +1225,10 @@ module tb_gmx;
       real relock;
       real flag_delay;
       c = ctx_list[i];
+      bound = MF_FRAMES - start_frame + 2;
+      if (tb_first[0][c] > start_frame && tb_first[0][c] <= start_frame + frames + 1) begin
+        bound += MF_FRAMES;
+      end
       relock = clear.exists(i) ? real'(clear[i] - start) : -1.0;
       flag_delay = real'(first_flag_frame[0][c]) - real'(first_word_frame[0][c]);
       $display("RESULT outage of %0d frames from frame %0d: context %0d relocked after %0.0f %s",

@@ -251,7 +251,9 @@ module am_gdm_dec
       end
     end
 
-    assign dec_lo_locked[c] = lo_q[c].locked;
+    // A lock held over a failure counts only once the context has a fresh Cm again, so its server
+    // failure ends when its words flow
+    assign dec_lo_locked[c] = lo_q[c].locked && cm_cur_valid_q[c];
   end
 
   // OUTPUT
