@@ -14,6 +14,8 @@ gold-nomatch d3_valid_q
 gate-nomatch d3_valid_q
 gold-nomatch data_word
 gate-nomatch data_word
+gold-nomatch u_delin.data_word
+gate-nomatch u_delin.data_word
 gold-nomatch lo_new*
 gate-nomatch lo_new*
 gold-nomatch lo_delin*
