@@ -210,6 +210,7 @@ module am_top
   am_looh_sf_t [PORTS-1:0][CONTEXTS-1:0] looh_snc_sf;
   logic gmx_snc_tick;
   // LO OVERHEAD
+  logic looh_gmx_rd_valid;
   am_ctx_word_t looh_gmx_rd_word;
   logic [WORD_BITS-1:0] pace_looh_tdata;
   logic pace_looh_tvalid;
@@ -506,7 +507,7 @@ module am_top
       .gmx_tbuf_rd_valid(gmx_tbuf_rd_valid),
       .gmx_tbuf_rd_ctx(gmx_tbuf_rd_ctx),
       .gmx_amp_rd_carrier(gmx_amp_rd_carrier),
-      .tbuf_gmx_rd_valid(tbuf_gmx_rd_valid),
+      .tbuf_gmx_rd_valid(looh_gmx_rd_valid),
       .tbuf_gmx_rd_word(looh_gmx_rd_word),
       .tbuf_gmx_fill(tbuf_gmx_fill),
       .amp_gmx_carrier(amp_carrier),
@@ -721,12 +722,13 @@ module am_top
 
   // LO OVERHEAD ENGINE
   // The taps sit on the streams between units: ingress buffer to mapper, demapper to egress
-  // buffer on each port, and pacer to the egress port. The AMP inner taps are not built yet.
+  // buffer on each port, and pacer to the egress port.
   am_looh u_looh (
       .clk                   (clk),
       .rst_n                 (rst_core_n),
       .tbuf_looh_valid       (tbuf_gmx_rd_valid),
       .tbuf_looh_word        (tbuf_gmx_rd_word),
+      .looh_gmx_valid        (looh_gmx_rd_valid),
       .looh_gmx_word         (looh_gmx_rd_word),
       .gdm_looh_valid        (gdm_tbuf_valid),
       .gdm_looh_word         (gdm_tbuf_word),

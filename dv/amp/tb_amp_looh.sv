@@ -73,6 +73,7 @@ module tb_amp_looh;
   logic amp_csr_evt;
 
   // LO OVERHEAD SIGNALS
+  logic looh_gmx_valid;
   am_ctx_word_t looh_gmx_word;
   logic [WORD_BITS-1:0] egr_tdata;
   logic egr_tvalid;
@@ -131,6 +132,7 @@ module tb_amp_looh;
       .rst_n                 (rst_n),
       .tbuf_looh_valid       (amp_gmx_rd_valid),
       .tbuf_looh_word        (amp_gmx_rd_word),
+      .looh_gmx_valid        (looh_gmx_valid),
       .looh_gmx_word         (looh_gmx_word),
       .gdm_looh_valid        (gdm_amp_valid),
       .gdm_looh_word         (gdm_amp_word),
@@ -418,7 +420,7 @@ module tb_amp_looh;
   always @(posedge clk) begin
     if (rst_n) begin
       gdm_amp_valid <= '0;
-      if (amp_gmx_rd_valid) begin
+      if (looh_gmx_valid) begin
         int car;
         logic [WORD_BITS-1:0] line;
         car = int'(looh_gmx_word.ctx);

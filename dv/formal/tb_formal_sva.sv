@@ -87,7 +87,7 @@ module tb_formal_sva;
   logic gmx_switch;
   logic gmx_rd_valid;
   logic [CTX_W-1:0] gmx_rd_ctx;
-  logic [AMP_MUX_LATENCY-1:0] gmx_rd_pipe;
+  logic [GMX_RD_LATENCY-1:0] gmx_rd_pipe;
   logic [CONTEXTS-1:0][FILL_W-1:0] gmx_fill;
   logic [PORTS-1:0] gmx_pull;
   logic gmx_out_valid;
@@ -109,7 +109,7 @@ module tb_formal_sva;
       .gmx_tbuf_rd_valid (gmx_rd_valid),
       .gmx_tbuf_rd_ctx   (gmx_rd_ctx),
       .gmx_amp_rd_carrier(),
-      .tbuf_gmx_rd_valid (gmx_rd_pipe[AMP_MUX_LATENCY-1]),
+      .tbuf_gmx_rd_valid (gmx_rd_pipe[GMX_RD_LATENCY-1]),
       .tbuf_gmx_rd_word  (gmx_rd_word),
       .tbuf_gmx_fill     (gmx_fill),
       .amp_gmx_carrier   ('0),
@@ -307,7 +307,7 @@ module tb_formal_sva;
       gmx_rd_pipe <= '0;
     end else begin
       gmx_pull <= PORTS'($urandom_range(9) != 0 ? 2'b11 : 2'($urandom));
-      gmx_rd_pipe <= {gmx_rd_pipe[AMP_MUX_LATENCY-2:0], gmx_rd_valid};
+      gmx_rd_pipe <= {gmx_rd_pipe[GMX_RD_LATENCY-2:0], gmx_rd_valid};
       gmx_fill[$urandom_range(CONTEXTS-1)] <= FILL_W'($urandom_range(40));
       gmx_tbl_valid <= 1'b0;
       gmx_switch_req <= $urandom_range(19999) == 0;

@@ -51,17 +51,17 @@ module am_gmx_chk
       gmx_ltx_valid |-> (gmx_ltx_word.index == (seen_word_q ?
       ((last_index_q == WORD_W'(ODU_WORDS - 1)) ? '0 : last_index_q + 1'b1) : '0)));
 
-  // BUFFER READS, RETURNED THROUGH THE AMP MUX
+  // BUFFER READS, RETURNED THROUGH THE AMP MUX AND THE OVERHEAD TAP
   a_read_returns :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (cycles_since_reset > AMP_MUX_LATENCY) |-> (tbuf_gmx_rd_valid == $past(
-      gmx_tbuf_rd_valid, AMP_MUX_LATENCY
+      (cycles_since_reset > GMX_RD_LATENCY) |-> (tbuf_gmx_rd_valid == $past(
+      gmx_tbuf_rd_valid, GMX_RD_LATENCY
   )));
 
   a_read_context :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (cycles_since_reset > AMP_MUX_LATENCY) && tbuf_gmx_rd_valid |-> (tbuf_gmx_rd_word.ctx == $past(
-      gmx_tbuf_rd_ctx, AMP_MUX_LATENCY
+      (cycles_since_reset > GMX_RD_LATENCY) && tbuf_gmx_rd_valid |-> (tbuf_gmx_rd_word.ctx == $past(
+      gmx_tbuf_rd_ctx, GMX_RD_LATENCY
   )));
 
   // BANK FLIP

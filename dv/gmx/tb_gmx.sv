@@ -243,7 +243,7 @@ module tb_gmx;
       rd_pipe.delete();
       tbuf_gmx_rd_valid <= 1'b0;
     end else begin
-      // Data returns AMP_MUX_LATENCY cycles after the request, as through the AMP mux
+      // Data returns GMX_RD_LATENCY cycles after the request, through the AMP mux and LO tap
       r.valid = gmx_tbuf_rd_valid;
       r.word = '0;
       r.word.ctx = gmx_tbuf_rd_ctx;
@@ -256,7 +256,7 @@ module tb_gmx;
         end
       end
       rd_pipe.push_back(r);
-      if (rd_pipe.size() >= AMP_MUX_LATENCY) begin
+      if (rd_pipe.size() >= GMX_RD_LATENCY) begin
         r = rd_pipe.pop_front();
         tbuf_gmx_rd_valid <= r.valid;
         tbuf_gmx_rd_word  <= r.word;

@@ -23,6 +23,7 @@ module tb_looh;
   logic rst_n = 1'b0;
   logic tbuf_looh_valid = 1'b0;
   am_ctx_word_t tbuf_looh_word = '0;
+  logic looh_gmx_valid;
   am_ctx_word_t looh_gmx_word;
   logic [PORTS-1:0] gdm_looh_valid = '0;
   am_ctx_word_t [PORTS-1:0] gdm_looh_word = '0;
@@ -64,6 +65,7 @@ module tb_looh;
       .rst_n                 (rst_n),
       .tbuf_looh_valid       (tbuf_looh_valid),
       .tbuf_looh_word        (tbuf_looh_word),
+      .looh_gmx_valid        (looh_gmx_valid),
       .looh_gmx_word         (looh_gmx_word),
       .gdm_looh_valid        (gdm_looh_valid),
       .gdm_looh_word         (gdm_looh_word),
@@ -119,11 +121,32 @@ module tb_looh;
 
   frame_t rx_frames[MAX_CTX][PORTS];
 
+  // TRANSMIT TAP OUTPUT
+  // The rewritten word leaves one cycle after its input word, in the same order.
+  int tx_sent_ctx[$];
+  int tx_sent_word[$];
+
+  always @(posedge clk) begin
+    if (rst_n && looh_gmx_valid) begin
+      if (tx_sent_ctx.size() == 0) begin
+        m.fail("transmit tap returned a word that was not sent");
+      end else begin
+        int c;
+        int w;
+        c = tx_sent_ctx.pop_front();
+        w = tx_sent_word.pop_front();
+        if (int'(looh_gmx_word.ctx) != c || looh_gmx_word.sof != (w == 0)) begin
+          m.fail($sformatf("transmit tap returned context %0d for context %0d word %0d",
+                           looh_gmx_word.ctx, c, w));
+        end
+        m.tx_out[c][w] = looh_gmx_word.data;
+      end
+    end
+  end
+
   initial begin
     round_req = 1'b0;
     forever begin
-      int drive_ctx;
-      int drive_word;
       wait (round_req);
       for (int c = round_first; c < round_first + round_count; c++) begin
         for (int p = 0; p < PORTS; p++) begin
@@ -132,20 +155,19 @@ module tb_looh;
         end
         m.build_tx_frame(c);
       end
-      drive_ctx  = 0;
-      drive_word = 0;
       for (int w = 0; w < WORDS; w++) begin
         for (int c = round_first; c < round_first + round_count; c++) begin
           @(posedge clk);
-          if (tbuf_looh_valid) m.tx_out[drive_ctx][drive_word] = looh_gmx_word.data;
-          drive_ctx  = c;
-          drive_word = w;
           for (int p = 0; p < PORTS; p++) begin
             gdm_looh_valid[p] <= 1'b1;
             gdm_looh_word[p]  <= '{ctx: CTX_W'(c), sof: w == 0, data: rx_frames[c][p][w]};
           end
           tbuf_looh_valid <= drive_tx;
           tbuf_looh_word  <= '{ctx: CTX_W'(c), sof: w == 0, data: m.tx_in[c][w]};
+          if (drive_tx) begin
+            tx_sent_ctx.push_back(c);
+            tx_sent_word.push_back(w);
+          end
 
           // Inner taps in the aligned test: the same frames under server failure, so every row
           // word makes a job that is not monitored. The transmit inner tap takes the sink-only
@@ -159,11 +181,13 @@ module tb_looh;
         end
       end
       @(posedge clk);
-      if (tbuf_looh_valid) m.tx_out[drive_ctx][drive_word] = looh_gmx_word.data;
       gdm_looh_valid <= '0;
       tbuf_looh_valid <= 1'b0;
       amp_looh_rx_valid <= '0;
       amp_looh_tap_valid <= 1'b0;
+      @(posedge clk);
+      @(negedge clk);
+      if (tx_sent_ctx.size() != 0) m.fail("transmit tap held back a word");
       for (int c = round_first; c < round_first + round_count; c++) begin
         if (drive_tx && check_bdi) m.check_tx_bdi(c);
         for (int p = 0; p < PORTS; p++) m.receive(c, p, rx_frames[c][p]);

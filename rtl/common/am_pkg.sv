@@ -298,6 +298,10 @@ package am_pkg;
   // Cycles from a cycle with any ltx_gmx_pull high to the word it buys, two of them in the AMP mux
   localparam int unsigned GMX_PULL_LATENCY = TBUF_RD_LATENCY + 8;
 
+  // Cycles from a mapper read to its word at the mapper: the buffer, two AMP mux stages and the
+  // output register of the LO overhead tap
+  localparam int unsigned GMX_RD_LATENCY = TBUF_RD_LATENCY + 3;
+
   // Context fields kept by the GMP mapper and demapper
   typedef struct packed {
     logic enable;

@@ -585,17 +585,17 @@ module am_gmx
   end
 
   // STAGE 9 ASSEMBLY
+  // The read word arrives here from the output register of the LO overhead tap, one cycle after
+  // the buffer side returns it, so this stage takes it without a capture register of its own.
   late_t s9_q;
   logic s9_found_q;
-  logic [WORD_BITS-1:0] rd_data_q;
-  logic rd_sof_q;
+  logic [WORD_BITS-1:0] rd_data;
+  logic rd_sof;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s9_q <= '0;
       s9_found_q <= 1'b0;
-      rd_data_q <= '0;
-      rd_sof_q <= 1'b0;
     end else begin
       s9_q.valid <= late_q[DELAY].valid;
       if (late_q[DELAY].valid) begin
@@ -603,19 +603,18 @@ module am_gmx
         s9_found_q <= found_q[late_q[DELAY].ctx]
             || (found_set && (found_set_ctx == late_q[DELAY].ctx));
       end
-      if (tbuf_gmx_rd_valid) begin
-        rd_data_q <= tbuf_gmx_rd_word.data;
-        rd_sof_q  <= tbuf_gmx_rd_word.sof;
-      end
     end
   end
+
+  assign rd_data = tbuf_gmx_rd_word.data;
+  assign rd_sof  = tbuf_gmx_rd_valid && tbuf_gmx_rd_word.sof;
 
   // A probe turns into data at the first frame start read back
   logic probe_hit;
   logic [WORD_BITS-1:0] ais_word;
   logic [WORD_BITS-1:0] payload;
 
-  assign probe_hit = s9_q.read && (s9_q.kind == KIND_PROBE) && (rd_sof_q || s9_found_q);
+  assign probe_hit = s9_q.read && (s9_q.kind == KIND_PROBE) && (rd_sof || s9_found_q);
   assign found_set = s9_q.valid && probe_hit;
   assign found_set_ctx = s9_q.ctx;
 
@@ -629,10 +628,10 @@ module am_gmx
   always_comb begin
     case (s9_q.kind)
       KIND_STUFF: payload = '0;
-      KIND_DATA: payload = rd_data_q;
+      KIND_DATA: payload = rd_data;
       KIND_FILL: payload = '1;
       KIND_AIS: payload = ais_word;
-      KIND_PROBE: payload = probe_hit ? rd_data_q : ais_word;
+      KIND_PROBE: payload = probe_hit ? rd_data : ais_word;
       default: payload = '0;
     endcase
   end

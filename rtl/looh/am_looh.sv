@@ -9,6 +9,7 @@ module am_looh
     // TRANSMIT OUTER TAP, between the ingress buffer and the mapper
     input  logic         tbuf_looh_valid,
     input  am_ctx_word_t tbuf_looh_word,
+    output logic         looh_gmx_valid,
     output am_ctx_word_t looh_gmx_word,
 
     // RECEIVE OUTER TAPS, on the demapped words of each port
@@ -73,7 +74,6 @@ module am_looh
   am_looh_prep_t [1:0] prep;
   logic [1:0] sent_valid;
   logic [1:0][CTX_W-1:0] sent_ctx;
-  logic [WORD_BITS-1:0] tx_data;
 
   am_looh_tap #(
       .TX(1'b1)
@@ -84,7 +84,10 @@ module am_looh
       .src_tap_ctx_sf     ('0),
       .src_tap_valid      (tbuf_looh_valid),
       .src_tap_word       (tbuf_looh_word),
-      .tap_dst_data       (tx_data),
+      .tap_dst_valid      (looh_gmx_valid),
+      .tap_dst_ctx        (looh_gmx_word.ctx),
+      .tap_dst_sof        (looh_gmx_word.sof),
+      .tap_dst_data       (looh_gmx_word.data),
       .tap_looh_lookup_ctx(lookup_ctx[0]),
       .looh_tap_prep      (prep[0]),
       .tap_looh_sent_valid(sent_valid[0]),
@@ -92,8 +95,6 @@ module am_looh
       .tap_looh_job_valid (job_valid[LOOH_TAP_TX_OUTER]),
       .tap_looh_job       (job[LOOH_TAP_TX_OUTER])
   );
-
-  assign looh_gmx_word = '{ctx: tbuf_looh_word.ctx, sof: tbuf_looh_word.sof, data: tx_data};
 
   for (genvar p = 0; p < PORTS; p++) begin : g_rx_tap
     am_looh_tap #(
@@ -105,6 +106,9 @@ module am_looh
         .src_tap_ctx_sf     (gdm_looh_ctx_sf[p]),
         .src_tap_valid      (gdm_looh_valid[p]),
         .src_tap_word       (gdm_looh_word[p]),
+        .tap_dst_valid      (),
+        .tap_dst_ctx        (),
+        .tap_dst_sof        (),
         .tap_dst_data       (),
         .tap_looh_lookup_ctx(),
         .looh_tap_prep      ('0),
@@ -123,6 +127,9 @@ module am_looh
         .src_tap_ctx_sf     (amp_looh_rx_sf[p]),
         .src_tap_valid      (amp_looh_rx_valid[p]),
         .src_tap_word       (amp_looh_rx_word[p]),
+        .tap_dst_valid      (),
+        .tap_dst_ctx        (),
+        .tap_dst_sof        (),
         .tap_dst_data       (),
         .tap_looh_lookup_ctx(),
         .looh_tap_prep      ('0),
@@ -133,9 +140,7 @@ module am_looh
     );
   end
 
-  // The mux places the answer one cycle after it shows the word, so the rewrite is registered
-  logic [WORD_BITS-1:0] inner_tx_data;
-
+  // The mux places the answer one cycle after it shows the word, as the tap registers it
   am_looh_tap #(
       .TX(1'b1)
   ) u_tap_tx_inner (
@@ -145,7 +150,10 @@ module am_looh
       .src_tap_ctx_sf     ('0),
       .src_tap_valid      (amp_looh_tap_valid),
       .src_tap_word       (amp_looh_tap_word),
-      .tap_dst_data       (inner_tx_data),
+      .tap_dst_valid      (looh_amp_tap_valid),
+      .tap_dst_ctx        (),
+      .tap_dst_sof        (),
+      .tap_dst_data       (looh_amp_tap_data),
       .tap_looh_lookup_ctx(lookup_ctx[1]),
       .looh_tap_prep      (prep[1]),
       .tap_looh_sent_valid(sent_valid[1]),
@@ -153,18 +161,6 @@ module am_looh
       .tap_looh_job_valid (job_valid[LOOH_TAP_TX_INNER]),
       .tap_looh_job       (job[LOOH_TAP_TX_INNER])
   );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      looh_amp_tap_valid <= 1'b0;
-      looh_amp_tap_data  <= '0;
-    end else begin
-      looh_amp_tap_valid <= amp_looh_tap_valid;
-      if (amp_looh_tap_valid) begin
-        looh_amp_tap_data <= inner_tx_data;
-      end
-    end
-  end
 
   // JOB QUEUES
   logic [LOOH_TAPS-1:0] head_valid;

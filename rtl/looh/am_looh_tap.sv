@@ -13,7 +13,10 @@ module am_looh_tap
     input logic                        src_tap_valid,
     input am_ctx_word_t                src_tap_word,
 
-    // Transmit rewrite, combinational from the input word
+    // Transmit rewrite, registered
+    output logic                          tap_dst_valid,
+    output logic          [    CTX_W-1:0] tap_dst_ctx,
+    output logic                          tap_dst_sof,
     output logic          [WORD_BITS-1:0] tap_dst_data,
     output logic          [    CTX_W-1:0] tap_looh_lookup_ctx,
     input  am_looh_prep_t                 looh_tap_prep,
@@ -94,10 +97,12 @@ module am_looh_tap
     end
   end
 
-  assign tap_dst_data = data_out;
   assign tap_looh_sent_ctx = ctx;
 
   // STAGE 1 REGISTER
+  // The rewritten word leaves from here, which keeps the table lookup out of the consumer's cycle.
+  logic s1_out_valid_q;
+  logic s1_sof_q;
   logic s1_valid_q;
   logic [CTX_W-1:0] s1_ctx_q;
   logic [FRAME_WORD_W-1:0] s1_index_q;
@@ -107,15 +112,19 @@ module am_looh_tap
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      s1_out_valid_q <= 1'b0;
+      s1_sof_q <= 1'b0;
       s1_valid_q <= 1'b0;
-      s1_ctx_q   <= '0;
+      s1_ctx_q <= '0;
       s1_index_q <= '0;
-      s1_sf_q    <= 1'b0;
+      s1_sf_q <= 1'b0;
       s1_first_q <= 1'b0;
-      s1_data_q  <= '0;
+      s1_data_q <= '0;
     end else begin
+      s1_out_valid_q <= src_tap_valid;
       s1_valid_q <= src_tap_valid && synced;
-      if (src_tap_valid && synced) begin
+      if (src_tap_valid) begin
+        s1_sof_q   <= src_tap_word.sof;
         s1_ctx_q   <= ctx;
         s1_index_q <= word_index;
         s1_sf_q    <= src_tap_ctx_sf[ctx];
@@ -124,6 +133,11 @@ module am_looh_tap
       end
     end
   end
+
+  assign tap_dst_valid = s1_out_valid_q;
+  assign tap_dst_ctx   = s1_ctx_q;
+  assign tap_dst_sof   = s1_sof_q;
+  assign tap_dst_data  = s1_data_q;
 
   // STAGE 1 BIP-8 FOLD
   // Bytes 0 to 6 of each row's overhead lane are outside BIP-8.
