@@ -311,9 +311,9 @@ signal                        dir  meaning
 ============================  ===  ==============================================
 
 The answer is taken only in the cycle right after the tap word. am_looh drives
-it from a register, because the mux passes the placed word through the carrier
-assembly to the mapper's capture register without a stage of its own. Without
-an answer the word is placed unchanged.
+it from the tap's output register, because the mux passes the placed word
+through the carrier assembly toward the mapper without a stage of its own.
+Without an answer the word is placed unchanged.
 
 Contexts and tables
 -------------------
@@ -652,10 +652,15 @@ Mapper and demapper details:
 
 * The mapper's buffer reads pass through am_amp, which serves a read for a
   carrier with a carrier word that it builds and passes other reads to the
-  buffer unchanged. Both kinds of word return after the buffer latency plus 2
-  cycles. The AMP mux decides each carrier's next words a few positions ahead
-  and queues them, so the read for the owning sub-tributary reaches the
+  buffer unchanged. Both kinds of word leave am_amp after the buffer latency
+  plus 2 cycles. The AMP mux decides each carrier's next words a few positions
+  ahead and queues them, so the read for the owning sub-tributary reaches the
   buffer in the cycle the mapper asks.
+* The transmit outer tap of am_looh takes each returned word and registers it
+  after the rewrite, so the mapper sees the word the buffer latency plus 3
+  cycles after its request (GMX_RD_LATENCY, 7 cycles). The mapper has no
+  capture register of its own and assembles the line word straight from the
+  tap's register, so the pull latency toward am_ltx is unchanged.
 * The demapper delays the words of direct contexts by the demux's latency and
   merges them with the sub-tributary words that the demux emits, so each
   port still writes at most one word per cycle into the egress buffer.
@@ -923,8 +928,9 @@ egress          egress words between am_pace and the AXI       none        sink 
 ==============  =============================================  ==========  ==========
 
 The outer taps and the egress stage are placed on the streams between units in
-am_top, so no other unit changes. The tx outer tap is combinational, because
-am_gmx expects its buffer data a fixed number of cycles after the request. The
+am_top. The tx outer tap ends in a register that holds the rewritten word and
+stands in for the mapper's capture register, so every word reaches am_gmx one
+cycle after am_amp returns it. The rx outer taps only watch their streams. The
 egress stage is one register slice. The inner taps are in am_looh as well, on
 the streams that am_amp shows them (see the AMP second stage).
 
@@ -992,12 +998,13 @@ one module, ``am_looh_tap``.
 Transmit lookup
 ~~~~~~~~~~~~~~~
 
-A transmit tap looks up the prepared overhead of the context of its current
-word, combinationally, from am_looh (``am_looh_prep_t``): the enable bit, the
+A transmit tap looks up the prepared overhead of the context of its input
+word in the cycle the word arrives (``am_looh_prep_t``): the enable bit, the
 source mask, the maintenance command, the TTI byte and the status byte of each
-level. When it inserts a row 4 word it reports the context, and the engine
-subtracts the BEI it sent from that context's BEI accumulators in the same
-cycle. The prepared table is in flops, see Memories.
+level. The rewritten word is registered at the tap's output, so the lookup and
+the rewrite have the whole cycle. When it inserts a row 4 word it reports the
+context, and the BEI it sent is subtracted from that context's BEI
+accumulators in the same cycle. The prepared table is in flops, see Memories.
 
 Engine
 ~~~~~~
@@ -1258,9 +1265,9 @@ in flops too, because their access forbids a one-port RAM:
 
 * The prepared transmit overhead of am_looh (per context the TTI byte of 7
   levels, BDI and a 5-bit BEI account per level, 7,840 bits). The transmit tap
-  reads it combinationally in the cycle its word arrives from the ingress
-  buffer, the engine and the tap both update the BEI accumulators in one cycle,
-  and the buffer read rate leaves no guaranteed free cycle for a one-port RAM.
+  reads it in the cycle its word arrives from the ingress buffer, the engine
+  and the tap both update the BEI accumulators in one cycle, and the buffer
+  read rate leaves no guaranteed free cycle for a one-port RAM.
 * The table copies of am_amp (33 bits per context and bank, 5,280 bits). All 80
   contexts are searched at once to find the owner of a carrier slot.
 * The carrier state of the AMP mux and of each demux (three leftover lanes and
