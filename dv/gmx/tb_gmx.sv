@@ -386,6 +386,7 @@ module tb_gmx;
   int unsigned line_expect[CONTEXTS];
   int unsigned line_words[CONTEXTS];
   int unsigned line_syncs[CONTEXTS];
+  int line_first_seq[CONTEXTS];  // sequence at which the line first carried data, or -1
   int unsigned ais_frames[CONTEXTS];
   int unsigned ais_pos[CONTEXTS];
 
@@ -412,6 +413,7 @@ module tb_gmx;
             c, seq
         ) && (seq % ODU_WORDS == 0 || !line_seen[c])) begin
       line_synced[c] = 1'b1;
+      if (line_first_seq[c] < 0) line_first_seq[c] = int'(seq);
       line_expect[c] = seq + 1;
       line_syncs[c]++;
       line_words[c]++;
@@ -675,6 +677,7 @@ module tb_gmx;
     for (int c = 0; c < CONTEXTS; c++) begin
       line_synced[c] = 1'b0;
       line_seen[c] = 1'b0;
+      line_first_seq[c] = -1;
       next_seq[c] = 0;
       latest_cm[c] = -1;
       position[c] = 0;
@@ -1090,6 +1093,41 @@ module tb_gmx;
     check_running(2);
   endtask
 
+  // A new context whose first words arrive as one burst, between two of its positions, while it
+  // is still sent as ODU-AIS. Its low Cm makes most of its positions stuff, so the first position
+  // after the burst is a stuff position with the fill above the target. The line must carry the
+  // context from word 0, the frame start that the client wrote first.
+  task automatic run_start();
+    localparam int BURST = 30;  // above the target of 20 words, inside the reservation of 40
+    int unsigned limit;
+    map_context(0, 12, '{20, 61}, 100.0);
+    map_context(0, 0, '{5}, 454.0);
+    set_rate(0, ppm(454.0, -40.0));
+    wait_multiframes(2);
+    @(negedge clk);
+    for (int k = 0; k < BURST; k++) begin
+      am_ctx_word_t w;
+      w.ctx  = CTX_W'(12);
+      w.sof  = (next_seq[12] % ODU_WORDS == 0);
+      w.data = lo_word(12, next_seq[12]);
+      fifo[12].push_back(w);
+      next_seq[12]++;
+    end
+    set_rate(12, 100.0);
+    limit = mf_serial + 8;
+    while (line_first_seq[12] < 0 && mf_serial < limit) @(posedge clk);
+    $display("RESULT context 12 first carried at sequence %0d", line_first_seq[12]);
+    if (line_first_seq[12] < 0) fail_check("context 12 never carried data");
+    else if (line_first_seq[12] != 0) begin
+      fail_check($sformatf(
+                 "context 12: words 0 to %0d never reached the line", line_first_seq[12] - 1));
+    end
+    // A LO frame of context 12 spans about five multiframes, too long to wait for the demappers
+    wait_multiframes(4);
+    if (!line_synced[12]) fail_check("context 12 is not carrying data on the line");
+    check_running(0);
+  endtask
+
   // Server failure raised again on a port after its contexts came back
   bit sf_watch = 1'b0;
   logic [PORTS-1:0][CONTEXTS-1:0] sf_seen_clear;
@@ -1193,6 +1231,7 @@ module tb_gmx;
       "gdm_recover": run_gdm_recover();
       "gdm_slip": run_gdm_slip();
       "carrier": run_carrier();
+      "start": run_start();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     for (int p = 0; p < PORTS; p++) begin

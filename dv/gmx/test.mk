@@ -1,12 +1,12 @@
 TESTS += test-gmx-mixed test-gmx-flex80 test-gmx-cmrange test-gdm-bank
 TESTS += test-gdm-reset test-gdm-bank-ais test-gdm-realign test-gmx-carrier test-gdm-recover
-TESTS += test-gdm-slip
+TESTS += test-gdm-slip test-gmx-start
 SIM_BUILDS += sim-gmx
 
 GMX_SIM := tb_gmx -f dv/gmx/tb_gmx.f
 
 .PHONY: sim-gmx test-gmx-mixed test-gmx-flex80 test-gmx-cmrange test-gdm-bank test-gdm-reset test-gdm-bank-ais
-.PHONY: test-gdm-realign test-gmx-carrier test-gdm-recover test-gdm-slip
+.PHONY: test-gdm-realign test-gmx-carrier test-gdm-recover test-gdm-slip test-gmx-start
 sim-gmx:
 	@VSIM_BUILD_ONLY=1 scripts/vsim sim-gmx $(GMX_SIM)
 
@@ -30,3 +30,5 @@ test-gdm-recover: sim-gmx
 	@scripts/vsim gdm-recover $(GMX_SIM) -- +test=gdm_recover
 test-gdm-slip: sim-gmx
 	@scripts/vsim gdm-slip $(GMX_SIM) -- +test=gdm_slip
+test-gmx-start: sim-gmx
+	@scripts/vsim gmx-start $(GMX_SIM) -- +test=start
