@@ -667,7 +667,10 @@ Mapper and demapper details:
   one multiframe to the next, and it is clamped to [0, P].
 * A newly enabled context starts as ODU-AIS. It moves to data at the first
   frame-start word it reads once its fill has reached the target. While in AIS
-  it drains any surplus at its own positions.
+  and with a Cm in force of zero, it drains any surplus at its own positions.
+  With a Cm above zero it never drains. Its next data position takes the head
+  word, and a drain at a stuff position after a burst that lifts the fill past
+  the target would discard word 0 of its first frame.
 * The demapper reads the 80 stored JC values after the multiframe byte of frame
   79, once the next bank is settled, so the Cm reports to the pacer come as a
   burst at each multiframe end, at most one per cycle.

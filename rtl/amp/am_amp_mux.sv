@@ -446,6 +446,7 @@ module am_amp_mux
   am_place u_place (
       .data_position(data_position),
       .owned        (d_sub_hit_q),
+      .drain        (1'b1),
       .mode         (d_mode_q),
       .ais_req      (d_ais_req_q),
       .found        (d_found_q),

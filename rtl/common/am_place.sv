@@ -4,6 +4,7 @@ module am_place
 (
     input logic                        data_position,
     input logic                        owned,          // the position is the context's own
+    input logic                        drain,          // an idle context may drain its surplus
     input am_place_mode_e              mode,
     input logic                        ais_req,
     input logic                        found,
@@ -82,7 +83,7 @@ module am_place
 
     // An idle context drains its surplus at any of its positions, so that it
     // enters data near the fill target even when its Cm in force is zero
-    if (owned && (mode == MODE_AIS) && !read && surplus) begin
+    if (owned && drain && (mode == MODE_AIS) && !read && surplus) begin
       read = 1'b1;
     end
   end

@@ -466,9 +466,12 @@ module am_gmx
     end
   end
 
+  // A context waiting as ODU-AIS drains only while its Cm in force is zero. With data positions
+  // ahead, a drain at a stuff position would discard word 0 of the first frame after a burst.
   am_place u_place (
       .data_position(data_position),
       .owned        (s3_is_ctx_q),
+      .drain        (s3_cm_q == '0),
       .mode         (s3_mode_q),
       .ais_req      (s3_ais_req_q),
       .found        (s3_found_q),
