@@ -20,6 +20,10 @@ typedef enum int {
   PROT_CMD_MS_W  = 4
 } am_tb_prot_command_e;
 
+// A WTR of W frames ends between W-1 frames and W frames plus this many
+// cycles after SF clears
+localparam longint unsigned PROT_WTR_LATE_CYCLES = 432;
+
 // SELECTOR OF ONE CONTEXT
 // Port 0 is working and port 1 protection. The model is stepped by visit(),
 // once per ODU4 frame or after any change, with the number of frame ticks
@@ -37,6 +41,8 @@ class am_tb_prot_selector;
   int unsigned hold_count[PORTS];
   bit wtr_running;
   int unsigned wtr_count;
+  longint unsigned wtr_start_early;  // cycles within which WTR started
+  longint unsigned wtr_start_late;
 
   bit selected;
   am_tb_prot_request_e request;
@@ -55,6 +61,8 @@ class am_tb_prot_selector;
     command_held = PROT_CMD_CLEAR;
     wtr_running = 0;
     wtr_count = 0;
+    wtr_start_early = 0;
+    wtr_start_late = 0;
     selected = 0;
     request = PROT_NR;
     switches = 0;
@@ -79,14 +87,17 @@ class am_tb_prot_selector;
     return (value == PROT_MS_W) ? PROT_MS_P : value;
   endfunction
 
+  // A write is ranked against REQUEST as the last visit left it, which can
+  // be older than the defects and commands now present
+  function bit accepts(am_tb_prot_command_e value, am_tb_prot_request_e request_seen);
+    if (value == PROT_CMD_CLEAR) return 1;
+    if (command_rank(value) < command_rank(command_held)) return 0;
+    return command_rank(value) >= request_rank(request_seen);
+  endfunction
+
   // Returns whether the write is accepted
   function bit write_command(am_tb_prot_command_e value);
-    if (value == PROT_CMD_CLEAR) begin
-      command_held = PROT_CMD_CLEAR;
-      return 1;
-    end
-    if (command_rank(value) < command_rank(command_held)) return 0;
-    if (command_rank(value) < request_rank(request)) return 0;
+    if (!accepts(value, request)) return 0;
     command_held = value;
     return 1;
   endfunction
@@ -167,6 +178,30 @@ class am_tb_prot_selector;
 
     if (next != selected) switches++;
     selected = next;
+  endfunction
+
+  // WTR AGAINST THE BENCH CLOCK
+  // The bench does not see frame ticks, only the cycles within which WTR
+  // started and within which a status read was served. Returns 1 when WTR
+  // must have ended by the read, 0 when it must still run, and -1 when the
+  // specification allows either.
+  function int wtr_over(longint unsigned read_early, longint unsigned read_late,
+                        real frame_cycles);
+    longint unsigned shortest;
+    longint unsigned longest;
+    if (!wtr_running) return 1;
+    shortest = longint'(real'(wtr_frames - 1) * frame_cycles);
+    longest = longint'(real'(wtr_frames) * frame_cycles) + PROT_WTR_LATE_CYCLES;
+    if (read_early > wtr_start_late && read_early - wtr_start_late > longest) return 1;
+    if (read_late < wtr_start_early || read_late - wtr_start_early < shortest) return 0;
+    return -1;
+  endfunction
+
+  // Ends a running WTR as the visit that counts its last tick would
+  function void end_wtr();
+    if (!wtr_running) return;
+    wtr_count = wtr_frames;
+    visit(0);
   endfunction
 
   // SNC_STATUS bits 7:0 as the model has them

@@ -60,6 +60,10 @@ package am_top_prot_tests;
     real worst_move_frames;
     string worst_move_case;
     longint unsigned last_check[CONTEXTS];
+    bit status_sf[CONTEXTS];  // REQUEST was SF at the last status read
+    longint unsigned sf_read_start[CONTEXTS];  // start of the last read showing SF
+    longint unsigned sf_clear_early[CONTEXTS];  // cycles within which SF last gave way
+    longint unsigned sf_clear_late[CONTEXTS];
 
     function new(am_tb_env env);
       super.new(env);
@@ -71,6 +75,10 @@ package am_top_prot_tests;
         streams[c] = null;
         settings[c] = null;
         last_check[c] = 0;
+        status_sf[c] = 0;
+        sf_read_start[c] = 0;
+        sf_clear_early[c] = 0;
+        sf_clear_late[c] = 0;
       end
       worst_move_frames = 0.0;
       worst_move_case = "none";
@@ -163,16 +171,48 @@ package am_top_prot_tests;
       model.selector[c].wtr_frames = wtr;
     endtask
 
+    // Every read notes when REQUEST leaves SF, which is where WTR starts
     task snc_status(int c, output bit [31:0] value);
+      longint unsigned start;
+      start = env.cycle_count;
       env.reg_read(snc_reg(REG_SNC_STATUS, c), value);
+      if (value[3:0] == 4'(PROT_SF)) begin
+        status_sf[c] = 1;
+        sf_read_start[c] = start;
+      end else if (status_sf[c]) begin
+        status_sf[c] = 0;
+        sf_clear_early[c] = sf_read_start[c];
+        sf_clear_late[c] = env.cycle_count;
+      end
     endtask
 
+    // The design may serve a visit between the status read before the write
+    // and the write itself. When the request after the write would rank the
+    // command otherwise, either outcome is allowed and SNC_COMMAND decides.
     task snc_command(int c, am_tb_prot_command_e command);
+      am_tb_prot_selector selector;
+      am_tb_prot_command_e held_before;
+      bit [31:0] status;
+      bit [31:0] value;
       bit accepted;
-      accepted = model.selector[c].write_command(command);
+      selector = model.selector[c];
+      sync_selector(c, status);
+      held_before = selector.command_held;
+      accepted = selector.write_command(command);
       note($sformatf("ctx %0d command %s (model %s)", c, command.name(),
                      accepted ? "accepts" : "refuses"));
       env.reg_write(snc_reg(REG_SNC_COMMAND, c), 32'(command));
+
+      // SAME VERDICT AFTER THE WRITE
+      snc_status(c, status);
+      selector.command_held = held_before;
+      if (selector.accepts(command, am_tb_prot_request_e'(status[3:0])) != accepted) begin
+        env.reg_read(snc_reg(REG_SNC_COMMAND, c), value);
+        accepted = value[2:0] == 3'(command);
+        note($sformatf("ctx %0d command %s met a visit, SNC_COMMAND reads %0d", c, command.name(),
+                       value[2:0]));
+      end
+      if (accepted) selector.command_held = command;
     endtask
 
     // Every context may switch when a port fails, and a switch flushes its
@@ -198,24 +238,47 @@ package am_top_prot_tests;
     // The raw defects are taken from the design's own status, and the model
     // decides the request and the port from them
     // Signal fail after hold-off is taken as the design shows it too, since
-    // the hold-off timing has checks of its own. The model then ages its WTR
-    // by the frames since its last visit.
-    task check_selector(int c, string when);
-      bit [31:0] status;
-      bit [31:0] command;
+    // the hold-off timing has checks of its own. A WTR that starts here is
+    // dated from the reads around the moment REQUEST left SF, because a
+    // context leaves server failure only when its words flow again, long
+    // after the port itself is back.
+    task sync_selector(int c, output bit [31:0] status);
       am_tb_prot_selector selector;
-      int unsigned ticks;
+      longint unsigned read_early;
+      longint unsigned read_late;
+      bit was_running;
+      int over;
       selector = model.selector[c];
+      read_early = env.cycle_count;
       snc_status(c, status);
+      read_late = env.cycle_count;
       for (int p = 0; p < PORTS; p++) begin
         selector.defect[p] = status[ST_DEFECT_W+p];
         selector.sf[p] = status[ST_SF_W+p];
       end
-      ticks = int'(frames_of(env.cycle_count - last_check[c]));
-      last_check[c] = env.cycle_count;
       selector.external_sf = 1;
+      was_running = selector.wtr_running;
       selector.visit(0);
-      selector.visit(ticks);
+      if (selector.wtr_running && !was_running) begin
+        if (sf_clear_late[c] >= last_check[c]) begin
+          selector.wtr_start_early = sf_clear_early[c];
+          selector.wtr_start_late = sf_clear_late[c];
+        end else begin
+          selector.wtr_start_early = last_check[c];
+          selector.wtr_start_late = read_late;
+        end
+      end
+      over = selector.wtr_over(read_early, read_late, FRAME_CYCLES);
+      if (over == 1 || (over < 0 && !status[ST_WTR])) selector.end_wtr();
+      last_check[c] = read_early;
+    endtask
+
+    task check_selector(int c, string when);
+      bit [31:0] status;
+      bit [31:0] command;
+      am_tb_prot_selector selector;
+      selector = model.selector[c];
+      sync_selector(c, status);
       env.reg_read(snc_reg(REG_SNC_COMMAND, c), command);
       if (status[3:0] != 4'(selector.request) || status[ST_SELECTED] != selector.selected ||
           status[ST_WTR] != selector.wtr_running || command[2:0] != 3'(selector.command_held)) begin
