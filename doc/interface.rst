@@ -476,6 +476,20 @@ restarts at its target fill. No other context is touched. The frame-start
 flags on egress follow the frames of the new port. The switch counts one in
 SNC_SWITCHES of the context and sets IRQ_STATUS bit 17.
 
+A switch is not hitless, because the two copies reach the block with
+different delays. The switched context may lose or repeat words as follows,
+and no other context sees anything:
+
+* Egress may first carry, in order, the words that the pacer still holds from
+  the old port.
+* It then resumes once, within F + D + 24 words. The resume is at most F + D
+  words ahead of the word due, or at most D words behind it (a repeat). F is
+  the egress capacity of the context (20 words per slot plus the pool cap of
+  64), and D is slots x (k/80 + 2) words, where k is the difference of the two
+  receive delays in cycles plus 64 cycles of receive-path skew.
+* From the resume on, every word is in order and unchanged, and carries the
+  frame-start flag of the new port's frames.
+
 If the selected copy has failed (the CTX_SF bit is set), egress sends ODU-AIS
 for the context as described under egress pacing. When both copies have
 failed, SF-P selects working and egress carries ODU-AIS at the context's rate.
