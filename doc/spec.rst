@@ -677,6 +677,13 @@ Mapper and demapper details:
   the JC store is emptied when a failure has lasted 37,762 cycles (79 frames of
   478 words) or when the port comes back with a lower multiframe index. A
   shorter failure keeps the JC read earlier in its own multiframe.
+* A frame is good when the port has not failed, the frame carries no ODU4 AIS,
+  OCI or LCK, and its index is the previous index plus one. Only good frames
+  write the JC store, and the lower index is judged at the first good frame
+  after a gap, against the last good frame before it. After a short loss the
+  line framer can stay on its old phase for a few frames and pass random words
+  without server failure, and an index read from them must neither empty the
+  store nor overwrite a stored JC.
 * The multiframe byte comes late in its frame (word 358), so the demapper holds
   the payload in a delay line of 359 words and decodes every frame with its own
   received index. When the byte cannot be trusted (a failed frame, ODU4 AIS, OCI

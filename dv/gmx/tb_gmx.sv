@@ -294,6 +294,10 @@ module tb_gmx;
   bit row4_ais[PORTS];  // ODU4 AIS in the row 4 overhead lane of frames 3 to 79
   int drop_left[PORTS];  // whole frames still to be removed from the line, from the next frame
   bit dropping[PORTS];
+  int garble_left[PORTS];  // frames of random words without SF after the drop ends
+  int garble_index[PORTS];  // multiframe byte of the first of them without SF, or -1
+  bit garbling[PORTS];
+  bit garble_sf[PORTS];  // the garbled frame started under SF, so its index is not read
   logic [PORTS-1:0] line_valid_q[$];
   am_odu_word_t line_word_q[PORTS][$];
 
@@ -312,6 +316,9 @@ module tb_gmx;
         if (w.index == 0) begin
           dropping[p] = drop_left[p] > 0;
           if (dropping[p]) drop_left[p]--;
+          garbling[p] = !dropping[p] && garble_left[p] > 0;
+          garble_sf[p] = sf_force[p];
+          if (garbling[p]) garble_left[p]--;
         end
         if (w.index == ODU_ROW_WORD[3] && corrupt_announce[p] > 0) begin
           w.data[71] = !w.data[71];
@@ -336,6 +343,14 @@ module tb_gmx;
         if (sf_force[p]) begin
           w.sf   = 1'b1;
           w.data = ONES;
+        end
+        // A line framer still on its old phase passes random words without SF
+        if (garbling[p]) begin
+          for (int k = 0; k < 8; k++) w.data[32*k+:32] = $urandom;
+          if (w.index == ODU_ROW_WORD[3] && garble_index[p] >= 0 && !garble_sf[p]) begin
+            w.data[71:64] = 8'(garble_index[p]);
+            garble_index[p] = -1;
+          end
         end
         if (!dropping[p]) line_word_q[p].push_back(w);
       end
@@ -1192,6 +1207,11 @@ module tb_gmx;
   // Port 0 loses the frames after frame start_frame of a multiframe. A context in frame must leave
   // server failure with the port, at the multiframe start that ends the hold, and its first frame
   // start after the failure must be a FAS within one LO frame of its first delivered word.
+  // The line may also carry garbled frames without SF after the outage, as a line framer on its old
+  // phase does until it loses frame, and a context whose JC frame falls among them waits as well.
+  int outage_garble = 0;
+  int outage_garble_index = -1;
+
   task automatic relock_outage(input int start_frame, input int frames, input int ctx_list[$],
                                input real lo_frame_list[$]);
     longint unsigned start;
@@ -1203,6 +1223,8 @@ module tb_gmx;
     sf_watch = 1'b0;
     sf_force[0] = 1'b1;
     drop_left[0] = frames;
+    garble_left[0] = outage_garble;
+    garble_index[0] = outage_garble_index;
     @(posedge clk iff (drop_left[0] == 0 && !dropping[0]));
     sf_force[0] = 1'b0;
     foreach (ctx_list[i]) begin
@@ -1226,7 +1248,8 @@ module tb_gmx;
       real flag_delay;
       c = ctx_list[i];
       bound = MF_FRAMES - start_frame + 2;
-      if (tb_first[0][c] > start_frame && tb_first[0][c] <= start_frame + frames + 1) begin
+      if (tb_first[0][c] > start_frame
+          && tb_first[0][c] <= start_frame + frames + outage_garble + 1) begin
         bound += MF_FRAMES;
       end
       relock = clear.exists(i) ? real'(clear[i] - start) : -1.0;
@@ -1274,6 +1297,33 @@ module tb_gmx;
              sf_returns[0][9], sf_returns[0][68], sf_returns[0][70]);
   endtask
 
+  // A short outage after frame 0 of a multiframe must keep the JC of a context whose first slot
+  // is 0, so that the context leaves server failure at the next multiframe start. The garbled
+  // frames after each outage carry a lower multiframe index, then index 0, where the JC of that
+  // context is kept.
+  task automatic run_gdm_jckeep();
+    int flex[$];
+    for (int s = 0; s < 20; s++) flex.push_back(s);
+    map_context(0, 34, flex, 9062.0);
+    map_context(0, 59, '{43}, 454.0);
+    set_rate(34, ppm(9062.0, 23.0));
+    set_rate(59, ppm(454.0, 86.0));
+    wait_multiframes(4);
+    check_running(34);
+    check_running(59);
+
+    relock_outage(14, 5, '{34, 59}, '{4.2, 84.2});
+    outage_garble = 3;
+    outage_garble_index = 3;
+    relock_outage(14, 5, '{34, 59}, '{4.2, 84.2});
+    outage_garble_index = 0;
+    relock_outage(40, 5, '{34, 59}, '{4.2, 84.2});
+    outage_garble = 0;
+    outage_garble_index = -1;
+    $display("RESULT port 0 returns to server failure: context 34 %0d, 59 %0d", sf_returns[0][34],
+             sf_returns[0][59]);
+  endtask
+
   initial begin
     csr_gmx_cfg = '0;
     csr_gmx_cfg.ais_idle_cycles = 16'd2000;
@@ -1285,6 +1335,10 @@ module tb_gmx;
       row4_ais[p] = 1'b0;
       drop_left[p] = 0;
       dropping[p] = 1'b0;
+      garble_left[p] = 0;
+      garble_index[p] = -1;
+      garbling[p] = 1'b0;
+      garble_sf[p] = 1'b0;
     end
     for (int c = 0; c < CONTEXTS; c++) begin
       step[c] = 0;
@@ -1325,6 +1379,7 @@ module tb_gmx;
       "gdm_recover": run_gdm_recover();
       "gdm_slip": run_gdm_slip();
       "gdm_relock": run_gdm_relock();
+      "gdm_jckeep": run_gdm_jckeep();
       "carrier": run_carrier();
       default: $fatal(1, "unknown test %s", test_name);
     endcase

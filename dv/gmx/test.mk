@@ -1,12 +1,13 @@
 TESTS += test-gmx-mixed test-gmx-flex80 test-gmx-cmrange test-gdm-bank
 TESTS += test-gdm-reset test-gdm-bank-ais test-gdm-realign test-gmx-carrier test-gdm-recover
-TESTS += test-gdm-slip test-gdm-relock
+TESTS += test-gdm-slip test-gdm-relock test-gdm-jckeep
 SIM_BUILDS += sim-gmx
 
 GMX_SIM := tb_gmx -f dv/gmx/tb_gmx.f
 
 .PHONY: sim-gmx test-gmx-mixed test-gmx-flex80 test-gmx-cmrange test-gdm-bank test-gdm-reset test-gdm-bank-ais
 .PHONY: test-gdm-realign test-gmx-carrier test-gdm-recover test-gdm-slip test-gdm-relock
+.PHONY: test-gdm-jckeep
 sim-gmx:
 	@VSIM_BUILD_ONLY=1 scripts/vsim sim-gmx $(GMX_SIM)
 
@@ -32,3 +33,5 @@ test-gdm-slip: sim-gmx
 	@scripts/vsim gdm-slip $(GMX_SIM) -- +test=gdm_slip
 test-gdm-relock: sim-gmx
 	@scripts/vsim gdm-relock $(GMX_SIM) -- +test=gdm_relock
+test-gdm-jckeep: sim-gmx
+	@scripts/vsim gdm-jckeep $(GMX_SIM) -- +test=gdm_jckeep

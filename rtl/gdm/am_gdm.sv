@@ -265,6 +265,9 @@ module am_gdm
   logic [MF_W-1:0] scan_frame_q;
 
   logic [15:0] fail_cycles_q;
+  logic [MF_W-1:0] good_index_q;  // index of the last good frame
+  logic good_store;
+  logic wrapped;
   logic jc_flush;
 
   // A line that stops for a multiframe, or comes back with a lower index, gets no scan for the
@@ -280,7 +283,21 @@ module am_gdm
     end
   end
 
-  assign jc_flush = (fail_cycles_q == STALE_JC_CYCLES) || (realign && (rx_index < mf_q));
+  // A line framer on its old phase passes random words without SF after a short loss, so a
+  // trusted index can be noise. Only good frames write the store, and the lower index is taken
+  // from the first good frame against the last one before the gap.
+  assign good_store = at_mf_byte && frame_good;
+  assign wrapped = (rx_index <= good_index_q) && (rx_index != mf_inc(good_index_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      good_index_q <= LAST_MF;
+    end else if (good_store) begin
+      good_index_q <= rx_index;
+    end
+  end
+
+  assign jc_flush = (fail_cycles_q == STALE_JC_CYCLES) || (good_store && wrapped);
 
   for (genvar f = 0; f < MF_FRAMES; f++) begin : g_jc
     localparam logic [MF_W-1:0] FRAME = MF_W'(f);
@@ -289,9 +306,9 @@ module am_gdm
       if (!rst_n) begin
         jc_store_q[f] <= '0;
         jc_store_valid_q[f] <= 1'b0;
-      end else if (at_mf_byte && (frame_index == FRAME)) begin
+      end else if (good_store && (rx_index == FRAME)) begin
         jc_store_q[f] <= {jc1_q, jc2_q, jc3_q};
-        jc_store_valid_q[f] <= frame_good;
+        jc_store_valid_q[f] <= 1'b1;
       end else if (jc_flush || (scan_active_q && (scan_frame_q == FRAME))) begin
         jc_store_valid_q[f] <= 1'b0;
       end
