@@ -316,7 +316,7 @@ module tb_gmx;
         if (w.index == 0) begin
           dropping[p] = drop_left[p] > 0;
           if (dropping[p]) drop_left[p]--;
-          garbling[p] = !dropping[p] && garble_left[p] > 0;
+          garbling[p]  = !dropping[p] && garble_left[p] > 0;
           garble_sf[p] = sf_force[p];
           if (garbling[p]) garble_left[p]--;
         end
@@ -348,7 +348,7 @@ module tb_gmx;
         if (garbling[p]) begin
           for (int k = 0; k < 8; k++) w.data[32*k+:32] = $urandom;
           if (w.index == ODU_ROW_WORD[3] && garble_index[p] >= 0 && !garble_sf[p]) begin
-            w.data[71:64] = 8'(garble_index[p]);
+            w.data[71:64]   = 8'(garble_index[p]);
             garble_index[p] = -1;
           end
         end

@@ -291,7 +291,7 @@ module am_gdm
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      good_index_q <= LAST_MF;
+      good_index_q <= '0;
     end else if (good_store) begin
       good_index_q <= rx_index;
     end
