@@ -1,12 +1,13 @@
 TESTS += test-gmx-mixed test-gmx-flex80 test-gmx-cmrange test-gdm-bank
 TESTS += test-gdm-reset test-gdm-bank-ais test-gdm-realign test-gmx-carrier test-gdm-recover
-TESTS += test-gdm-slip test-gdm-relock test-gmx-start
+TESTS += test-gdm-slip test-gdm-relock test-gmx-start test-gdm-jckeep
 SIM_BUILDS += sim-gmx
 
 GMX_SIM := tb_gmx -f dv/gmx/tb_gmx.f
 
 .PHONY: sim-gmx test-gmx-mixed test-gmx-flex80 test-gmx-cmrange test-gdm-bank test-gdm-reset test-gdm-bank-ais
 .PHONY: test-gdm-realign test-gmx-carrier test-gdm-recover test-gdm-slip test-gdm-relock test-gmx-start
+.PHONY: test-gdm-jckeep
 sim-gmx:
 	@VSIM_BUILD_ONLY=1 scripts/vsim sim-gmx $(GMX_SIM)
 
@@ -34,3 +35,5 @@ test-gdm-relock: sim-gmx
 	@scripts/vsim gdm-relock $(GMX_SIM) -- +test=gdm_relock
 test-gmx-start: sim-gmx
 	@scripts/vsim gmx-start $(GMX_SIM) -- +test=start
+test-gdm-jckeep: sim-gmx
+	@scripts/vsim gdm-jckeep $(GMX_SIM) -- +test=gdm_jckeep
