@@ -32,6 +32,7 @@ module am_amp_asm
   // DATA RETURN AND TAP
   logic probe_hit;
   logic sub_data;
+  logic word_missing;
   logic [WORD_BITS-1:0] ais_word;
   logic [WORD_BITS-1:0] payload;
 
@@ -40,7 +41,10 @@ module am_amp_asm
       && (tbuf_amp_rd_word.sof || found[back.sub]);
   assign found_set = back.valid && probe_hit;
   assign found_set_ctx = back.sub;
-  assign sub_data = back.carrier && ((back.kind == KIND_DATA) || probe_hit);
+
+  // A read that the buffer could not serve (empty or flushed at a flip) is placed as a fill word
+  assign word_missing = !tbuf_amp_rd_valid;
+  assign sub_data = back.carrier && (((back.kind == KIND_DATA) && !word_missing) || probe_hit);
 
   always_comb begin
     ais_word = '1;
@@ -51,11 +55,11 @@ module am_amp_asm
 
   always_comb begin
     if (!back.carrier) begin
-      payload = tbuf_amp_rd_word.data;
+      payload = word_missing ? '1 : tbuf_amp_rd_word.data;
     end else begin
       case (back.kind)
         KIND_STUFF: payload = '0;
-        KIND_DATA: payload = tbuf_amp_rd_word.data;
+        KIND_DATA: payload = word_missing ? '1 : tbuf_amp_rd_word.data;
         KIND_FILL: payload = '1;
         KIND_AIS: payload = ais_word;
         KIND_PROBE: payload = probe_hit ? tbuf_amp_rd_word.data : ais_word;

@@ -236,14 +236,17 @@ module am_pace_sched
   logic [OUT_W-1:0] out_rd_ptr_q;
   logic [CREDIT_W-1:0] out_count_q;
   logic out_push;
+  logic out_drop;
   logic out_pop;
   out_entry_t out_in;
 
-  assign out_push = flight_valid_q[TBUF_RD_LATENCY-1];
+  // A read that the buffer could not serve leaves no word, and its slot goes back to the credit
+  assign out_push = flight_valid_q[TBUF_RD_LATENCY-1] && (flight_out.ais || tbuf_pace_rd_valid);
+  assign out_drop = flight_valid_q[TBUF_RD_LATENCY-1] && !out_push;
   assign out_pop = egr_tvalid && egr_tready;
   assign out_in.ctx = flight_out.ctx;
   assign out_in.sof = flight_out.ais ? flight_out.ais_index == '0 : tbuf_pace_rd_word.sof;
-  assign out_in.data = flight_out.ais ? ais_data : tbuf_pace_rd_valid ? tbuf_pace_rd_word.data : '0;
+  assign out_in.data = flight_out.ais ? ais_data : tbuf_pace_rd_word.data;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -258,8 +261,9 @@ module am_pace_sched
       if (out_pop) begin
         out_rd_ptr_q <= out_rd_ptr_q + 1'b1;
       end
-      out_count_q  <= out_count_q + CREDIT_W'(out_push) - CREDIT_W'(out_pop);
-      out_credit_q <= out_credit_q - CREDIT_W'(commit_valid) + CREDIT_W'(out_pop);
+      out_count_q <= out_count_q + CREDIT_W'(out_push) - CREDIT_W'(out_pop);
+      out_credit_q <= out_credit_q - CREDIT_W'(commit_valid) + CREDIT_W'(out_pop)
+          + CREDIT_W'(out_drop);
     end
   end
 

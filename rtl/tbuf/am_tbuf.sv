@@ -506,11 +506,9 @@ module am_tbuf
   // Stage 1 reads the bank and looks up its staging queue, stage 2 selects between the RAM and
   // the forwarded word, and the output register follows.
   logic [TBUF_PAGE_W-1:0] read_cell_page;
-  logic s1_valid_q;
   logic s1_hit_q;
   logic [BANK_W-1:0] s1_bank_q;
   am_tbuf_tag_t s1_tag_q;
-  logic s2_valid_q;
   logic s2_hit_q;
   logic [BANK_W-1:0] s2_bank_q;
   logic [CTX_W-1:0] s2_ctx_q;
@@ -533,15 +531,11 @@ module am_tbuf
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_valid_q <= 1'b0;
-      s1_hit_q   <= 1'b0;
-      s2_valid_q <= 1'b0;
-      s2_hit_q   <= 1'b0;
+      s1_hit_q <= 1'b0;
+      s2_hit_q <= 1'b0;
     end else begin
-      s1_valid_q <= ra_valid_q;
-      s1_hit_q   <= ra_valid_q && !read_result.underflow;
-      s2_valid_q <= s1_valid_q;
-      s2_hit_q   <= s1_hit_q;
+      s1_hit_q <= ra_valid_q && !read_result.underflow;
+      s2_hit_q <= s1_hit_q;
     end
   end
 
@@ -582,11 +576,13 @@ module am_tbuf
   end
 
   // READ OUTPUT
+  // A read that finds no word (empty, not ready or just flushed) is not reported as valid, because
+  // its data is zero and a reader would place it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tbuf_dst_rd_valid <= 1'b0;
     end else begin
-      tbuf_dst_rd_valid <= s2_valid_q;
+      tbuf_dst_rd_valid <= s2_hit_q;
     end
   end
 
