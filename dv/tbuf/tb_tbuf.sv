@@ -95,6 +95,7 @@ module tb_tbuf;
   int cycle;
   int errors;
   int reads_checked;
+  int misses_checked;
   bit fill_unchecked[CTX];  // context whose move is still pending in the design
   int writes_done;
   int longest_stall;
@@ -187,13 +188,27 @@ module tb_tbuf;
 
   always @(negedge clk) begin
     if (rst_n) begin
+      // Misses return nothing
+      bit miss_now;
+      miss_now = 0;
+      while (expected.size() != 0 && !expected[0].hit && expected[0].due <= cycle) begin
+        if (expected[0].due == cycle) miss_now = 1;
+        misses_checked++;
+        void'(expected.pop_front());
+      end
+      if (expected.size() != 0 && expected[0].due < cycle) begin
+        fail($sformatf("no word for a read of ctx %0d due at %0d", expected[0].ctx, expected[0].due
+             ));
+        void'(expected.pop_front());
+      end
       if (out_valid) begin
         expect_t e;
-        if (expected.size() == 0) begin
+        if (miss_now) begin
+          fail($sformatf("valid word %h on a read that missed", out_word.data[255:192]));
+        end else if (expected.size() == 0 || expected[0].due != cycle) begin
           fail("read data without a request");
         end else begin
           e = expected.pop_front();
-          if (e.due != cycle) fail($sformatf("read latency off, due %0d", e.due));
           if (out_word.ctx != CTX_W'(e.ctx)) fail("read ctx mismatch");
           if (out_word.data != e.data || out_word.sof != e.sof) begin
             fail($sformatf(
@@ -858,7 +873,10 @@ module tb_tbuf;
              model_overflows[c]
              ));
     end
+    if (model.underflows != 0 && misses_checked == 0) fail("no read miss was checked");
+    if (expected.size() != 0) fail($sformatf("%0d reads never returned", expected.size()));
     $display("RESULT reads_checked %0d", reads_checked);
+    $display("RESULT misses_checked %0d", misses_checked);
     $display("RESULT writes %0d", writes_done);
     $display("RESULT overflows %0d", model.overflows);
     $display("RESULT underflows %0d", model.underflows);
