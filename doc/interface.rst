@@ -309,7 +309,7 @@ Address              Counter of context c
 ===================  ========================================
 
 Egress underflows count both pacer recenters and reads of an empty egress
-buffer.
+buffer. A read of an empty egress buffer sends no word on the egress port.
 
 Protection selectors
 ~~~~~~~~~~~~~~~~~~~~

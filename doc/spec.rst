@@ -212,7 +212,10 @@ Justification:
   fill reaches T. It then reads words and sends AIS in their place until the
   first frame start, and carries data from that word on. A sub-tributary whose
   ingress has stopped (GMX_CFG) is sent as ODU-AIS with its own frame counter.
-  A data position whose buffer is empty carries an all-ones word.
+  A data position whose buffer is empty carries an all-ones word. This also
+  covers a read that misses because the sub-tributary was flushed at a table
+  flip after its position was decided. The fill word is not shown to the
+  transmit tap.
 
 Carrier rate:
 
@@ -592,6 +595,12 @@ Buffer details:
   carrier, carrier slot f starts at page 10f and an ODU1 takes 10 pages.
 * One overflow event is raised per overflow, for the first word dropped after a
   flush or recenter. Ingress words whose TDEST is 80 or more are dropped.
+* A read returns its word exactly TBUF_RD_LATENCY cycles after it is accepted.
+  A read that finds no word is a miss. The context is empty, not yet ready, out
+  of range or was flushed in an earlier cycle (a flush in the cycle of the read
+  still returns the old head word). A miss returns no valid word and leaves the
+  pointers as they are. A miss on a context in range raises its underflow
+  event.
 
 Table walk and flip:
 
@@ -653,7 +662,8 @@ Mapper and demapper details:
 * The mapper's buffer reads pass through am_amp, which serves a read for a
   carrier with a carrier word that it builds and passes other reads to the
   buffer unchanged. Both kinds of word return after the buffer latency plus 2
-  cycles. The AMP mux decides each carrier's next words a few positions ahead
+  cycles. A direct read that misses in the buffer returns an all-ones word,
+  which the mapper places like any data word. The AMP mux decides each carrier's next words a few positions ahead
   and queues them, so the read for the owning sub-tributary reaches the
   buffer in the cycle the mapper asks.
 * The demapper delays the words of direct contexts by the demux's latency and
@@ -719,7 +729,9 @@ sub-tributary) plus its buffer fill, and whose output is a
 credit added every cycle. Each cycle the scheduler sends the context with the
 largest lag that has a word. The selection is pipelined over a few stages, each
 candidate's lag and fill are corrected for the picks still in flight, and a
-cycle stays idle rather than send a word that is not there.
+cycle stays idle rather than send a word that is not there. A read that misses
+in the egress buffer (the context was flushed while the read was in flight)
+sends no word, and its place in the output queue is returned.
 
 * The winners of the even and of the odd context groups both reach the last
   stage. The second one is sent when the first one's read would be refused

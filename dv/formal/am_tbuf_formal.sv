@@ -338,7 +338,11 @@ module am_tbuf_formal
   always_comb begin
     if (past_done_q && rst_n) begin
       // Read data returns exactly TBUF_RD_LATENCY cycles after the request, for its context
-      assert (out_valid == pipe_valid_q[LATENCY-1]);
+      // A read that misses returns nothing, and the tracked context never misses
+      assert (!out_valid || pipe_valid_q[LATENCY-1]);
+      if (pipe_valid_q[LATENCY-1] && pipe_ctx_q[LATENCY-1] == tracked) begin
+        assert (out_valid);
+      end
       if (out_valid) begin
         assert (out_ctx == pipe_ctx_q[LATENCY-1]);
       end

@@ -157,12 +157,19 @@ module tb_formal_sva;
     end
   end
 
+  // Other contexts are read while empty, and those misses return nothing
   a_read_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_valid && rd_ready |-> ##TBUF_RD_LATENCY out_valid && out_word.ctx == $past(
+      rd_hit |-> ##TBUF_RD_LATENCY out_valid && out_word.ctx == CTX_W'(TRACKED))
+  else $error("read data missed its latency");
+
+  a_read_request :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> $past(
+      rd_valid && rd_ready, TBUF_RD_LATENCY
+  ) && out_word.ctx == $past(
       rd_ctx, TBUF_RD_LATENCY
   ))
-  else $error("read data missed its latency");
+  else $error("read data without a request");
 
   a_tracked_order :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid && out_word.ctx == CTX_W'(TRACKED) |->
