@@ -170,6 +170,10 @@ module tb_amp;
   longint words_seen[POINTS][CONTEXTS];
   bit touched[CONTEXTS];  // reconfigured on purpose in this test
   int tap_ctx = -1;  // words of this context are rewritten through the tap
+  bit miss_on[CONTEXTS];  // some reads of this context miss once it carries data
+  bit misses_stopped = 1'b0;
+  int misses_injected[CONTEXTS];
+  int ones_seen[POINTS][CONTEXTS];  // all-ones words after the stream started
   localparam logic [WORD_BITS-1:0] TAP_MASK = {4{64'h0000_0000_A5A5_0F0F}};
 
   task automatic check_stream(input int point, input int ctx, input logic [WORD_BITS-1:0] w,
@@ -192,6 +196,7 @@ module tb_amp;
       return;
     end
     if (seq == -1) begin
+      if (started[point][ctx]) ones_seen[point][ctx]++;
       if (started[point][ctx] && !resync[point][ctx] && !touched[ctx]) begin
         stream_errors[point][ctx]++;
         fail_check($sformatf("point %0d ctx %0d: AIS after data", point, ctx));
@@ -242,7 +247,15 @@ module tb_amp;
         rd_pipe_valid[i] = rd_pipe_valid[i-1];
       end
       rd_pipe_valid[0] = 1'b0;
-      if (amp_tbuf_rd_valid) begin
+      // A miss returns no word and leaves the buffer as it was, as after a flush at a flip
+      if (amp_tbuf_rd_valid && miss_on[amp_tbuf_rd_ctx] && !misses_stopped && started[0][amp_tbuf_rd_ctx] &&
+          $urandom_range(
+              99
+          ) < 2) begin
+        misses_injected[amp_tbuf_rd_ctx]++;
+        rd_pipe[0] = '0;
+        rd_pipe[0].ctx = amp_tbuf_rd_ctx;
+      end else if (amp_tbuf_rd_valid) begin
         if (fifo_data[amp_tbuf_rd_ctx].size() == 0) begin
           fail_check($sformatf("read of empty buffer, ctx %0d", amp_tbuf_rd_ctx));
           rd_pipe[0] = '0;
@@ -765,6 +778,18 @@ module tb_amp;
       end
     end
     if (direct_ctx >= 0) $display("RESULT direct reads checked %0d", direct_checked);
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (!miss_on[c]) continue;
+      $display("RESULT ctx %0d: %0d reads missed, %0d all-ones words on the line, %0d at the tap",
+               c, misses_injected[c], ones_seen[0][c], ones_seen[3][c]);
+      if (misses_injected[c] == 0) fail_check($sformatf("ctx %0d: no read missed", c));
+      if (ones_seen[0][c] != misses_injected[c]) begin
+        fail_check($sformatf(
+                   "ctx %0d: %0d misses but %0d fill words", c, misses_injected[c], ones_seen[0][c]
+                   ));
+      end
+      if (ones_seen[3][c] != 0) fail_check($sformatf("ctx %0d: fill word shown to the tap", c));
+    end
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
@@ -820,7 +845,7 @@ module tb_amp;
         burst = 1'b1;
         setup_odu3_odu1(1'b1, 16);
       end
-      "reslot", "loss", "lck", "tap", "new_carrier", "new_carrier_jc": begin
+      "reslot", "loss", "lck", "tap", "new_carrier", "new_carrier_jc", "miss": begin
         setup_odu3_odu1(1'b1, 15);
       end
       default: $fatal(1, "unknown test %s", test_name);
@@ -856,6 +881,17 @@ module tb_amp;
       "tap": begin
         tap_ctx = 7;
         run_frames(0, 16 * 10);
+      end
+
+      // One sub-tributary and the direct context lose a few reads
+      "miss": begin
+        miss_on[5] = 1'b1;
+        miss_on[direct_ctx] = 1'b1;
+        touched[5] = 1'b1;
+        touched[direct_ctx] = 1'b1;
+        run_frames(0, 16 * 6);
+        misses_stopped = 1'b1;
+        run_frames(0, 16);
       end
       default: run_frames(0, 16 * 30);
     endcase

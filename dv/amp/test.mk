@@ -19,15 +19,17 @@ test-amp-odu3-mixed: sim-amp
 test-amp-stress: sim-amp
 	@scripts/vsim amp-stress $(AMP_SIM) -- +test=stress
 
-TESTS += test-amp-reslot test-amp-loss test-amp-lck test-amp-tap
+TESTS += test-amp-reslot test-amp-loss test-amp-lck test-amp-tap test-amp-miss
 
-.PHONY: test-amp-reslot test-amp-loss test-amp-lck test-amp-tap
+.PHONY: test-amp-reslot test-amp-loss test-amp-lck test-amp-tap test-amp-miss
 test-amp-reslot: sim-amp
 	@scripts/vsim amp-reslot $(AMP_SIM) -- +test=reslot
 test-amp-loss: sim-amp
 	@scripts/vsim amp-loss $(AMP_SIM) -- +test=loss
 test-amp-lck: sim-amp
 	@scripts/vsim amp-lck $(AMP_SIM) -- +test=lck
+test-amp-miss: sim-amp
+	@scripts/vsim amp-miss $(AMP_SIM) -- +test=miss
 test-amp-tap: sim-amp
 	@scripts/vsim amp-tap $(AMP_SIM) -- +test=tap
 
