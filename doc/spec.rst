@@ -665,8 +665,7 @@ Mapper and demapper details:
   plus 2 cycles. A direct read that misses in the buffer leaves as an all-ones
   word, which the mapper places like any data word. The AMP mux decides each
   carrier's next words a few positions ahead and queues them, so the read for
-  the owning sub-tributary reaches the
-  buffer in the cycle the mapper asks.
+  the owning sub-tributary reaches the buffer in the cycle the mapper asks.
 * The transmit outer tap of am_looh takes each returned word and registers it
   after the rewrite, so the mapper sees the word the buffer latency plus 3
   cycles after its request (GMX_RD_LATENCY, 7 cycles). The mapper has no
