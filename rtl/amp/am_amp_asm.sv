@@ -179,7 +179,7 @@ module am_amp_asm
     end
   end
 
-  // The word goes to the mapper's own capture register without a stage of its own here
+  // The word goes to the overhead tap's output register without a stage of its own here
   assign amp_gmx_rd_valid = s_q.valid;
   assign amp_gmx_rd_word.ctx = s_q.ctx;
   assign amp_gmx_rd_word.sof = s_q.carrier ? (idx == '0) : s_sof_q;
