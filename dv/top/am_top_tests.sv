@@ -1229,6 +1229,109 @@ package am_top_tests;
       end
     endtask
 
+    // WTR of every context in the mask, dated from the status reads around the visit that
+    // clears its SF on working, since a context leaves server failure after its port does
+    task time_wtr(string what, bit [CONTEXTS-1:0] mask, int wtr_frames);
+      localparam int STATUS_SF_W = 6;
+      localparam int VISIT_SLACK_CYCLES = 432;
+      longint unsigned recovered;
+      longint unsigned limit;
+      longint unsigned start;
+      longint unsigned sf_read[CONTEXTS];  // start of the last read showing SF on working
+      longint unsigned clear_read[CONTEXTS];  // end of the first read showing it clear
+      longint unsigned moved_at[CONTEXTS];
+      longint unsigned least;
+      longint unsigned most;
+      longint unsigned clear_latest;
+      longint unsigned wtr_shortest;
+      longint unsigned wtr_longest;
+      bit [CONTEXTS-1:0] cleared;
+      bit [CONTEXTS-1:0] moved;
+      bit [31:0] status;
+
+      for (int i = 0; i < 400_000 && env.ctl_vif.port_sf[0]; i++) env.wait_cycles(1);
+      if (env.ctl_vif.port_sf[0]) abort($sformatf("%s: port 0 failure never cleared", what));
+      recovered = env.cycle_count;
+      cleared = ~mask;
+      moved = ~mask;
+      foreach (sf_read[c]) begin
+        sf_read[c] = recovered;
+        clear_read[c] = 0;
+        moved_at[c] = 0;
+      end
+
+      // SF CLEAR PER CONTEXT
+      limit = recovered + longint'(200 * FRAME_CYCLES);
+      while (cleared != '1 && env.cycle_count < limit) begin
+        for (int c = 0; c < CONTEXTS; c++) begin
+          if (cleared[c]) continue;
+          start = env.cycle_count;
+          env.reg_read(REG_SNC_STATUS + 16'(16 * c), status);
+          if (status[STATUS_SF_W]) begin
+            sf_read[c] = start;
+          end else begin
+            cleared[c] = 1'b1;
+            clear_read[c] = env.cycle_count;
+          end
+          for (int m = 0; m < CONTEXTS; m++) begin
+            if (!moved[m] && !env.ctl_vif.sel_port[m]) begin
+              moved[m] = 1'b1;
+              moved_at[m] = env.cycle_count;
+            end
+          end
+        end
+      end
+      if (cleared != '1) begin
+        env.scoreboard.error($sformatf(
+                             "%s: SF on working never cleared on contexts %020h", what, ~cleared));
+      end
+
+      // MOVE PER CONTEXT
+      limit = env.cycle_count + longint'((wtr_frames + 2) * FRAME_CYCLES);
+      while (moved != '1 && env.cycle_count < limit) begin
+        for (int m = 0; m < CONTEXTS; m++) begin
+          if (!moved[m] && !env.ctl_vif.sel_port[m]) begin
+            moved[m] = 1'b1;
+            moved_at[m] = env.cycle_count;
+          end
+        end
+        env.wait_cycles(1);
+      end
+      if (moved != '1) begin
+        env.scoreboard.error($sformatf("%s: selectors %020h never returned to port 0", what, ~moved
+                             ));
+      end
+
+      // BOUNDS FROM THE SF CLEAR
+      clear_latest = 0;
+      wtr_shortest = '1;
+      wtr_longest  = 0;
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (!mask[c] || !cleared[c] || moved_at[c] == 0) continue;
+        least = sf_read[c] + longint'((wtr_frames - 1) * FRAME_CYCLES);
+        most  = clear_read[c] + longint'(wtr_frames * FRAME_CYCLES) + VISIT_SLACK_CYCLES;
+        if (moved_at[c] < least || moved_at[c] > most) begin
+          env.scoreboard.error($sformatf(
+                               "%s: ctx %0d SF cleared between cycles %0d and %0d, moved at %0d, allowed %0d to %0d",
+                               what,
+                               c,
+                               sf_read[c],
+                               clear_read[c],
+                               moved_at[c],
+                               least,
+                               most
+                               ));
+        end
+        if (clear_read[c] > clear_latest) clear_latest = clear_read[c];
+        if (moved_at[c] - clear_read[c] < wtr_shortest) wtr_shortest = moved_at[c] - clear_read[c];
+        if (moved_at[c] - sf_read[c] > wtr_longest) wtr_longest = moved_at[c] - sf_read[c];
+      end
+      $display("MEASURE top_%s_sf_clear cycles %0d frames %.3f", what, clear_latest - recovered,
+               real'(clear_latest - recovered) / FRAME_CYCLES);
+      $display("MEASURE top_%s cycles %0d to %0d frames %.3f to %.3f", what, wtr_shortest,
+               wtr_longest, real'(wtr_shortest) / FRAME_CYCLES, real'(wtr_longest) / FRAME_CYCLES);
+    endtask
+
     task run();
       am_top_context moved;
       bit [CONTEXTS-1:0] all;
@@ -1310,8 +1413,8 @@ package am_top_tests;
       expect_status("port 1 back", 0, 0);
 
       // REVERTIVE WITH WAIT-TO-RESTORE
-      // Contexts without traffic see only the port failure, so they time the WTR. Those with
-      // traffic start it when their LO frame locks again on port 0.
+      // Only the contexts without traffic are timed, because those with traffic start WTR when
+      // their LO frame locks again on port 0.
       wtr_frames = 30;
       note($sformatf("revertive, WTR %0d frames, port 0 cut and back", wtr_frames));
       for (int c = 0; c < CONTEXTS; c++) begin
@@ -1326,8 +1429,7 @@ package am_top_tests;
       env.wait_frames(20);
       set_link(0, LINK_CLEAN);
       expect_move("WTR revert", 0);
-      time_move("wtr_revert", 0, 0, idle, 0, int'((wtr_frames - 1) * FRAME_CYCLES) - 80,
-                int'(wtr_frames * FRAME_CYCLES) + 240);
+      time_wtr("wtr_revert", idle, wtr_frames);
       wait_port_bank(0);
       env.wait_frames(RELOCK_FRAMES + wtr_frames);
       set_ais_allowed(0);
