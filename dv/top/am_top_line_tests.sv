@@ -29,45 +29,6 @@ package am_top_line_tests;
 
   localparam int unsigned INDICES = LEVELS + 1;
 
-  // Selector status of a context
-  localparam bit [15:0] REG_SNC_STATUS = 16'h6800;
-  localparam int unsigned SNC_SELECTED = 4;
-
-  // SELECTORS SETTLED BEFORE TRAFFIC
-  // Until its client starts, a context is sent as ODU-AIS, on which both
-  // copies find their LO frame. A forced switch held over a failed protection
-  // copy then takes effect before any data reaches egress, as it would for a
-  // user who commands the selectors before the traffic is turned up.
-  task automatic wait_selectors(am_top_test test, string when);
-    bit [31:0] status;
-    bit pending;
-    for (int f = 0; f <= RECOVER_FRAMES; f++) begin
-      pending = 0;
-      foreach (test.plan[i]) begin
-        test.env.reg_read(REG_SNC_STATUS + 16'(16 * test.plan[i].ctx), status);
-        if (status[SNC_SELECTED] != test.plan[i].port[0]) pending = 1;
-      end
-      if (!pending) begin
-        $display("RESULT %s_selectors_settled_frames %0d", when, f);
-        return;
-      end
-      test.env.wait_frames(1);
-    end
-    foreach (test.plan[i]) begin
-      test.env.reg_read(REG_SNC_STATUS + 16'(16 * test.plan[i].ctx), status);
-      if (status[SNC_SELECTED] != test.plan[i].port[0]) begin
-        test.env.scoreboard.error($sformatf(
-                                  "%s: ctx %0d SNC_STATUS %03h after %0d frames, port %0d wanted",
-                                  when,
-                                  test.plan[i].ctx,
-                                  status[11:0],
-                                  RECOVER_FRAMES,
-                                  test.plan[i].port
-                                  ));
-      end
-    end
-  endtask
-
   // ODU4 OVERHEAD THROUGH THE LOOP
   // Port 0 is the port under test. One ODU0 runs on port 1 throughout, so
   // the other port keeps carrying traffic while port 0 is disturbed.
@@ -931,6 +892,7 @@ package am_top_line_tests;
       for (int p = 0; p < PORTS; p++) wait_port_bank(p);
       write_plan(!bank);
       for (int p = 0; p < PORTS; p++) env.starve_check[p] = 1;
+      wait_selectors(this, "bring_up");
       traffic_start   = env.cycle_count;
       frames_at_start = env.monitor[0].frames;
       foreach (plan[i]) begin
