@@ -101,7 +101,7 @@ Timing figures come from synthesis and OpenSTA at the slow (WC) corner with a
 | Cm at both ends of its range in a full ODU4 | Cm = P = 19,080 and Cm = 0 carried and demapped | `make test-gmx-cmrange`, `test-top-cm-range` |
 | One ODU0 end to end through each port | bytes in order and unchanged, 0 BIP-8 or FEC errors on the clean line | `make test-top-odu0-p0`, `test-top-odu0-p1` |
 | Transmit stall of 100 us on one port | 0 errors on the other line, 0 ingress overflows | `make test-top-tx-stall` |
-| Isolation over 2,000 frames with 80 ODU0 | 80 ODU0 on 80 slots over 2,003 frames: 64 untouched contexts with 0 byte errors, 0 BIP-8 errors and 0 counter changes, during 4 adds, 5 removes, 10 re-slots, 5 client stops, 5 AIS rounds and 5 overflow rounds (20 overflows, each counted only on its own context) | `make test-top-isolation-odu0` |
+| Isolation over 2,000 frames with 80 ODU0 | 80 ODU0 on 80 slots over 2,004 frames, with the selectors settled before traffic: 64 untouched contexts with 0 byte errors, 0 BIP-8 errors and 0 counter changes, during 4 adds, 5 removes, 10 re-slots, 5 client stops, 5 AIS rounds and 5 overflow rounds (20 overflows, each counted only on its own context) | `make test-top-isolation-odu0` |
 | Isolation over 2,000 frames with a mix of every direct type | ODU0, ODU1, ODU2, ODU2e, ODU3 and ODUflex on all 80 slots at up to +-100 ppm over 2,001 frames with adds, removes, re-slots, a failed tributary, one with AIS and one overflowing: 14 untouched contexts with 0 byte errors, 0 BIP-8 errors and 0 counter events. The ODU3's egress fill peaks at 254 words against the pacer's target fill of 248 | `make test-top-isolation-mix` |
 | Isolation with AMP carriers | two ODU3 and one ODU2 carrier with their sub-tributaries among direct contexts: 33 untouched contexts with 0 byte and 0 BIP-8 errors, carrier Cm 14,712 to 14,713 (ODU3, nominal 14,712.68) and 3,662 to 3,663 (ODU2, nominal 3,662.65) on both lines; the R4, R5 and sub-tributary AIS cases pass. **Not met** in five other AMP tests (re-slot, carrier LOF, maintenance signals, AMP registers, carrier protection), each with 0 errors on untouched contexts but one or more bad words on a touched one (known issues) | `make test-top-amp-carriers`, `-r4`, `-r5`, `-sub-ais`, `test-top-amp-*` |
 | ODU4 overhead through the loop | 916 injected bit errors over 150 frames: for SM, PM and every TCM the BIP-8 count, the BEI sent back and the far-end BEI counter all equal the model's 446; AIS, OCI and LCK by command, TIM, LTC and IAE declared and cleared within their persistence; BDI returned on the same port; the ODU0 carried byte-exact from word 0 once its selector has settled before traffic | `make test-top-ohm` |
