@@ -93,7 +93,7 @@ coverage:
 LONG_BUILD_ORDER = $(filter $(SIM_BUILDS),$(LONG_BUILDS))
 SHORT_BUILD_ORDER = $(filter-out $(LONG_BUILDS),$(SIM_BUILDS))
 CI_ORDER = $(addprefix -b ,$(LONG_BUILD_ORDER)) elab $(FORMAL_TARGETS) lint
-CI_ORDER += $(addprefix -b ,$(SHORT_BUILD_ORDER)) $(MUTANT_LONG) $(TEST_ORDER) $(MUTANT_SHORT)
+CI_ORDER += $(addprefix -b ,$(SHORT_BUILD_ORDER)) $(MUTANT_FIRST) $(TEST_ORDER) $(MUTANT_REST)
 
 ci:
 	@rm -f build/sim/*/coverage.on build/sim/*/coverage.dat
