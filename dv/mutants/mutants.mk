@@ -5,10 +5,10 @@ MITER_TIMEOUT ?= 1800
 MUTANT_EQUIV_DIR := build/mutants/equiv
 
 # Every row whose test column names a make target; each runs on its own copy of the tree.
-# The first row of each catching test fills the compiler cache for that bench, so the first rows
-# start ahead of the others, and within each group rows caught by a long test go first.
+# The first row of each unit fills the compiler cache for its bench, so the first rows start ahead
+# of the others, and within each group rows caught by a long test go first.
 mutant_rows = $(shell awk -F'\t' -v long=" $(LONG_TESTS) " \
-  '$$8 ~ /^test-/ && $(1)index(long, " " $$8 " ") && $(2)seen[$$8]++ {print $$1}' dv/mutants.tsv)
+  '$$8 ~ /^test-/ && $(1)index(long, " " $$8 " ") && $(2)seen[$$2]++ {print $$1}' dv/mutants.tsv)
 MUTANT_FIRST := $(addprefix mutant-,$(call mutant_rows,,!) $(call mutant_rows,!,!))
 MUTANT_REST := $(addprefix mutant-,$(call mutant_rows,,) $(call mutant_rows,!,))
 MUTANT_TARGETS := $(MUTANT_FIRST) $(MUTANT_REST)
