@@ -44,8 +44,10 @@ test-top-tx-stall:
 test-top-failures:
 	@SEED=11 scripts/vsim top-failures $(TOP_SIM) -- +TEST=failures
 
+# The 2,000-frame isolation figures come from test-top-isolation-odu0 and -mix, so this earlier
+# mix runs two rounds of events (1,100 frames)
 test-top-isolation:
-	@SEED=17 scripts/vsim top-isolation $(TOP_SIM) -- +TEST=isolation +FRAMES=2000
+	@SEED=17 scripts/vsim top-isolation $(TOP_SIM) -- +TEST=isolation +FRAMES=1100
 
 test-top-cm-range:
 	@SEED=19 scripts/vsim top-cm-range $(TOP_SIM) -- +TEST=cm_range +FRAMES=240
