@@ -3,7 +3,7 @@ mode bmc
 depth 9
 
 [engines]
-smtbmc --nopresat yices
+smtbmc --nopresat bitwuzla
 
 [script]
 read_slang --top am_tbuf_formal -G EGRESS=0 -D AM_FORMAL_ORDER -f rtl/am_tbuf.f am_tbuf_formal_chk.sv am_tbuf_bank_formal_chk.sv am_tbuf_formal_bind.sv am_tbuf_formal.sv
