@@ -32,7 +32,7 @@ LONG_BUILDS := sim-top sim-top-facing sim-amp-looh sim-amp sim-formal-sva sim-fe
 # Line coverage and the cover points of dv/coverage in the unit benches. The top-level benches
 # build without them, because coverage adds about 75,000 points (one per instance) to the
 # top-level build and made it several times longer. make COVERAGE=1 test-top-<name> still
-# measures one. Mutant runs set COVERAGE=0.
+# measures one. Mutant runs take the main tree's setting.
 COVERAGE ?= 1
 export COVERAGE
 TOP_LEVEL_SIMS := sim-top sim-top-facing $(filter test-top-%,$(TESTS))
@@ -89,11 +89,13 @@ coverage:
 
 # Continuous integration: every build and check in one pool of jobs, with the longest first,
 # and then the coverage of the tests that ran. A test waits outside the pool until its build has
-# ended, so the mutants and the short checks fill the pool while the top-level build runs.
+# ended, so the short checks fill the pool while the top-level build runs. The mutants come last,
+# because each reuses the compiled code of its unit bench from the compiler cache, and they are
+# short enough to fill the pool's tail.
 LONG_BUILD_ORDER = $(filter $(SIM_BUILDS),$(LONG_BUILDS))
 SHORT_BUILD_ORDER = $(filter-out $(LONG_BUILDS),$(SIM_BUILDS))
 CI_ORDER = $(addprefix -b ,$(LONG_BUILD_ORDER)) elab $(FORMAL_TARGETS) lint
-CI_ORDER += $(addprefix -b ,$(SHORT_BUILD_ORDER)) $(MUTANT_FIRST) $(TEST_ORDER) $(MUTANT_REST)
+CI_ORDER += $(addprefix -b ,$(SHORT_BUILD_ORDER)) $(TEST_ORDER) $(MUTANT_TARGETS)
 
 ci:
 	@rm -f build/sim/*/coverage.on build/sim/*/coverage.dat

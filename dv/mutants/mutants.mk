@@ -5,13 +5,11 @@ MITER_TIMEOUT ?= 1800
 MUTANT_EQUIV_DIR := build/mutants/equiv
 
 # Every row whose test column names a make target; each runs on its own copy of the tree.
-# The first row of each unit fills the compiler cache for its bench, so the first rows start ahead
-# of the others, and within each group rows caught by a long test go first.
-mutant_rows = $(shell awk -F'\t' -v long=" $(LONG_TESTS) " \
-  '$$8 ~ /^test-/ && $(1)index(long, " " $$8 " ") && $(2)seen[$$2]++ {print $$1}' dv/mutants.tsv)
-MUTANT_FIRST := $(addprefix mutant-,$(call mutant_rows,,!) $(call mutant_rows,!,!))
-MUTANT_REST := $(addprefix mutant-,$(call mutant_rows,,) $(call mutant_rows,!,))
-MUTANT_TARGETS := $(MUTANT_FIRST) $(MUTANT_REST)
+# Rows caught by a long test go first.
+mutant_rows = $(shell awk -F'\t' -v long=" $(LONG_TESTS) " '$$8 ~ /^test-/ && $(1)index(long, " " $$8 " ") {print $$1}' dv/mutants.tsv)
+MUTANT_LONG := $(addprefix mutant-,$(call mutant_rows,))
+MUTANT_SHORT := $(addprefix mutant-,$(call mutant_rows,!))
+MUTANT_TARGETS := $(MUTANT_LONG) $(MUTANT_SHORT)
 
 .PHONY: mutants mutants-equiv $(MUTANT_TARGETS) $(addprefix mutants-equiv-,$(MUTANT_PROOFS))
 
