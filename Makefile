@@ -18,11 +18,12 @@ include $(sort $(wildcard dv/*/test.mk))
 
 # The longest tests and builds start first, in this order. The tests are listed by their run
 # time, and the top-level ones take 80 to 580 s each.
-LONG_TESTS := test-top-facing test-top-isolation-odu0 test-top-isolation test-top-protection
-LONG_TESTS += test-top-isolation-mix test-top-amp-reconfig test-top-cm-range test-top-amp-r6-maint
+LONG_TESTS := test-top-facing test-top-isolation-odu0 test-top-protection test-top-isolation-mix
+LONG_TESTS += test-top-amp-reconfig test-top-cm-range test-top-amp-r6-maint test-top-isolation
 LONG_TESTS += test-top-looh-defects test-top-failures test-top-tx-stall test-top-looh-counters
 LONG_TESTS += test-top-amp-sub-ais test-top-amp-r6-lof test-top-prot-wtr test-top-looh-clean
-LONG_TESTS += test-top-ohm test-top-looh-clean-mix test-top-prot-holdoff test-top-odu0-p0
+LONG_TESTS += test-top-ohm test-top-looh-clean-mix test-top-prot-holdoff test-top-looh-amp-ais
+LONG_TESTS += test-top-looh-amp-bip test-top-looh-amp-clean test-top-odu0-p0
 LONG_TESTS += test-top-odu0-p1 test-top-prot-both test-top-prot-commands test-top-amp-carriers
 LONG_TESTS += test-top-amp-regs test-top-prot-switch test-top-prot-isolation test-top-amp-r5
 LONG_TESTS += test-top-looh-bip test-top-amp-r4 test-top-amp-protection test-top-prot-defect
