@@ -35,7 +35,10 @@ First review
      - critical
      - A staging queue per bank and pages rotating through the banks. The side
        that cannot wait wins, the other yields.
-     - test-tbuf-aligned, test-tbuf-egress-aligned. The queue depth is not yet proved formally.
+     - test-tbuf-aligned, test-tbuf-egress-aligned. The ingress queue depth is
+       proved by the formal job tbuf_queue. On egress a full queue refuses the
+       word as an overflow of its context (test-tbuf-egress-queue-full, formal
+       job tbuf_queue_egress).
    * - R3
      - With 4-word pages and the head at word 3, five pages hold only 17 words.
        The 18th needs a pool page while others hold the whole pool, so a context

@@ -567,8 +567,9 @@ as 512 pages of 4 words.
   than it, and the head reads those first, so the order is kept at every head
   offset, also when head and tail share a page. A pool page leaves when the head has emptied it.
 * Every word carries a frame-start tag.
-* On overflow (ring full and no pool page allowed) the context drops the word,
-  recenters at its next frame start and counts the event. Nothing else moves.
+* On overflow (ring full and no pool page allowed, or on egress a full bank
+  queue) the context drops the word, recenters at its next frame start and
+  counts the event. Nothing else moves.
 
 Bank conflicts are resolved by a staging queue per bank, with forwarding for
 reads of staged words. The side that cannot wait wins its bank: the mapper's
@@ -634,12 +635,30 @@ Staging queue bounds:
   cycles: 160 cycles of reads of the blocked bank, two for the writes in flight
   and two retirements. The buffer checker asserts the depth and this stall limit
   (2 per context plus 4) in every test.
-* Egress writers are never held off. A pacer read is refused while the head bank
-  of its context has a staged write, so a non-empty egress queue retires one
-  entry every cycle and grows only in a cycle where both ports write the same
-  bank. We have not derived a bound for every tail arrangement, because two
-  ports can meet on one bank for several cycles when the tails of many contexts
-  line up. The checker asserts the depth of 4 in every egress test.
+* Egress writers are never held off, because the demapper cannot wait. A pacer
+  read is refused while the head bank of its context has a staged write, but a
+  read accepted in the two cycles before a write lands still takes the bank,
+  so a queue may retire nothing for two cycles.
+* Without a further rule the egress fill has no bound. Each port writes one
+  word a cycle to whichever context the line brings, and the next cell of a
+  context can lie in any bank. When the tails of enough contexts on each port
+  sit in one bank, both ports write that bank in consecutive cycles. A queue
+  that retires every cycle then gains one entry a cycle and passes 4 entries in
+  the fifth such cycle. Behind two accepted reads of the bank it gains two in
+  each of those cycles and passes 4 in the third.
+* An egress write that finds its bank queue full is therefore refused. The
+  free entries are counted after this cycle's retirement, and port 0 is placed
+  first, so port 1 sees one entry less in a bank that port 0 writes in the
+  same cycle. A refused word is an overflow of its own context: the context's
+  count and pointers stay as they were, it recenters at its next frame start
+  and raises one overflow event. No queue ever counts a word that it does not
+  hold.
+* The formal job ``tbuf_queue_egress`` proves without a depth limit
+  (induction of depth 1) that no queue of the egress build at the formal size
+  passes 4 entries, with both writers, the reader and the flushes free. The
+  checker asserts the depth of 4 in every test, and
+  ``test-tbuf-egress-queue-full`` drives both ports into one bank until words
+  are refused, with and without reads of that bank.
 
 Mapper and demapper
 -------------------

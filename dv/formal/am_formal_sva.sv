@@ -89,10 +89,13 @@ module am_tbuf_bank_sva
   import am_pkg::*;
   import am_tbuf_pkg::*;
 #(
-    parameter int unsigned CTX_COUNT = CONTEXTS
+    parameter  int unsigned CTX_COUNT   = CONTEXTS,
+    parameter  int unsigned QUEUE_DEPTH = 4,
+    localparam int unsigned COUNT_W     = $clog2(QUEUE_DEPTH + 1)
 ) (
     input logic                                    clk,
     input logic                                    rst_n,
+    input logic         [  COUNT_W-1:0]            queue_count,
     input logic                                    retire_write,
     input am_tbuf_tag_t                            head_tag,
     input logic         [CTX_COUNT-1:0][GEN_W-1:0] ctx_gen
@@ -102,6 +105,10 @@ module am_tbuf_bank_sva
   assert property (@(posedge clk) disable iff (!rst_n) retire_write |->
       32'(head_tag.ctx) < CTX_COUNT && head_tag.gen == ctx_gen[head_tag.ctx])
   else $error("staged write of a flushed generation reached the RAM");
+
+  a_queue_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(queue_count) <= QUEUE_DEPTH)
+  else $error("staging queue counts %0d entries", queue_count);
 
 endmodule
 

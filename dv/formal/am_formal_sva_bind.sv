@@ -20,10 +20,12 @@ bind am_tbuf am_tbuf_sva #(
 );
 
 bind am_tbuf_bank am_tbuf_bank_sva #(
-    .CTX_COUNT(CTX_COUNT)
+    .CTX_COUNT  (CTX_COUNT),
+    .QUEUE_DEPTH(QUEUE_DEPTH)
 ) u_sva (
     .clk         (clk),
     .rst_n       (rst_n),
+    .queue_count (count_q),
     .retire_write(retire_write),
     .head_tag    (tag_q[0]),
     .ctx_gen     (ctx_gen)

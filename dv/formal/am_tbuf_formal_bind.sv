@@ -20,9 +20,11 @@ bind am_tbuf am_tbuf_formal_chk #(
 );
 
 bind am_tbuf_bank am_tbuf_bank_formal_chk #(
-    .CTX_COUNT(CTX_COUNT)
+    .CTX_COUNT  (CTX_COUNT),
+    .QUEUE_DEPTH(QUEUE_DEPTH)
 ) u_formal_chk (
     .rst_n       (rst_n),
+    .queue_count (count_q),
     .retire_write(retire_write),
     .head_tag    (tag_q[0]),
     .ctx_gen     (ctx_gen)

@@ -67,7 +67,8 @@ module am_tbuf_queue_formal
       .fwd_sof    (),
       .ram_data   (),
       .ram_sof    (),
-      .queue_count(queue_count)
+      .queue_count(queue_count),
+      .queue_space()
   );
 
   // DEPTH

@@ -86,6 +86,26 @@ module tb_tbuf;
       .src_tbuf_wr_valid(src_tbuf_wr_valid)
   );
 
+  // STAGING QUEUE MODEL
+  // Used only while every written and read word of the scenario lies in a one-slot ring, where
+  // the cell and so the bank follow from the ring word index. The queue of a bank holds at most
+  // QUEUE_DEPTH words, port 0 is placed first, and a word that finds the queue full is dropped as
+  // an overflow of its context.
+  localparam int unsigned QUEUE_DEPTH = 4;
+  bit queue_model;
+  int queue_fill[TBUF_BANKS];
+  int read_bank;
+  int slots_of[CTX];
+  int first_slot_of[CTX];
+
+  // Bank of a ring word of a one-slot context, -1 for any other context
+  function automatic int ring_bank(int c, int ring_word);
+    int page;
+    if (slots_of[c] != 1) return -1;
+    page = TBUF_PAGES_PER_SLOT * first_slot_of[c] + ring_word / TBUF_PAGE_WORDS;
+    return (page + ring_word % TBUF_PAGE_WORDS) % TBUF_BANKS;
+  endfunction
+
   // MODEL AND SCOREBOARD
   int overflow_events[CTX];
   int underflow_events[CTX];
@@ -134,17 +154,48 @@ module tb_tbuf;
       model.begin_cycle();
       free_start = model.pool_free;
 
+      // Staging queues: one entry retires unless the bank is read in this cycle
+      for (int b = 0; b < TBUF_BANKS; b++) begin
+        if (queue_fill[b] > 0 && b != read_bank) queue_fill[b]--;
+      end
+      read_bank = -1;
+
       // requests of the last cycle: reads, then writes, then flushes
       if (read_pend) begin
         e.hit = model.read(read_pend_ctx, e.data, e.sof);
         e.ctx = read_pend_ctx;
         e.due = cycle + TBUF_RD_LATENCY - 1;
         expected.push_back(e);
+        if (queue_model && e.hit) begin
+          if (model.last_read_ring < 0) fail("queue model: read of a pool word");
+          read_bank = ring_bank(read_pend_ctx, model.last_read_ring);
+          if (read_bank < 0) fail($sformatf("queue model: read of ctx %0d", read_pend_ctx));
+        end
       end
       if (rd_valid && !rd_ready) yields++;
       for (int w = 0; w < WRITERS; w++) begin
         if (pend_valid[w]) begin
-          model.write(int'(pend_word[w].ctx), pend_word[w].data, pend_word[w].sof, w, free_start);
+          int c;
+          int ring_word;
+          bit refused;
+          c = int'(pend_word[w].ctx);
+          refused = 0;
+          if (queue_model) begin
+            ring_word = model.next_ring_word(c, pend_word[w].sof);
+            if (ring_word == -1) fail($sformatf("queue model: ctx %0d left its ring", c));
+            if (ring_word >= 0) begin
+              int b;
+              b = ring_bank(c, ring_word);
+              if (b < 0) begin
+                fail($sformatf("queue model: write of ctx %0d", c));
+              end else if (queue_fill[b] >= QUEUE_DEPTH) begin
+                refused = 1;
+              end else begin
+                queue_fill[b]++;
+              end
+            end
+          end
+          model.write(c, pend_word[w].data, pend_word[w].sof, w, free_start, refused);
           writes_done++;
         end
       end
@@ -181,6 +232,8 @@ module tb_tbuf;
       flush_pend = 1'b0;
       read_pend  = 1'b0;
       expected.delete();
+      queue_fill = '{default: 0};
+      read_bank  = -1;
     end
     sel_prev2 <= sel_prev;
     sel_prev  <= sel;
@@ -247,10 +300,14 @@ module tb_tbuf;
   // STALE STAGED WRITES
   int stale_drops[TBUF_BANKS];
 
+  int queue_peak[TBUF_BANKS];
+
   for (genvar b = 0; b < TBUF_BANKS; b++) begin : g_probe
     always @(posedge clk) begin
       if (rst_n && dut.g_bank[b].u_bank.count_q != '0 && dut.g_bank[b].u_bank.head_stale)
         stale_drops[b]++;
+      if (rst_n && int'(dut.g_bank[b].u_bank.count_q) > queue_peak[b])
+        queue_peak[b] = int'(dut.g_bank[b].u_bank.count_q);
     end
   end
 
@@ -270,8 +327,7 @@ module tb_tbuf;
   end
 
   // DRIVER STATE
-  int serial  [CTX];
-  int slots_of[CTX];
+  int serial[CTX];
 
   function automatic am_ctx_word_t make_word(int c);
     am_ctx_word_t word;
@@ -308,6 +364,18 @@ module tb_tbuf;
       rd_valid = 1'b0;
       step();
     end
+    wr_valid = '0;
+    rd_valid = 1'b0;
+  endtask
+
+  // One cycle with a write on each port and read r (if r >= 0)
+  task automatic drive_pair(int c0, int c1, int r);
+    wr_valid = 2'b11;
+    wr_word[0] = make_word(c0);
+    wr_word[1] = make_word(c1);
+    rd_valid = r >= 0;
+    rd_ctx = CTX_W'(r < 0 ? 0 : r);
+    step();
     wr_valid = '0;
     rd_valid = 1'b0;
   endtask
@@ -357,6 +425,7 @@ module tb_tbuf;
       int first;
       first = 0;
       for (int s = SLOTS - 1; s >= 0; s--) if (owner[s] == c) first = s;
+      first_slot_of[c] = first;
       tbl = '0;
       tbl.bank = new_bank;
       tbl.is_ctx = 1'b1;
@@ -681,6 +750,47 @@ module tb_tbuf;
         idle();
         drain(16);
       end
+      "queue-full": begin
+        // Contexts 8k start their rings in bank 0, those with bit 3 clear on port 0 and the others
+        // on port 1. Two words a cycle for bank 0 fill its queue, first with the queue retiring
+        // one word a cycle and then behind two reads of bank 0.
+        int burst[10];
+        if (!EGRESS) $fatal(1, "scenario queue-full needs the egress build");
+        for (int c = 0; c < CTX; c++) slots_of[c] = 1;
+        configure(1'b0);
+        for (int c = 0; c < CTX; c++) sel[c] = c[3];
+        for (int k = 0; k < 10; k++) burst[k] = 8 * k;
+        step(4);
+        queue_model = 1;
+        for (int round = 0; round < 2; round++) begin
+          if (round == 1) begin
+            foreach (burst[k]) begin
+              flush_valid = 1'b1;
+              flush_ctx   = CTX_W'(burst[k]);
+              step();
+            end
+            flush_valid = 1'b0;
+            step(4);
+            drive(0, 0, -1);
+            drive(1, 8, -1);
+            step(4);
+          end
+          for (int k = 2 * round; k < 10; k += 2) begin
+            drive_pair(burst[k], burst[k+1], (round == 1 && k < 6) ? burst[k/2-1] : -1);
+          end
+          idle();
+          step(4);
+          drain(CTX);
+          // a refused context drops its words up to its next frame start and resumes there
+          for (int k = 0; k < FRAME_WORDS + 2; k++) begin
+            foreach (burst[i]) drive(int'(sel[burst[i]]), burst[i], -1);
+            if (k % 4 == 3) drain(CTX);
+          end
+          drain(CTX);
+        end
+        queue_model = 0;
+        if (model.refusals == 0) fail("no write met a full staging queue");
+      end
       "switch": begin
         // contexts 0 to 5 keep their traffic while context 7 moves and context 8 is added
         int moved_owner[SLOTS];
@@ -884,6 +994,13 @@ module tb_tbuf;
     if (!EGRESS) $display("RESULT longest_writer_stall_cycles %0d", longest_stall);
     if (EGRESS) $display("RESULT reader_yields %0d", yields);
     $display("RESULT stale_writes_dropped %0d", stale_total());
+    if (EGRESS) $display("RESULT staging_writes_refused %0d", model.refusals);
+    begin
+      int peak;
+      peak = 0;
+      foreach (queue_peak[b]) if (queue_peak[b] > peak) peak = queue_peak[b];
+      $display("RESULT staging_queue_peak %0d", peak);
+    end
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
     $finish;

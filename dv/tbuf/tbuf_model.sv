@@ -22,12 +22,15 @@ class tbuf_model;
   bit recenter[];
   int tail_page[];
   int tail_fill[];
+  int ring_head[];  // ring word index of the oldest ring word
+  int last_read_ring;  // ring word index of the last read, -1 for a pool word or a miss
   int page_reads[int];
   bit overflow_pending[];
   bit underflow_pending[];
   bit flushed_now[];
   bit overflow_now[];
   int overflows;
+  int refusals;
   int underflows;
   int pool_inserts;
 
@@ -43,6 +46,7 @@ class tbuf_model;
     recenter = new[contexts];
     tail_page = new[contexts];
     tail_fill = new[contexts];
+    ring_head = new[contexts];
     overflow_pending = new[contexts];
     underflow_pending = new[contexts];
     flushed_now = new[contexts];
@@ -63,6 +67,7 @@ class tbuf_model;
       recenter[c] = 0;
       tail_page[c] = -1;
       tail_fill[c] = 0;
+      ring_head[c] = 0;
       overflow_pending[c] = 0;
       underflow_pending[c] = 0;
     end
@@ -90,6 +95,7 @@ class tbuf_model;
     ring_words[c] = 0;
     tail_page[c] = -1;
     tail_fill[c] = 0;
+    ring_head[c] = 0;
     recenter[c] = 0;
     flushed_now[c] = 1;
     if (overflow_now[c]) begin
@@ -103,6 +109,7 @@ class tbuf_model;
     cell_t entry;
     data = '0;
     sof  = 0;
+    last_read_ring = -1;
     if (c >= contexts || !ready[c] || fifo[c].size() == 0) begin
       if (c < contexts) underflow_pending[c] = 1;
       underflows++;
@@ -112,6 +119,8 @@ class tbuf_model;
     data  = entry.data;
     sof   = entry.sof;
     if (entry.page < 0) begin
+      last_read_ring = ring_head[c];
+      ring_head[c] = (ring_head[c] + 1) % ring_cap[c];
       ring_words[c]--;
     end else begin
       page_reads[entry.page]++;
@@ -125,8 +134,20 @@ class tbuf_model;
     return 1;
   endfunction
 
-  // free_at_start is the pool count before this cycle, writer is 0 or 1
-  function void write(int c, logic [255:0] data, logic sof, int writer, int free_at_start);
+  // Ring word index that the next write of c takes, -1 for a pool cell or an overflow, -2 when
+  // the word is dropped before it reaches the buffer
+  function int next_ring_word(int c, logic sof);
+    if (c >= contexts || !ready[c]) return -2;
+    if (recenter[c]) return sof ? 0 : -2;
+    if (tail_page[c] >= 0 && tail_fill[c] < 4) return -1;
+    if (ring_words[c] < ring_cap[c]) return (ring_head[c] + ring_words[c]) % ring_cap[c];
+    return -1;
+  endfunction
+
+  // free_at_start is the pool count before this cycle, writer is 0 or 1. A refused word found its
+  // staging queue full and counts as an overflow.
+  function void write(int c, logic [255:0] data, logic sof, int writer, int free_at_start,
+                      bit refused = 0);
     cell_t entry;
     if (c >= contexts || !ready[c]) return;
     if (recenter[c]) begin
@@ -136,6 +157,14 @@ class tbuf_model;
     end
     entry.data = data;
     entry.sof  = sof;
+    if (refused) begin
+      recenter[c] = 1;
+      overflow_pending[c] = 1;
+      overflow_now[c] = 1;
+      overflows++;
+      refusals++;
+      return;
+    end
     if (tail_page[c] >= 0 && tail_fill[c] < 4) begin
       entry.page = tail_page[c];
       tail_fill[c]++;

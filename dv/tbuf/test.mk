@@ -1,4 +1,5 @@
 TESTS += test-tbuf-random test-tbuf-offsets test-tbuf-aligned test-tbuf-egress-random test-tbuf-egress-aligned test-tbuf-egress
+TESTS += test-tbuf-egress-queue-full
 TESTS += test-tbuf-switch test-tbuf-sub test-tbuf-egress-switch
 SIM_BUILDS += sim-tbuf-ingress sim-tbuf-egress
 
@@ -30,6 +31,9 @@ test-tbuf-egress-aligned: sim-tbuf-egress
 test-tbuf-egress: sim-tbuf-egress
 	@scripts/vsim tbuf_egress $(TBUF_EGRESS_SIM) -- +scenario=egress
 
+test-tbuf-egress-queue-full: sim-tbuf-egress
+	@scripts/vsim tbuf_egress_queue_full $(TBUF_EGRESS_SIM) -- +scenario=queue-full
+
 test-tbuf-switch: sim-tbuf-ingress
 	@scripts/vsim tbuf_switch $(TBUF_SIM) -- +scenario=switch
 
@@ -40,4 +44,4 @@ test-tbuf-egress-switch: sim-tbuf-egress
 	@scripts/vsim tbuf_egress_switch $(TBUF_EGRESS_SIM) -- +scenario=switch
 
 .PHONY: test-tbuf-random test-tbuf-offsets test-tbuf-aligned test-tbuf-egress-random test-tbuf-egress-aligned test-tbuf-egress
-.PHONY: test-tbuf-switch test-tbuf-sub test-tbuf-egress-switch
+.PHONY: test-tbuf-switch test-tbuf-sub test-tbuf-egress-switch test-tbuf-egress-queue-full

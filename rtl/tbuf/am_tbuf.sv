@@ -372,6 +372,8 @@ module am_tbuf
   am_tbuf_ctx_t [WRITERS-1:0] write_state;
   am_tbuf_write_t [WRITERS-1:0] write_result;
   logic [WRITERS-1:0] write_with_read;
+  logic [TBUF_BANKS-1:0][COUNT_W-1:0] queue_space;
+  logic [WRITERS-1:0][TBUF_BANKS-1:0] bank_room;
 
   for (genvar w = 0; w < WRITERS; w++) begin : g_tail
     assign write_with_read[w] = ra_valid_q && ra_in_range_q && ra_ctx_q == wa_ctx_q[w];
@@ -389,6 +391,7 @@ module am_tbuf
         .write_sof      (wa_sof_q[w]),
         .pool_free_valid(free_valid[w]),
         .pool_free_page (free_page[w]),
+        .bank_room      (bank_room[w]),
         .tail_state     (write_state[w]),
         .tail_write     (write_result[w])
     );
@@ -502,6 +505,21 @@ module am_tbuf
     end
   end
 
+  // STAGING ROOM
+  // Port 0 is placed first, so a bank that it writes in this cycle has one entry less for port 1.
+  // The ingress writer is held off before its words are taken and always finds room.
+  logic [TBUF_BANKS-1:0] first_enq;
+
+  always_comb begin
+    for (int unsigned b = 0; b < TBUF_BANKS; b++) begin
+      first_enq[b] = write_commit[0] && write_result[0].valid && enq_cell[0].bank == BANK_W'(b);
+      bank_room[0][b] = !EGRESS || queue_space[b] != '0;
+      if (WRITERS > 1) begin
+        bank_room[WRITERS-1][b] = queue_space[b] > COUNT_W'(first_enq[b]);
+      end
+    end
+  end
+
   // READ PIPELINE
   // Stage 1 reads the bank and looks up its staging queue, stage 2 selects between the RAM and
   // the forwarded word, and the output register follows.
@@ -571,7 +589,8 @@ module am_tbuf
         .fwd_sof    (bank_fwd_sof[b]),
         .ram_data   (bank_ram_data[b]),
         .ram_sof    (bank_ram_sof[b]),
-        .queue_count(queue_count[b])
+        .queue_count(queue_count[b]),
+        .queue_space(queue_space[b])
     );
   end
 

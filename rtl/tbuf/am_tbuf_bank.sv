@@ -27,7 +27,8 @@ module am_tbuf_bank
     output logic                 fwd_sof,
     output logic [DATA_BITS-1:0] ram_data,
     output logic                 ram_sof,
-    output logic [  COUNT_W-1:0] queue_count
+    output logic [  COUNT_W-1:0] queue_count,
+    output logic [  COUNT_W-1:0] queue_space   // free entries after this cycle's retirement
 );
 
   localparam int unsigned ADDR_W = $clog2(DEPTH);
@@ -154,5 +155,6 @@ module am_tbuf_bank
   );
 
   assign queue_count = count_q;
+  assign queue_space = COUNT_W'(QUEUE_DEPTH) - base;
 
 endmodule

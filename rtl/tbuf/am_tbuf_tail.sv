@@ -14,15 +14,21 @@ module am_tbuf_tail
     input logic                                       write_sof,
     input logic                                       pool_free_valid,
     input logic          [    POOL_W-1:0]             pool_free_page,
+    input logic          [TBUF_BANKS-1:0]             bank_room,
 
     output am_tbuf_ctx_t   tail_state,
     output am_tbuf_write_t tail_write
 );
 
+  localparam int unsigned POOL_BASE = TBUF_PAGES_PER_SLOT * SLOT_COUNT;
+  localparam int unsigned BANK_W = $clog2(TBUF_BANKS);
+
   am_tbuf_ctx_t state;
+  am_tbuf_ctx_t before_write;
   logic [RING_W-1:0] ring_words;
   logic ring_full;
   logic tail_room;
+  logic [BANK_W-1:0] write_bank;
 
   always_comb begin
     state = ctx_state;
@@ -38,6 +44,7 @@ module am_tbuf_tail
       state.tail_pos = ctx_ring.start;
     end
     tail_write.gen = state.gen;
+    before_write = state;
 
     // WRITE
     ring_full = state.ring_count == ring_words;
@@ -100,6 +107,22 @@ module am_tbuf_tail
         tail_write.overflow = 1'b1;
         state.recenter = 1'b1;
       end
+    end
+
+    // STAGING QUEUE FULL
+    // A write whose bank queue has no free entry is dropped like an overflow, so the context's
+    // count and pages never move without a staged word.
+    write_bank = BANK_W'(tail_write.page) + BANK_W'(tail_write.word);
+    if (tail_write.pool) begin
+      write_bank = write_bank + BANK_W'(POOL_BASE);
+    end
+    if (tail_write.valid && !bank_room[write_bank]) begin
+      state = before_write;
+      state.recenter = 1'b1;
+      tail_write.valid = 1'b0;
+      tail_write.alloc = 1'b0;
+      tail_write.chain_valid = 1'b0;
+      tail_write.overflow = 1'b1;
     end
 
     tail_state = state;

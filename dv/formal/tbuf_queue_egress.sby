@@ -1,0 +1,28 @@
+[options]
+mode prove
+depth 1
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --top am_tbuf_formal -G EGRESS=1 -G MID_RESET=1 -D AM_FORMAL_QUEUE -f rtl/am_tbuf.f am_tbuf_formal_chk.sv am_tbuf_bank_formal_chk.sv am_tbuf_formal_bind.sv am_tbuf_formal.sv
+prep -top am_tbuf_formal
+chformal -lower
+sim -clock clk -n 400 -w am_tbuf_formal
+setattr -set init 1'0 w:hold_q
+
+[files]
+rtl/am_tbuf.f ../../rtl/am_tbuf.f
+rtl/common/am_pkg.sv ../../rtl/common/am_pkg.sv
+rtl/tbuf/am_tbuf_pkg.sv ../../rtl/tbuf/am_tbuf_pkg.sv
+rtl/common/am_ram_sp.sv ../../rtl/common/am_ram_sp.sv
+rtl/tbuf/am_tbuf_head.sv ../../rtl/tbuf/am_tbuf_head.sv
+rtl/tbuf/am_tbuf_tail.sv ../../rtl/tbuf/am_tbuf_tail.sv
+rtl/tbuf/am_tbuf_bank.sv ../../rtl/tbuf/am_tbuf_bank.sv
+rtl/tbuf/am_tbuf_tables.sv ../../rtl/tbuf/am_tbuf_tables.sv
+rtl/tbuf/am_tbuf.sv ../../rtl/tbuf/am_tbuf.sv
+am_tbuf_formal_chk.sv
+am_tbuf_bank_formal_chk.sv
+am_tbuf_formal_bind.sv
+am_tbuf_formal.sv
