@@ -18,8 +18,11 @@ rtl/tbuf/am_tbuf_tail.sv
 rtl/tbuf/am_tbuf_bank.sv
 rtl/tbuf/am_tbuf_tables.sv
 rtl/tbuf/am_tbuf.sv
+rtl/csr/am_csr_pkg.sv
 rtl/csr/am_csr_counters.sv
 rtl/csr/am_csr_tables.sv
+rtl/csr/am_csr_ports.sv
+rtl/csr/am_csr_read.sv
 rtl/csr/am_csr.sv
 rtl/lrx/am_lrx_hunt.sv
 rtl/lrx/am_lrx_shift.sv

@@ -1,6 +1,7 @@
 // AXI4-Lite registers, shadow tables, counters and interrupt.
 module am_csr
   import am_pkg::*;
+  import am_csr_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -101,155 +102,6 @@ module am_csr
     input am_amp_status_t                         amp_csr_status,
     input logic                                   amp_csr_evt
 );
-
-  // CONSTANTS
-  localparam logic [AXIL_DATA_W-1:0] CHIP_ID = 32'h414D_5850;
-  localparam logic [AXIL_DATA_W-1:0] CHIP_VERSION = 32'h0001_0000;
-  localparam logic [1:0] RESP_OKAY = 2'b00;
-  localparam logic [1:0] RESP_SLVERR = 2'b10;
-  localparam int unsigned PORT_COUNTERS = 24;
-  localparam int unsigned CTX_COUNTERS = 5;
-  localparam int unsigned SNC_SWITCHES = 4;  // context counter column of selector switches
-  localparam int unsigned COUNTER_SEL_W = $clog2(CTX_COUNTERS);
-  localparam int unsigned INC_W = 9;
-  localparam int unsigned IRQ_BITS = 21;
-  localparam int unsigned CTX_WORDS = 3;
-  localparam int unsigned TTI_BYTES_PER_WORD = 4;
-  localparam int unsigned REGIONS = 8;
-
-  // Global register word addresses (byte address / 4)
-  localparam logic [5:0] GW_ID = 6'h00;
-  localparam logic [5:0] GW_VERSION = 6'h01;
-  localparam logic [5:0] GW_CTRL = 6'h02;
-  localparam logic [5:0] GW_IRQ_STATUS = 6'h04;
-  localparam logic [5:0] GW_IRQ_MASK = 6'h05;
-  localparam logic [5:0] GW_TABLE_CTRL = 6'h08;
-  localparam logic [5:0] GW_GMX_CFG = 6'h0C;
-  localparam logic [5:0] GW_CTX_SF0 = 6'h14;
-  localparam logic [5:0] GW_CTX_SF1 = 6'h15;
-  localparam logic [5:0] GW_CTX_SF2 = 6'h16;
-
-  // Per-port register word offsets
-  localparam logic [6:0] PW_LRX_STATUS = 7'h00;
-  localparam logic [6:0] PW_LOF_FRAMES = 7'h01;
-  localparam logic [6:0] PW_LOM_FRAMES = 7'h02;
-  localparam logic [6:0] PW_LOS_CYCLES = 7'h03;
-  localparam logic [6:0] PW_LTX_CTRL = 7'h04;
-  localparam logic [6:0] PW_LEVEL_MODE = 7'h05;
-  localparam logic [6:0] PW_OHM_CFG = 7'h06;
-  localparam logic [6:0] PW_LTX_STAT = 7'h07;
-  localparam logic [6:0] PW_OHM_STATUS = 7'h08;
-  localparam logic [6:0] PW_LEVEL_STATUS = 7'h09;
-  localparam logic [6:0] PW_FECD_CFG = 7'h10;
-  localparam logic [6:0] PW_SNAP = 7'h20;
-  localparam logic [6:0] PW_LIVE = 7'h60;
-
-  // Read regions
-  typedef enum logic [3:0] {
-    REGION_GLOBAL = 4'd0,
-    REGION_PORT   = 4'd1,
-    REGION_SLOT   = 4'd2,
-    REGION_CTX    = 4'd3,
-    REGION_COUNT  = 4'd4,
-    REGION_TTI    = 4'd5,
-    REGION_SNC    = 4'd6,
-    REGION_AMP    = 4'd7,
-    REGION_LOOH   = 4'd8,
-    REGION_NONE   = 4'd9
-  } region_e;
-
-  // Decoded address
-  typedef struct packed {
-    region_e region;
-    logic port;
-    logic [6:0] word;  // register word inside a region
-    logic [CTX_W-1:0] index;  // slot or context
-  } decode_t;
-
-  // Per-port register file
-  typedef struct packed {
-    logic [15:0] lof_frames;
-    logic [15:0] lom_frames;
-    logic [15:0] los_cycles;
-    logic [1:0] maint;
-    logic [2*LEVELS-1:0] level_mode;
-    logic [7:0] persist_frames;
-    logic [7:0] tim_enable;
-    logic [3*LEVELS-1:0] ltx_stat;
-    logic fecd_bypass;
-  } port_regs_t;
-
-  localparam port_regs_t PORT_REGS_RESET = '{
-      lof_frames: 16'd2568,
-      lom_frames: 16'd2568,
-      los_cycles: 16'd4096,
-      maint: 2'd0,
-      level_mode: 14'h0003,
-      persist_frames: 8'd3,
-      tim_enable: 8'd0,
-      ltx_stat: 21'h000001,
-      fecd_bypass: 1'b0
-  };
-
-  function automatic decode_t decode_address(input logic [AXIL_ADDR_W-1:2] addr);
-    decode_t d;
-    d = '0;
-    d.region = REGION_NONE;
-    d.word = addr[8:2];
-    d.port = addr[9];
-    if (addr[15:8] == 8'h00) begin
-      d.region = REGION_GLOBAL;
-      d.word   = {1'b0, addr[7:2]};
-    end else if (addr[15:10] == 6'b000001) begin
-      d.region = REGION_PORT;
-    end else if (addr[15:9] == 7'b0001_000) begin
-      d.index = addr[8:2];
-      if (addr[8:2] < 7'(SLOTS)) d.region = REGION_SLOT;
-    end else if (addr[15:12] == 4'h2) begin
-      d.index = addr[10:4];
-      d.word  = {5'd0, addr[3:2]};
-      if (addr[11] == 1'b0 && addr[10:4] < 7'(CONTEXTS) && addr[3:2] < 2'(CTX_WORDS)) begin
-        d.region = REGION_CTX;
-      end
-    end else if (addr[15:12] == 4'h3) begin
-      d.port = addr[10];
-      d.word = {3'd0, addr[5:2]};
-      if (addr[11] == 1'b0 && !(addr[6] && addr[5])) d.region = REGION_TTI;
-    end else if (addr[15:13] == 3'b010) begin
-      d.index = addr[10:4];
-      d.word  = {4'd0, addr[12], addr[3:2]};
-      if (addr[11] == 1'b0 && addr[10:4] < 7'(CONTEXTS)) d.region = REGION_COUNT;
-    end else if (addr[15:12] == 4'h6) begin
-      d.index = addr[10:4];
-      d.word  = {4'd0, addr[11], addr[3:2]};
-      if (addr[10:4] < 7'(CONTEXTS)) d.region = REGION_SNC;
-    end else if (addr[15:14] == 2'b10) begin
-      d.region = REGION_LOOH;
-    end else if (addr[15:12] == 4'h7) begin
-      d.index = addr[8:2];
-      d.word  = {4'd0, addr[11:9]};
-      if ((addr[11:10] == 2'b00 && addr[8:2] < 7'(CONTEXTS)) || addr[11:2] == 10'h100) begin
-        d.region = REGION_AMP;
-      end
-    end
-    return d;
-  endfunction
-
-  // CARRIER_STATUS fields, port 1 above port 0
-  function automatic logic [11:0] amp_carrier_word(input am_amp_car_status_t status);
-    logic [11:0] word;
-    word = '0;
-    word[0] = status.carrier;
-    word[1] = status.tx_bank;
-    word[2] = status.tx_announce;
-    for (int unsigned p = 0; p < PORTS; p++) begin
-      word[4+4*p] = status.rx[p].bank;
-      word[5+4*p] = status.rx[p].locked;
-      word[6+4*p] = status.rx[p].in_mf;
-      word[7+4*p] = status.rx[p].fail;
-    end
-    return word;
-  endfunction
 
   // RESET RELEASE
   // Ready outputs stay low until the first edge after reset.
@@ -364,10 +216,12 @@ module am_csr
     end
   end
 
-  // READ STAGE 1
-  logic read_s1_q;
-  logic [AXIL_ADDR_W-1:2] ar_addr_q;
-  decode_t read_decode_q;
+  // READ STAGES
+  logic read_s1;
+  logic read_s2;
+  logic [AXIL_ADDR_W-1:2] read_addr;
+  region_e read_region;
+  logic [CTX_W-1:0] read_index;
 
   // WRITE CHANNEL
   logic aw_held_q;
@@ -411,7 +265,7 @@ module am_csr
       && !(write_decode.region == REGION_LOOH && looh_read_busy_q)
       && !(write_decode.region == REGION_SNC && !snc_csr_wr_ready);
   assign ctx_rmw_read = write_ready && write_full && write_decode.region == REGION_CTX
-      && !ctx_old_valid_q && !read_s1_q;
+      && !ctx_old_valid_q && !read_s1;
   assign write_exec = write_ready
       && !(write_full && write_decode.region == REGION_CTX && !ctx_old_valid_q);
   assign write_full = &w_strb_q;
@@ -605,68 +459,24 @@ module am_csr
   // PER-PORT REGISTERS
   port_regs_t [PORTS-1:0] port_regs_q;
 
-  for (genvar p = 0; p < PORTS; p++) begin : g_port_regs
-    localparam logic PORT_ID = 1'(p);
-    logic write_this;
-
-    assign write_this = write_port && write_decode.port == PORT_ID;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        port_regs_q[p] <= PORT_REGS_RESET;
-      end else if (write_this) begin
-        case (write_decode.word)
-          PW_LOF_FRAMES: port_regs_q[p].lof_frames <= w_data_q[15:0];
-          PW_LOM_FRAMES: port_regs_q[p].lom_frames <= w_data_q[15:0];
-          PW_LOS_CYCLES: port_regs_q[p].los_cycles <= w_data_q[15:0];
-          PW_LTX_CTRL: port_regs_q[p].maint <= w_data_q[1:0];
-          PW_LEVEL_MODE: port_regs_q[p].level_mode <= w_data_q[2*LEVELS-1:0];
-          PW_OHM_CFG: begin
-            port_regs_q[p].persist_frames <= w_data_q[7:0];
-            port_regs_q[p].tim_enable <= w_data_q[15:8];
-          end
-          PW_LTX_STAT: port_regs_q[p].ltx_stat <= w_data_q[3*LEVELS-1:0];
-          PW_FECD_CFG: port_regs_q[p].fecd_bypass <= w_data_q[0];
-          default: ;
-        endcase
-      end
-    end
-  end
-
-  // Unit configuration from the port registers
-  am_lrx_cfg_t  [PORTS-1:0] lrx_cfg;
-  am_fecd_cfg_t [PORTS-1:0] fecd_cfg;
-  am_ohm_cfg_t  [PORTS-1:0] ohm_cfg;
-  am_ltx_cfg_t  [PORTS-1:0] ltx_cfg;
-
-  always_comb begin
-    for (int unsigned p = 0; p < PORTS; p++) begin
-      lrx_cfg[p].lof_frames = port_regs_q[p].lof_frames;
-      lrx_cfg[p].lom_frames = port_regs_q[p].lom_frames;
-      lrx_cfg[p].los_cycles = port_regs_q[p].los_cycles;
-      fecd_cfg[p].bypass = port_regs_q[p].fecd_bypass;
-      ohm_cfg[p].persist_frames = port_regs_q[p].persist_frames;
-      ohm_cfg[p].tim_enable[LEVELS] = port_regs_q[p].tim_enable[0];
-      ltx_cfg[p].enable = tx_enable_q[p];
-      ltx_cfg[p].maint = am_maint_e'(port_regs_q[p].maint);
-      ltx_cfg[p].stat[LEVELS] = '0;
-      for (int unsigned l = 0; l < LEVELS; l++) begin
-        ohm_cfg[p].mode[l] = port_regs_q[p].level_mode[2*l+:2];
-        ohm_cfg[p].tim_enable[l] = port_regs_q[p].tim_enable[1+l];
-        ltx_cfg[p].mode[l] = port_regs_q[p].level_mode[2*l+:2];
-        ltx_cfg[p].stat[l] = port_regs_q[p].ltx_stat[3*l+:3];
-      end
-    end
-  end
-
-  assign csr_lrx_cfg_0  = lrx_cfg[0];
-  assign csr_lrx_cfg_1  = lrx_cfg[1];
-  assign csr_fecd_cfg_0 = fecd_cfg[0];
-  assign csr_fecd_cfg_1 = fecd_cfg[1];
-  assign csr_ohm_cfg_0  = ohm_cfg[0];
-  assign csr_ohm_cfg_1  = ohm_cfg[1];
-  assign csr_ltx_cfg_0  = ltx_cfg[0];
-  assign csr_ltx_cfg_1  = ltx_cfg[1];
+  am_csr_ports u_ports (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .write_valid   (write_port),
+      .write_port    (write_decode.port),
+      .write_word    (write_decode.word),
+      .write_data    (w_data_q[3*LEVELS-1:0]),
+      .tx_enable     (tx_enable_q),
+      .port_regs     (port_regs_q),
+      .csr_lrx_cfg_0 (csr_lrx_cfg_0),
+      .csr_lrx_cfg_1 (csr_lrx_cfg_1),
+      .csr_fecd_cfg_0(csr_fecd_cfg_0),
+      .csr_fecd_cfg_1(csr_fecd_cfg_1),
+      .csr_ohm_cfg_0 (csr_ohm_cfg_0),
+      .csr_ohm_cfg_1 (csr_ohm_cfg_1),
+      .csr_ltx_cfg_0 (csr_ltx_cfg_0),
+      .csr_ltx_cfg_1 (csr_ltx_cfg_1)
+  );
 
   // TABLES
   // Both banks are kept here for readback; every consumer holds its own copy.
@@ -674,7 +484,7 @@ module am_csr
   am_slot_entry_t read_slot_entry;
   am_ctx_cfg_t read_ctx_entry;
 
-  assign read_index_s1 = decode_address(ar_addr_q[AXIL_ADDR_W-1:2]).index;
+  assign read_index_s1 = decode_address(read_addr).index;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -695,9 +505,9 @@ module am_csr
       .write_index     (write_decode.index),
       .write_word      (write_decode.word[1:0]),
       .write_data      (w_data_q),
-      .read_s1         (read_s1_q),
+      .read_s1         (read_s1),
       .read_index_s1   (read_index_s1),
-      .read_index_s2   (read_decode_q.index),
+      .read_index_s2   (read_index),
       .read_slot_entry (read_slot_entry),
       .read_ctx_entry  (read_ctx_entry),
       .csr_tbl_wr_valid(csr_tbl_wr_valid),
@@ -798,49 +608,9 @@ module am_csr
   );
 
   // READ PIPELINE
-  // Stage 1 decodes the address, stage 2 muxes inside each region, stage 3 picks the region.
-  logic ar_busy_q;
-  logic read_s2_q;
-  logic read_s3_q;
-  region_e read_region_s3_q;
-  logic [REGIONS-1:0][AXIL_DATA_W-1:0] region_data_q;
-  logic [REGIONS-1:0][AXIL_DATA_W-1:0] region_data;
-  logic rvalid_q;
-  logic [AXIL_DATA_W-1:0] rdata_q;
-
-  assign looh_read_start = read_s2_q && read_decode_q.region == REGION_LOOH;
-
-  // A read taken in the cycle of a context table read would meet the table write that follows.
-  assign s_axil_arready = active_q && !ar_busy_q && !ctx_rmw_read;
-  assign s_axil_rvalid = rvalid_q;
-  assign s_axil_rdata = rdata_q;
-  assign s_axil_rresp = RESP_OKAY;
-
-  // Context counters are held in RAM, so their reads wait in stage 2 until the data returns.
-  // The selector switch counters sit in the same RAM, at words 6 and 7 of the selector window.
-  logic count_switches;
-
-  assign count_switches = read_decode_q.region == REGION_SNC && read_decode_q.word[2:1] == 2'b11;
-
-  // The selector registers sit in the RAM of am_snc, so their reads wait in stage 2 as well.
-  assign csr_snc_rd_valid = read_s2_q && read_decode_q.region == REGION_SNC && !count_switches;
-  assign count_start = read_s2_q && (read_decode_q.region == REGION_COUNT || count_switches);
-  assign count_ctx = read_decode_q.index;
-  assign count_counter = count_switches ? COUNTER_SEL_W'(SNC_SWITCHES) :
-      COUNTER_SEL_W'(read_decode_q.word[1:0]);
-  assign count_snapshot = count_switches ? !read_decode_q.word[0] : !read_decode_q.word[2];
-
-  // Region muxes
-  logic [AXIL_DATA_W-1:0] global_word;
-  logic [AXIL_DATA_W-1:0] port_word;
   logic [AXIL_DATA_W-1:0] table_ctrl_word;
-  logic [CONTEXTS+15:0] ctx_sf_padded;
-  port_regs_t read_port_regs;
-  am_lrx_status_t read_lrx_status;
-  am_ohm_status_t read_ohm_status;
-  logic [2:0] read_level;
 
-  assign ctx_sf_padded = {16'd0, ctx_sf_q};
+  assign looh_read_start = read_s2 && read_region == REGION_LOOH;
   assign table_ctrl_word = {
     18'd0,
     gdm_status_q[1].bank_locked,
@@ -854,152 +624,52 @@ module am_csr
     4'd0
   };
 
-  always_comb begin
-    case (read_decode_q.word[5:0])
-      GW_ID: global_word = CHIP_ID;
-      GW_VERSION: global_word = CHIP_VERSION;
-      GW_CTRL: global_word = AXIL_DATA_W'(tx_enable_q);
-      GW_IRQ_STATUS: global_word = AXIL_DATA_W'(irq_status_q);
-      GW_IRQ_MASK: global_word = AXIL_DATA_W'(irq_mask_q);
-      GW_TABLE_CTRL: global_word = table_ctrl_word;
-      GW_GMX_CFG: global_word = AXIL_DATA_W'(ais_idle_cycles_q);
-      GW_CTX_SF0: global_word = ctx_sf_padded[31:0];
-      GW_CTX_SF1: global_word = ctx_sf_padded[63:32];
-      GW_CTX_SF2: global_word = ctx_sf_padded[95:64];
-      default: global_word = '0;
-    endcase
-  end
-
-  assign read_port_regs = port_regs_q[read_decode_q.port];
-  assign read_lrx_status = lrx_status_q[read_decode_q.port];
-  assign read_ohm_status = ohm_status_q[read_decode_q.port];
-  assign read_level = read_decode_q.word[2:0] - 3'd1;
-
-  always_comb begin
-    port_word = '0;
-    if (read_decode_q.word >= PW_LIVE && read_decode_q.word < PW_LIVE + 7'(PORT_COUNTERS)) begin
-      port_word = port_live[read_decode_q.port][read_decode_q.word-PW_LIVE];
-    end else if (read_decode_q.word >= PW_SNAP && read_decode_q.word < PW_SNAP + 7'(PORT_COUNTERS))
-    begin
-      port_word = port_snap[read_decode_q.port][read_decode_q.word-PW_SNAP];
-    end else if (read_decode_q.word > PW_OHM_STATUS
-                 && read_decode_q.word < PW_LEVEL_STATUS + 7'(LEVELS)) begin
-      port_word = {
-        23'd0, read_ohm_status.level_active[read_level], read_ohm_status.level[read_level]
-      };
-    end else begin
-      case (read_decode_q.word)
-        PW_LRX_STATUS: begin
-          port_word = {
-            16'd0,
-            read_lrx_status.offset,
-            3'd0,
-            read_lrx_status.los,
-            read_lrx_status.align.lom,
-            read_lrx_status.align.oom,
-            read_lrx_status.align.lof,
-            read_lrx_status.align.oof
-          };
-        end
-        PW_LOF_FRAMES: port_word = {16'd0, read_port_regs.lof_frames};
-        PW_LOM_FRAMES: port_word = {16'd0, read_port_regs.lom_frames};
-        PW_LOS_CYCLES: port_word = {16'd0, read_port_regs.los_cycles};
-        PW_LTX_CTRL: port_word = {30'd0, read_port_regs.maint};
-        PW_LEVEL_MODE: port_word = {18'd0, read_port_regs.level_mode};
-        PW_OHM_CFG: port_word = {16'd0, read_port_regs.tim_enable, read_port_regs.persist_frames};
-        PW_LTX_STAT: port_word = {11'd0, read_port_regs.ltx_stat};
-        PW_OHM_STATUS: port_word = {16'd0, read_ohm_status.sm, 7'd0, read_ohm_status.server_fail};
-        PW_FECD_CFG: port_word = {31'd0, read_port_regs.fecd_bypass};
-        default: port_word = '0;
-      endcase
-    end
-  end
-
-  always_comb begin
-    region_data = '0;
-    region_data[REGION_GLOBAL] = global_word;
-    region_data[REGION_PORT] = port_word;
-    region_data[REGION_SLOT] = {24'd0, read_slot_entry};
-    case (read_decode_q.word[1:0])
-      2'd0: begin
-        region_data[REGION_CTX] = {
-          1'b0,
-          read_ctx_entry.first_slot,
-          1'b0,
-          read_ctx_entry.slot_count,
-          1'b0,
-          read_ctx_entry.parent,
-          3'd0,
-          read_ctx_entry.sub,
-          read_ctx_entry.kind,
-          read_ctx_entry.enable
-        };
-      end
-      2'd1: region_data[REGION_CTX] = {16'd0, read_ctx_entry.carrier_slots};
-      default: region_data[REGION_CTX] = read_ctx_entry.cm_nominal;
-    endcase
-    case (read_decode_q.word[1:0])
-      2'd0:
-      region_data[REGION_AMP] = {20'd0, amp_carrier_word(amp_csr_carrier[read_decode_q.index])};
-      2'd1: region_data[REGION_AMP] = {26'd0, amp_csr_jc[read_decode_q.index]};
-      default: region_data[REGION_AMP] = {23'd0, amp_csr_status.full, 3'd0, amp_csr_status.used};
-    endcase
-  end
-
-  assign csr_snc_rd_addr = {read_decode_q.word[2], read_decode_q.index, read_decode_q.word[1:0]};
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ar_busy_q <= 1'b0;
-      ar_addr_q <= '0;
-      read_s1_q <= 1'b0;
-      read_s2_q <= 1'b0;
-      read_s3_q <= 1'b0;
-      read_decode_q <= '0;
-      read_region_s3_q <= REGION_NONE;
-      region_data_q <= '0;
-      rvalid_q <= 1'b0;
-      rdata_q <= '0;
-    end else begin
-      read_s1_q <= s_axil_arvalid && s_axil_arready;
-      read_s2_q <= read_s1_q;
-      read_s3_q <= (read_s2_q && !count_start && !csr_snc_rd_valid) || count_done ||
-          snc_csr_rd_valid;
-
-      if (s_axil_arvalid && s_axil_arready) begin
-        ar_busy_q <= 1'b1;
-        ar_addr_q <= s_axil_araddr[AXIL_ADDR_W-1:2];
-      end else if (rvalid_q && s_axil_rready) begin
-        ar_busy_q <= 1'b0;
-      end
-
-      if (read_s1_q) begin
-        read_decode_q <= decode_address(ar_addr_q[AXIL_ADDR_W-1:2]);
-      end
-
-      if (read_s2_q) begin
-        region_data_q <= region_data;
-        read_region_s3_q <= read_decode_q.region;
-      end
-      if (count_done) begin
-        region_data_q[read_region_s3_q[2:0]] <= count_data;
-      end
-      if (snc_csr_rd_valid) begin
-        region_data_q[REGION_SNC] <= snc_csr_rd_data;
-      end
-
-      if (read_s3_q && read_region_s3_q != REGION_LOOH) begin
-        rvalid_q <= 1'b1;
-        rdata_q  <= read_region_s3_q < REGION_TTI || read_region_s3_q == REGION_SNC ||
-            read_region_s3_q == REGION_AMP ? region_data_q[read_region_s3_q[2:0]] : '0;
-      end else if (looh_read_done) begin
-        rvalid_q <= 1'b1;
-        rdata_q  <= looh_csr_rsp_rdata;
-      end else if (s_axil_rready) begin
-        rvalid_q <= 1'b0;
-      end
-    end
-  end
+  am_csr_read u_read (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .active            (active_q),
+      .ar_word_addr      (s_axil_araddr[AXIL_ADDR_W-1:2]),
+      .s_axil_arvalid    (s_axil_arvalid),
+      .s_axil_arready    (s_axil_arready),
+      .s_axil_rdata      (s_axil_rdata),
+      .s_axil_rresp      (s_axil_rresp),
+      .s_axil_rvalid     (s_axil_rvalid),
+      .s_axil_rready     (s_axil_rready),
+      .ctx_rmw_read      (ctx_rmw_read),
+      .read_s1           (read_s1),
+      .read_s2           (read_s2),
+      .read_addr         (read_addr),
+      .read_region       (read_region),
+      .read_index        (read_index),
+      .tx_enable         (tx_enable_q),
+      .irq_status        (irq_status_q),
+      .irq_mask          (irq_mask_q),
+      .ais_idle_cycles   (ais_idle_cycles_q),
+      .table_ctrl_word   (table_ctrl_word),
+      .ctx_sf            (ctx_sf_q),
+      .port_regs         (port_regs_q),
+      .lrx_status        (lrx_status_q),
+      .ohm_status        (ohm_status_q),
+      .port_live         (port_live),
+      .port_snap         (port_snap),
+      .read_slot_entry   (read_slot_entry),
+      .read_ctx_entry    (read_ctx_entry),
+      .amp_csr_carrier   (amp_csr_carrier),
+      .amp_csr_jc        (amp_csr_jc),
+      .amp_csr_status    (amp_csr_status),
+      .count_start       (count_start),
+      .count_ctx         (count_ctx),
+      .count_counter     (count_counter),
+      .count_snapshot    (count_snapshot),
+      .count_done        (count_done),
+      .count_data        (count_data),
+      .csr_snc_rd_valid  (csr_snc_rd_valid),
+      .csr_snc_rd_addr   (csr_snc_rd_addr),
+      .snc_csr_rd_valid  (snc_csr_rd_valid),
+      .snc_csr_rd_data   (snc_csr_rd_data),
+      .looh_read_done    (looh_read_done),
+      .looh_csr_rsp_rdata(looh_csr_rsp_rdata)
+  );
 
   // LO OVERHEAD WINDOW
   // am_looh takes one request at a time and answers it within a few cycles. A write that meets
@@ -1037,7 +707,7 @@ module am_csr
 
       if (looh_read_start) begin
         looh_read_pending_q <= 1'b1;
-        looh_read_addr_q <= ar_addr_q[LOOH_ADDR_W+1:2];
+        looh_read_addr_q <= read_addr[LOOH_ADDR_W+1:2];
       end else if (looh_issue_read) begin
         looh_read_pending_q <= 1'b0;
       end
