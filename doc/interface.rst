@@ -72,11 +72,12 @@ the ingress overflow bit of IRQ_STATUS and count in no context counter.
 never because one context is full. A context whose buffer overflows loses its
 own words, is recentered at its next frame start and counts the event.
 
-Neither egress writer is ever held off. An egress word whose bank queue in
-the buffer is full is dropped instead, and the context takes it as an
-overflow: it loses the word, is recentered at its next frame start and counts
-one egress overflow in its own counter. When both ports write words for one
-bank in the same cycle, the word of port 0 is placed first.
+The egress buffer never holds back the words demapped from either port. A
+word whose bank queue in the egress buffer is full is dropped, and its context
+takes this as an overflow. The context loses the word, is recentered at its
+next frame start and counts one egress overflow in its own counter. When words
+of both ports meet on one bank in the same cycle, the word of port 0 is placed
+first.
 
 On egress, ``tuser`` follows the LO frame delineation of the selected port.
 While that port is in frame for the context, the flag marks the word where the

@@ -644,18 +644,18 @@ Staging queue bounds:
   context can lie in any bank. When the tails of enough contexts on each port
   sit in one bank, both ports write that bank in consecutive cycles. A queue
   that retires every cycle then gains one entry a cycle and passes 4 entries in
-  the fifth such cycle. Behind two accepted reads of the bank it gains two in
+  the fourth such cycle. Behind two accepted reads of the bank it gains two in
   each of those cycles and passes 4 in the third.
 * An egress write that finds its bank queue full is therefore refused. The
   free entries are counted after this cycle's retirement, and port 0 is placed
   first, so port 1 sees one entry less in a bank that port 0 writes in the
-  same cycle. A refused word is an overflow of its own context: the context's
-  count and pointers stay as they were, it recenters at its next frame start
-  and raises one overflow event. No queue ever counts a word that it does not
-  hold.
+  same cycle. A refused word counts as an overflow of its own context. The
+  context's count and pointers stay as they were, it recenters at its next
+  frame start and it raises one overflow event. No queue ever counts a word
+  that it does not hold.
 * The formal job ``tbuf_queue_egress`` proves without a depth limit
-  (induction of depth 1) that no queue of the egress build at the formal size
-  passes 4 entries, with both writers, the reader and the flushes free. The
+  (induction of depth 1) that no queue of the egress build with 4 contexts and
+  64-bit words passes 4 entries, with both writers, the reader and the flushes free. The
   checker asserts the depth of 4 in every test, and
   ``test-tbuf-egress-queue-full`` drives both ports into one bank until words
   are refused, with and without reads of that bank.

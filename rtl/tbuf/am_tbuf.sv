@@ -368,16 +368,25 @@ module am_tbuf
 
   // WRITE STEPS
   // A write to the context read in the same cycle starts from the state after the read.
+  // Port 0 is placed first, so a bank that it writes in this cycle has one entry less for port 1.
+  // The ingress writer is held off before its words are taken and always finds room.
   am_tbuf_ctx_t [WRITERS-1:0] write_start;
   am_tbuf_ctx_t [WRITERS-1:0] write_state;
   am_tbuf_write_t [WRITERS-1:0] write_result;
   logic [WRITERS-1:0] write_with_read;
   logic [TBUF_BANKS-1:0][COUNT_W-1:0] queue_space;
-  logic [WRITERS-1:0][TBUF_BANKS-1:0] bank_room;
+  logic [TBUF_BANKS-1:0] first_enq;
 
   for (genvar w = 0; w < WRITERS; w++) begin : g_tail
+    am_tbuf_write_t result;
+    logic [TBUF_BANKS-1:0] room;
+
     assign write_with_read[w] = ra_valid_q && ra_in_range_q && ra_ctx_q == wa_ctx_q[w];
     assign write_start[w] = write_with_read[w] ? read_state : write_base[w];
+
+    for (genvar b = 0; b < TBUF_BANKS; b++) begin : g_room
+      assign room[b] = !EGRESS || queue_space[b] > COUNT_W'(w != 0 && first_enq[b]);
+    end
 
     am_tbuf_tail #(
         .SLOT_COUNT(SLOT_COUNT),
@@ -391,10 +400,27 @@ module am_tbuf
         .write_sof      (wa_sof_q[w]),
         .pool_free_valid(free_valid[w]),
         .pool_free_page (free_page[w]),
-        .bank_room      (bank_room[w]),
+        .bank_room      (room),
         .tail_state     (write_state[w]),
-        .tail_write     (write_result[w])
+        .tail_write     (result)
     );
+
+    assign write_result[w] = result;
+  end
+
+  // Port 0's write is taken from its own step, not from the shared result arrays, which also
+  // carry port 1's write and would close a false loop through the room check.
+  logic [TBUF_PAGE_W-1:0] first_page;
+  logic [BANK_W-1:0] first_bank;
+
+  always_comb begin
+    first_page = g_tail[0].result.pool ? pool_page(POOL_W'(g_tail[0].result.page)) :
+        g_tail[0].result.page;
+    first_bank = locate(first_page, g_tail[0].result.word).bank;
+    for (int unsigned b = 0; b < TBUF_BANKS; b++) begin
+      first_enq[b] = wa_valid_q[0] && !flush_mask[wa_ctx_q[0]] && g_tail[0].result.valid &&
+          first_bank == BANK_W'(b);
+    end
   end
 
   // STATE UPDATE
@@ -501,21 +527,6 @@ module am_tbuf
       enq_tag[w] = '{addr: enq_cell[w].addr, ctx: wa_ctx_q[w], gen: write_result[w].gen};
       if (write_commit[w] && write_result[w].valid) begin
         enq_valid[enq_cell[w].bank][w] = 1'b1;
-      end
-    end
-  end
-
-  // STAGING ROOM
-  // Port 0 is placed first, so a bank that it writes in this cycle has one entry less for port 1.
-  // The ingress writer is held off before its words are taken and always finds room.
-  logic [TBUF_BANKS-1:0] first_enq;
-
-  always_comb begin
-    for (int unsigned b = 0; b < TBUF_BANKS; b++) begin
-      first_enq[b] = write_commit[0] && write_result[0].valid && enq_cell[0].bank == BANK_W'(b);
-      bank_room[0][b] = !EGRESS || queue_space[b] != '0;
-      if (WRITERS > 1) begin
-        bank_room[WRITERS-1][b] = queue_space[b] > COUNT_W'(first_enq[b]);
       end
     end
   end

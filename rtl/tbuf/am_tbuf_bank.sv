@@ -61,8 +61,11 @@ module am_tbuf_bank
   logic [  COUNT_W-1:0] base;
   logic [WRITERS_W-1:0] enq_count;
 
+  // The free entries leave through their own assignment, because the writers' room check feeds
+  // the enqueue flags that this block counts.
+  assign base = count_q - COUNT_W'(retire);
+
   always_comb begin
-    base = count_q - COUNT_W'(retire);
     enq_count = '0;
     for (int unsigned w = 0; w < WRITERS; w++) begin
       enq_count = enq_count + {{(WRITERS_W - 1) {1'b0}}, enq_valid[w]};

@@ -3,8 +3,9 @@ module am_tbuf_tail
   import am_pkg::*;
   import am_tbuf_pkg::*;
 #(
-    parameter int unsigned SLOT_COUNT = SLOTS,
-    parameter int unsigned CAP_PAGES  = TBUF_CAP_PAGES
+    parameter  int unsigned SLOT_COUNT = SLOTS,
+    parameter  int unsigned CAP_PAGES  = TBUF_CAP_PAGES,
+    localparam int unsigned BANK_W     = $clog2(TBUF_BANKS)
 ) (
     input am_tbuf_ctx_t                               ctx_state,
     input am_tbuf_ring_t                              ctx_ring,
@@ -21,7 +22,6 @@ module am_tbuf_tail
 );
 
   localparam int unsigned POOL_BASE = TBUF_PAGES_PER_SLOT * SLOT_COUNT;
-  localparam int unsigned BANK_W = $clog2(TBUF_BANKS);
 
   am_tbuf_ctx_t state;
   am_tbuf_ctx_t before_write;
