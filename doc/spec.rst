@@ -655,10 +655,10 @@ Staging queue bounds:
   that it does not hold.
 * The formal job ``tbuf_queue_egress`` proves without a depth limit
   (induction of depth 1) that no queue of the egress build with 4 contexts and
-  64-bit words passes 4 entries, with both writers, the reader and the flushes free. The
-  checker asserts the depth of 4 in every test, and
-  ``test-tbuf-egress-queue-full`` drives both ports into one bank until words
-  are refused, with and without reads of that bank.
+  64-bit words passes 4 entries, with both writers, the reader and the flushes
+  free. The buffer checker asserts the depth of 4 in every egress test of the
+  buffer bench, and ``test-tbuf-egress-queue-full`` drives both ports into one
+  bank until words are refused, with and without reads of that bank.
 
 Mapper and demapper
 -------------------
