@@ -1,7 +1,10 @@
 MUTANT_EQY := $(sort $(basename $(notdir $(wildcard dv/mutants/M*.eqy))))
 MUTANT_MITERS := $(sort $(basename $(notdir $(wildcard dv/mutants/M*.sby))))
-MUTANT_PROOFS := $(MUTANT_EQY) $(MUTANT_MITERS)
+MUTANT_NETLISTS := $(sort $(basename $(notdir $(wildcard dv/mutants/M*.ys))))
+MUTANT_PROOFS := $(MUTANT_EQY) $(MUTANT_MITERS) $(MUTANT_NETLISTS)
 MITER_TIMEOUT ?= 1800
+# The netlist proofs of whole units take longer (M30 ran 1,136 s on a loaded machine)
+NETLIST_TIMEOUT ?= 3600
 MUTANT_EQUIV_DIR := build/mutants/equiv
 
 # Every row whose test column names a make target; each runs on its own copy of the tree.
@@ -42,6 +45,25 @@ $(addprefix mutants-equiv-,$(MUTANT_MITERS)): mutants-equiv-%:
 	@if timeout $(MITER_TIMEOUT) sby -f -d $(MUTANT_EQUIV_DIR)/$*/sby dv/mutants/$*.sby > $(MUTANT_EQUIV_DIR)/$*.log 2>&1 \
 	  && grep -q "DONE (PASS" $(MUTANT_EQUIV_DIR)/$*.log; then \
 	  echo "$*: equivalent"; \
+	else \
+	  tail -n 5 $(MUTANT_EQUIV_DIR)/$*.log; echo "$*: not proved"; exit 1; \
+	fi
+
+# A Yosys script elaborates the design and the mutant copy and proves them equal with the equiv
+# passes, and it fails unless equiv_status -assert passes. Each file list of rtl/ is copied with
+# the mutant file in place of the original, for the script to read the mutant build from.
+$(addprefix mutants-equiv-,$(MUTANT_NETLISTS)): mutants-equiv-%:
+	@dv/mutants/mutant_file $*
+	@scripts/macro_stubs > $(MUTANT_EQUIV_DIR)/macros.v
+	@file=$$(awk -F'\t' -v id=$* '$$1 == id {print $$3}' dv/mutants.tsv); \
+	  for list in rtl/*.f; do \
+	    sed "s|^$$file\$$|$(MUTANT_EQUIV_DIR)/$*/$$(basename $$file)|" $$list \
+	      > $(MUTANT_EQUIV_DIR)/$*/$$(basename $$list); \
+	  done
+	@start=$$SECONDS; \
+	if timeout $(NETLIST_TIMEOUT) yosys -q -l $(MUTANT_EQUIV_DIR)/$*.log -s dv/mutants/$*.ys > /dev/null 2>&1 \
+	  && grep -q "Equivalence successfully proven" $(MUTANT_EQUIV_DIR)/$*.log; then \
+	  echo "$*: equivalent ($$((SECONDS - start)) s)"; \
 	else \
 	  tail -n 5 $(MUTANT_EQUIV_DIR)/$*.log; echo "$*: not proved"; exit 1; \
 	fi

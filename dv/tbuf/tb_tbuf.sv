@@ -300,7 +300,7 @@ module tb_tbuf;
   // STALE STAGED WRITES
   int stale_drops[TBUF_BANKS];
 
-  int queue_peak[TBUF_BANKS];
+  int queue_peak [TBUF_BANKS];
 
   for (genvar b = 0; b < TBUF_BANKS; b++) begin : g_probe
     always @(posedge clk) begin

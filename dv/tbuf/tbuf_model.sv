@@ -108,7 +108,7 @@ class tbuf_model;
   function bit read(int c, output logic [255:0] data, output logic sof);
     cell_t entry;
     data = '0;
-    sof  = 0;
+    sof = 0;
     last_read_ring = -1;
     if (c >= contexts || !ready[c] || fifo[c].size() == 0) begin
       if (c < contexts) underflow_pending[c] = 1;
@@ -120,7 +120,7 @@ class tbuf_model;
     sof   = entry.sof;
     if (entry.page < 0) begin
       last_read_ring = ring_head[c];
-      ring_head[c] = (ring_head[c] + 1) % ring_cap[c];
+      ring_head[c]   = (ring_head[c] + 1) % ring_cap[c];
       ring_words[c]--;
     end else begin
       page_reads[entry.page]++;
