@@ -1,7 +1,7 @@
 # Proofs run from dv/formal and keep their work in build/formal/<job>. Each job is its own
 # target (formal-<job>), so make ci runs them in the pool beside the tests.
 # Longest first
-FORMAL_JOBS := tbuf_isolation tbuf_order gmx_switch tbuf_isolation_core tbuf_queue tbuf_queue_egress
+FORMAL_JOBS := tbuf_isolation tbuf_order gmx_switch tbuf_isolation_core tbuf_queue_egress tbuf_queue
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_JOBS))
 
 # Per-job limit in seconds. The proofs start at the head of the make ci pool, so a job that
