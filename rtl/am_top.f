@@ -57,6 +57,7 @@ rtl/looh/am_looh.sv
 rtl/amp/am_amp_tbl.sv
 rtl/amp/am_amp_owner.sv
 rtl/amp/am_amp_asm.sv
+rtl/amp/am_amp_queue.sv
 rtl/amp/am_amp_mux.sv
 rtl/amp/am_amp_dmx.sv
 rtl/amp/am_amp.sv

@@ -88,7 +88,7 @@ module tb_amp;
   );
 
   bind am_amp am_amp_chk u_chk (.*);
-  bind am_amp_mux am_amp_mux_chk u_mux_chk (
+  bind am_amp_queue am_amp_mux_chk u_mux_chk (
       .clk        (clk),
       .rst_n      (rst_n),
       .pop        (pop),

@@ -44,7 +44,6 @@ module am_amp_mux
 
   localparam logic [WORD_W-1:0] LAST_WORD = WORD_W'(ODU_WORDS - 1);
   localparam logic [WORD_W-1:0] ROW4_WORD = ODU_ROW_WORD[3];
-  localparam int unsigned DELAY = TBUF_RD_LATENCY;
   localparam int unsigned FILL_LAG = 4;  // reads that the fill may not show yet
   localparam int unsigned QUEUE = 8;  // decided carrier words kept per entry
   localparam int unsigned QUEUE_W = 3;
@@ -66,17 +65,6 @@ module am_amp_mux
     logic word0;
     logic mf_start;
   } car_t;
-
-  // One decided carrier word, waiting for the mapper to take it
-  typedef struct packed {
-    am_place_kind_e kind;
-    logic read;
-    logic [CTX_W-1:0] sub;
-    logic [WORD_W-1:0] lo_word;
-    logic [7:0] lo_mfas;
-    logic announce;
-    logic odu3;
-  } desc_t;
 
   // Target fill, half the page share, and fixed stuff per multiframe
   function automatic logic [FILL_W-1:0] sub_target(input logic odu3, input am_odu_kind_e sub_kind);
@@ -325,23 +313,8 @@ module am_amp_mux
   end
 
   // Reads already decided for the same sub-tributary, queued or in stage D
-  desc_t [AMP_CARRIERS-1:0][QUEUE-1:0] desc_q;
-  logic [AMP_CARRIERS-1:0][QUEUE-1:0] desc_valid_q;
   logic d_push;
   logic [3:0] c_queued;
-
-  always_comb begin
-    c_queued = '0;
-    for (int unsigned q = 0; q < QUEUE; q++) begin
-      if (desc_valid_q[c_q.entry][q] && desc_q[c_q.entry][q].read
-          && (desc_q[c_q.entry][q].sub == c_sub)) begin
-        c_queued = c_queued + 1'b1;
-      end
-    end
-    if (d_push && read && (d_sub_q == c_sub)) begin
-      c_queued = c_queued + 1'b1;
-    end
-  end
 
   // STAGE D POSITION AND JUSTIFICATION
   logic [3:0] d_queued_q;
@@ -409,9 +382,8 @@ module am_amp_mux
     end
   end
 
-  am_amp_late_t [DELAY-1:0] late_q;
-  logic [FILL_LAG-1:0] issued_valid_q;
-  logic [FILL_LAG-1:0][CTX_W-1:0] issued_sub_q;
+  logic [FILL_LAG-1:0] issued_valid;
+  logic [FILL_LAG-1:0][CTX_W-1:0] issued_sub;
   logic data_position;
   logic [3:0] in_flight;
   logic [WORD_W-1:0] lo_word_use;
@@ -437,7 +409,7 @@ module am_amp_mux
   always_comb begin
     in_flight = d_queued_q;
     for (int unsigned k = 0; k < FILL_LAG; k++) begin
-      if (issued_valid_q[k] && (issued_sub_q[k] == d_sub_q)) begin
+      if (issued_valid[k] && (issued_sub[k] == d_sub_q)) begin
         in_flight = in_flight + 1'b1;
       end
     end
@@ -563,22 +535,8 @@ module am_amp_mux
   end
 
   // DESCRIPTOR QUEUES
-  logic pop;
-  logic [AMP_CAR_W-1:0] pop_entry;
-  logic [AMP_CARRIERS-1:0][QUEUE_W-1:0] rd_ptr_q;
-  logic [AMP_CARRIERS-1:0][QUEUE_W-1:0] wr_ptr_q;
-  desc_t [AMP_CARRIERS-1:0] head_q;
-  logic [AMP_CARRIERS-1:0] head_valid_q;
-  desc_t [AMP_CARRIERS-1:0] behind;  // the descriptor behind the head
-  logic [AMP_CARRIERS-1:0] behind_valid;
-  desc_t push_desc;
-  desc_t head;
-  logic head_valid;
-
-  assign pop = gmx_amp_rd_valid && gmx_amp_rd.carrier;
-  assign pop_entry = ctx_entry[gmx_amp_rd.ctx];
-  assign head = head_q[pop_entry];
-  assign head_valid = head_valid_q[pop_entry];
+  am_amp_desc_t push_desc;
+  am_amp_late_t back;
 
   assign push_desc = '{
           kind: kind,
@@ -590,187 +548,39 @@ module am_amp_mux
           odu3: d_q.odu3
       };
 
-  for (genvar e = 0; e < AMP_CARRIERS; e++) begin : g_queue
-    localparam logic [AMP_CAR_W-1:0] ENTRY = AMP_CAR_W'(e);
-    logic push_here;
-    logic pop_here;
-    logic [QUEUE_W-1:0] rd_next;
-
-    assign push_here = d_push && (d_q.entry == ENTRY);
-    assign pop_here = pop && head_valid && (pop_entry == ENTRY);
-    assign rd_next = rd_ptr_q[e] + 1'b1;
-    assign behind[e] = desc_q[e][rd_next];
-    assign behind_valid[e] = desc_valid_q[e][rd_next];
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        rd_ptr_q[e] <= '0;
-        wr_ptr_q[e] <= '0;
-        count_q[e] <= '0;
-        desc_valid_q[e] <= '0;
-      end else if (alloc_valid && (alloc_entry == ENTRY)) begin
-        rd_ptr_q[e] <= '0;
-        wr_ptr_q[e] <= '0;
-        count_q[e] <= '0;
-        desc_valid_q[e] <= '0;
-      end else begin
-        if (push_here) begin
-          wr_ptr_q[e] <= wr_ptr_q[e] + 1'b1;
-          desc_valid_q[e][wr_ptr_q[e]] <= 1'b1;
-        end
-        if (pop_here) begin
-          rd_ptr_q[e] <= rd_next;
-          desc_valid_q[e][rd_ptr_q[e]] <= 1'b0;
-        end
-        count_q[e] <= count_q[e] + (QUEUE_W + 1)'(push_here) - (QUEUE_W + 1)'(pop_here);
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (push_here) begin
-        desc_q[e][wr_ptr_q[e]] <= push_desc;
-      end
-    end
-
-    // Head register, loaded from behind the head or from the push
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        head_valid_q[e] <= 1'b0;
-      end else if (alloc_valid && (alloc_entry == ENTRY)) begin
-        head_valid_q[e] <= 1'b0;
-      end else if (pop_here) begin
-        head_valid_q[e] <= behind_valid[e] || push_here;
-      end else if (push_here) begin
-        head_valid_q[e] <= 1'b1;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (pop_here && behind_valid[e]) begin
-        head_q[e] <= behind[e];
-      end else if (push_here && (pop_here || !head_valid_q[e])) begin
-        head_q[e] <= push_desc;
-      end
-    end
-  end
-
-  assign mux_empty = pop && !head_valid;
-
-  // HEAD COPY PER CONTEXT
-  // The buffer read must leave in the cycle the mapper asks, so each context keeps the read
-  // flag and sub-tributary of its entry's head. A copy is written with the entry's head, by the
-  // pop through the requested context and by a push or allocation through the entry's context.
-  logic pop_issue;
-  logic push_write;
-  logic [CTX_W-1:0] push_ctx;
-  logic [CTX_W-1:0] alloc_ctx;
-  logic [CONTEXTS-1:0] copy_issue_q;  // head valid and read
-  logic [CONTEXTS-1:0][CTX_W-1:0] copy_sub_q;
-
-  assign pop_issue = behind_valid[pop_entry] ? behind[pop_entry].read
-      : (d_push && (d_q.entry == pop_entry) && push_desc.read);
-  assign push_write = d_push && !head_valid_q[d_q.entry];
-  assign push_ctx = entry_ctx[d_q.entry];
-  assign alloc_ctx = entry_ctx[alloc_entry];
-
-  for (genvar c = 0; c < CONTEXTS; c++) begin : g_copy
-    localparam logic [CTX_W-1:0] CTX = CTX_W'(c);
-    logic pop_write;
-
-    assign pop_write = pop && head_valid && (gmx_amp_rd.ctx == CTX);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        copy_issue_q[c] <= 1'b0;
-        copy_sub_q[c]   <= '0;
-      end else if (alloc_valid && (alloc_ctx == CTX)) begin
-        copy_issue_q[c] <= 1'b0;
-      end else if (pop_write) begin
-        copy_issue_q[c] <= pop_issue;
-        copy_sub_q[c]   <= behind_valid[pop_entry] ? behind[pop_entry].sub : d_sub_q;
-      end else if (push_write && (push_ctx == CTX)) begin
-        copy_issue_q[c] <= push_desc.read;
-        copy_sub_q[c]   <= d_sub_q;
-      end
-    end
-  end
-
-  // BUFFER READ
-  // The mapper's read goes to the buffer in the cycle it arrives, for a carrier on behalf of the
-  // sub-tributary that owns the word, so both kinds of word return after the same delay.
-  assign amp_tbuf_rd_valid = gmx_amp_rd_valid
-      && (!gmx_amp_rd.carrier || copy_issue_q[gmx_amp_rd.ctx]);
-  assign amp_tbuf_rd_ctx = gmx_amp_rd.carrier ? copy_sub_q[gmx_amp_rd.ctx] : gmx_amp_rd.ctx;
-
-  // Carrier word counters on the mapper's side
-  logic [AMP_CARRIERS-1:0][WORD_W-1:0] taken_k_q;
-  logic [AMP_CARRIERS-1:0][7:0] taken_mfas_q;
-  logic [WORD_W-1:0] pop_k;
-  logic [7:0] pop_mfas;
-
-  assign pop_k = taken_k_q[pop_entry];
-  assign pop_mfas = taken_mfas_q[pop_entry];
-
-  for (genvar e = 0; e < AMP_CARRIERS; e++) begin : g_taken
-    localparam logic [AMP_CAR_W-1:0] ENTRY = AMP_CAR_W'(e);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        taken_k_q[e] <= '0;
-        taken_mfas_q[e] <= '0;
-      end else if (alloc_valid && (alloc_entry == ENTRY)) begin
-        taken_k_q[e] <= '0;
-        taken_mfas_q[e] <= '0;
-      end else if (pop && head_valid && (pop_entry == ENTRY)) begin
-        taken_k_q[e] <= (pop_k == LAST_WORD) ? '0 : pop_k + 1'b1;
-        if (pop_k == LAST_WORD) begin
-          taken_mfas_q[e] <= pop_mfas + 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      late_q <= '0;
-      issued_valid_q <= '0;
-      issued_sub_q <= '0;
-    end else begin
-      late_q[0].valid <= gmx_amp_rd_valid;
-      if (gmx_amp_rd_valid) begin
-        late_q[0].carrier <= gmx_amp_rd.carrier;
-        late_q[0].ctx <= gmx_amp_rd.ctx;
-        late_q[0].entry <= pop_entry;
-        late_q[0].k <= pop_k;
-        late_q[0].mfas <= pop_mfas;
-        late_q[0].f <= pop_mfas[AMP_SLOT_W-1:0] & (head.odu3 ? 4'hF : 4'h3);
-        late_q[0].announce <= head.announce;
-        late_q[0].consume <= (pop_k != ROW4_WORD);
-        late_q[0].kind <= head_valid ? head.kind : KIND_STUFF;
-        late_q[0].read <= head_valid && head.read;
-        late_q[0].sub <= head.sub;
-        late_q[0].lo_word <= head.lo_word;
-        late_q[0].lo_mfas <= head.lo_mfas;
-      end
-      for (int unsigned k = 1; k < DELAY; k++) begin
-        late_q[k].valid <= late_q[k-1].valid;
-        if (late_q[k-1].valid) begin
-          late_q[k] <= late_q[k-1];
-        end
-      end
-      issued_valid_q  <= {issued_valid_q[FILL_LAG-2:0], pop && head_valid && head.read};
-      issued_sub_q[0] <= head.sub;
-      for (int unsigned k = 1; k < FILL_LAG; k++) begin
-        issued_sub_q[k] <= issued_sub_q[k-1];
-      end
-    end
-  end
+  am_amp_queue #(
+      .QUEUE   (QUEUE),
+      .QUEUE_W (QUEUE_W),
+      .FILL_LAG(FILL_LAG)
+  ) u_queue (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ctx_entry        (ctx_entry),
+      .entry_ctx        (entry_ctx),
+      .alloc_valid      (alloc_valid),
+      .alloc_entry      (alloc_entry),
+      .push_valid       (d_push),
+      .push_entry       (d_q.entry),
+      .push_desc        (push_desc),
+      .query_entry      (c_q.entry),
+      .query_sub        (c_sub),
+      .query_reads      (c_queued),
+      .count            (count_q),
+      .issued_valid     (issued_valid),
+      .issued_sub       (issued_sub),
+      .gmx_amp_rd_valid (gmx_amp_rd_valid),
+      .gmx_amp_rd       (gmx_amp_rd),
+      .back             (back),
+      .empty            (mux_empty),
+      .amp_tbuf_rd_valid(amp_tbuf_rd_valid),
+      .amp_tbuf_rd_ctx  (amp_tbuf_rd_ctx)
+  );
 
   // CARRIER WORD ASSEMBLY
   am_amp_asm u_asm (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .back                (late_q[DELAY-1]),
+      .back                (back),
       .found               (found_q),
       .entry_jc            (jc_frame_q),
       .tbuf_amp_rd_valid   (tbuf_amp_rd_valid),

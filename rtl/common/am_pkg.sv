@@ -505,6 +505,17 @@ package am_pkg;
     logic rephase;  // words were lost since the last FAS
   } am_lo_frame_t;
 
+  // One decided carrier word, waiting for the mapper to take it
+  typedef struct packed {
+    am_place_kind_e kind;
+    logic read;
+    logic [CTX_W-1:0] sub;
+    logic [WORD_W-1:0] lo_word;
+    logic [7:0] lo_mfas;
+    logic announce;
+    logic odu3;
+  } am_amp_desc_t;
+
   // A carrier or direct word on its way back from the ingress buffer
   typedef struct packed {
     logic valid;
