@@ -216,6 +216,10 @@ Justification:
   covers a read that misses because the sub-tributary was flushed at a table
   flip after its position was decided. The fill word is not shown to the
   transmit tap.
+* A sub-tributary that waits as ODU-AIS never drains its buffer. It has data
+  positions in every carrier frame, so it leaves AIS at one of them, and a
+  drain at a fixed stuff or justification position after a burst that lifts
+  the fill past T would discard word 0 of its first frame.
 
 Carrier rate:
 

@@ -174,6 +174,7 @@ module tb_amp;
   bit misses_stopped = 1'b0;
   int misses_injected[CONTEXTS];
   int ones_seen[POINTS][CONTEXTS];  // all-ones words after the stream started
+  int line_first_seq[CONTEXTS];  // first word the line carried as data, or -1
   localparam logic [WORD_BITS-1:0] TAP_MASK = {4{64'h0000_0000_A5A5_0F0F}};
 
   task automatic check_stream(input int point, input int ctx, input logic [WORD_BITS-1:0] w,
@@ -212,6 +213,7 @@ module tb_amp;
         end
         return;
       end
+      if (point == 0 && line_first_seq[ctx] < 0) line_first_seq[ctx] = seq;
       started[point][ctx] = 1'b1;
       resync[point][ctx]  = 1'b0;
     end else if (seq != next_seq[point][ctx]) begin
@@ -692,6 +694,44 @@ module tb_amp;
     for (int s = 0; s < 4; s++) start_client(NEW_CARRIER + 1 + s, NEW_CARRIER, 473.98, 20.0);
   endtask
 
+  // A new ODU1 on carrier slot 15 whose first words arrive as one burst after its last data
+  // position of a carrier multiframe, while it still waits as ODU-AIS. Its next positions are the
+  // two fixed stuff words and NJO, so the burst lifts the fill past the target before them. The
+  // line must carry it from word 0, the frame start that the client wrote first.
+  localparam int unsigned START_CTX = 16;
+
+  task automatic start_burst();
+    localparam int BURST = 30;  // above the target of 18 words, inside the page share of 36
+    int idle;
+    idle = 1 - int'(gmx_tx_bank);
+    set_sub(idle, START_CTX, 0, ODU1, 16'h8000);
+    write_ctx(idle, START_CTX);
+    repeat (200) @(posedge clk);
+    gmx_tx_bank <= 1'(idle);
+    @(posedge clk);
+    wait (car_bank[0] == idle);
+
+    // Frame 15 has just been checked, so the mux is deciding the first words of frame 0
+    do @(negedge clk); while (!(car_last_mfas[0] % 16 == 15 && car_k[0] < 2));
+    for (int k = 0; k < BURST; k++) begin
+      fifo_data[START_CTX].push_back(client_word(START_CTX, client_seq[START_CTX]));
+      client_seq[START_CTX]++;
+    end
+    start_client(START_CTX, 0, 473.98, 0.0);
+    $display("RESULT ctx %0d: %0d words written at cycle %0d, carrier word %0d of frame 0",
+             START_CTX, BURST, cycle, car_k[0]);
+    run_frames(0, 16 * 4);
+    $display("RESULT ctx %0d first carried at sequence %0d", START_CTX, line_first_seq[START_CTX]);
+    if (line_first_seq[START_CTX] < 0) begin
+      fail_check($sformatf("ctx %0d never carried data", START_CTX));
+    end else if (line_first_seq[START_CTX] != 0) begin
+      fail_check(
+          $sformatf(
+          "ctx %0d: words 0 to %0d never reached the line", START_CTX, line_first_seq[START_CTX] - 1
+          ));
+    end
+  endtask
+
   // A fault on carrier 0 at port 1 only, optionally with a table switch inside it
   task automatic port1_fault(input fault_e mode, input bit with_switch);
     for (int c = 1; c <= 16; c++) begin
@@ -821,6 +861,7 @@ module tb_amp;
       // A new carrier entry starts in the transmit bank in force
       car_bank[c] = -1;
       car_announce[c] = 0;
+      line_first_seq[c] = -1;
       for (int b = 0; b < 2; b++)
       desc[b][c] = '{enable: 0, sub: 0, kind: ODU0, parent: 0, slots: 0};
     end
@@ -845,7 +886,7 @@ module tb_amp;
         burst = 1'b1;
         setup_odu3_odu1(1'b1, 16);
       end
-      "reslot", "loss", "lck", "tap", "new_carrier", "new_carrier_jc", "miss": begin
+      "reslot", "loss", "lck", "tap", "new_carrier", "new_carrier_jc", "miss", "start": begin
         setup_odu3_odu1(1'b1, 15);
       end
       default: $fatal(1, "unknown test %s", test_name);
@@ -877,6 +918,11 @@ module tb_amp;
         run_frames(0, 16 * 2);
         add_carrier('{2, 3, 9, 13});
         run_frames(NEW_CARRIER, 16 * 6);
+      end
+      "start": begin
+        run_frames(0, 16 * 3);
+        start_burst();
+        run_frames(0, 16 * 2);
       end
       "tap": begin
         tap_ctx = 7;

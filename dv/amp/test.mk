@@ -52,3 +52,9 @@ TESTS += test-amp-new-carrier-jc
 .PHONY: test-amp-new-carrier-jc
 test-amp-new-carrier-jc: sim-amp
 	@scripts/vsim amp-new-carrier-jc $(AMP_SIM) -- +test=new_carrier_jc
+
+TESTS += test-amp-start
+
+.PHONY: test-amp-start
+test-amp-start: sim-amp
+	@scripts/vsim amp-start $(AMP_SIM) -- +test=start

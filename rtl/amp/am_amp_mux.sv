@@ -415,10 +415,13 @@ module am_amp_mux
     end
   end
 
+  // A sub-tributary has data positions in every carrier frame, so it never drains, like a mapper
+  // context with a Cm above zero. A drain at a fixed stuff or justification position after a
+  // burst that lifts the fill past the target would discard word 0 of its first frame.
   am_place u_place (
       .data_position(data_position),
       .owned        (d_sub_hit_q),
-      .drain        (1'b1),
+      .drain        (1'b0),
       .mode         (d_mode_q),
       .ais_req      (d_ais_req_q),
       .found        (d_found_q),
