@@ -267,6 +267,14 @@ transmitted STAT of level l in bits 3l+2:3l. TIM_ENABLE bit 8 enables SM TIM
 and bit 9+l enables TIM of level l. A defect byte holds, from bit 7 down: TIM,
 BDI, AIS, OCI, LCK, LTC, IAE and BIAE.
 
+A write to MAINT takes effect at the first ODU4 frame that port p starts after
+the write, and the frame in progress is sent to its end under the old value.
+Every ODU4 frame on the line therefore carries the pattern (0xFF, 0x66 or
+0x55) in every ODU byte except row 1 columns 1 to 7, or is not touched by it.
+The ODU4 source levels are not inserted into a pattern frame, and the first
+frame after the signal carries them again, with the BIP-8 of the last pattern
+frame as sent.
+
 ====  ===============================  ====  ===============================
 k     Counter                          k     Counter
 ====  ===============================  ====  ===============================
@@ -633,6 +641,26 @@ The first frame after ENABLE carries 0 in row 2 and an undefined value in
 row 3. Levels in transparent or sink mode, and every other byte of the frame,
 pass unchanged. TX_MAINT replaces every byte of the frame with the pattern (0xFF,
 0x66 or 0x55) except row 1 columns 1 to 7.
+
+A write to TX_MAINT takes effect at the first frame start of the context
+toward the line after the write, and the frame in progress is sent to its end
+under the old value. A signal therefore starts and ends at a frame boundary of
+the ODU it replaces, and every frame of the context carries the pattern in
+full or not at all:
+
+* for a direct context, at its own LO frame starts in the ODU4;
+* for a carrier, at the carrier frame starts, so no carrier frame carries
+  pattern bytes in part, in its JC bytes or in a sub-tributary word;
+* for a sub-tributary, at its own LO frame starts inside the carrier,
+  independent of the carrier frames.
+
+The first frame after a signal carries the source levels again, with row 3
+holding the BIP-8 of the last pattern frame as sent. On a carrier, the
+sub-tributaries keep their justification under the pattern, and their words
+placed there are lost. The first carrier frame after the signal carries JC,
+NJO and PJO exactly as the justification of each sub-tributary for that
+multiframe says, even when that JC was sent in a pattern frame. A receiver
+takes no words of a sub-tributary in a multiframe whose JC it did not see.
 
 Toward egress:
 

@@ -233,6 +233,17 @@ Carrier rate:
   every multiframe once settled (14712 or 14713 for an ODU3, 3662 or 3663 for
   an ODU2), and the carrier is never sent as ODU-AIS for ingress silence.
 
+Maintenance signals on a carrier:
+
+* AIS, OCI or LCK sent by command on a carrier replaces whole carrier frames
+  (see the transmit rewrite of the LO overhead engine). Underneath, am_amp
+  goes on deciding JC and positions and reading sub-tributary words, and the
+  words placed under the pattern are lost.
+* The first carrier frame after the signal therefore carries JC, NJO and PJO
+  exactly as the carrier's justification for that multiframe says, including
+  a JC that was decided and sent while the pattern covered it. A receiver
+  that lost that JC takes no words of the sub-tributary in that multiframe.
+
 Carrier tables:
 
 * A sub-tributary entry has SUB set, PARENT the carrier's context, KIND ODU1
@@ -550,7 +561,9 @@ MFAS, SM and the source levels of the ODU4, computes BIP-8 over columns 8 to
 scrambles. SM and ODU4 BDI and BEI sent by port p come from port p's own
 receiver. Received BEI counts are accumulated and sent at most 8 per frame, so
 none is lost when receive and transmit frames are not aligned. ODU4-AIS, OCI or
-LCK can be sent by command.
+LCK can be sent by command. am_ltx takes the command at each ODU4 frame start
+and holds it for the whole frame, so a signal starts and ends at a frame
+boundary.
 
 Tributary buffer
 ----------------
@@ -1061,6 +1074,17 @@ With TX_MAINT set, every word of the context carries the OCI, LCK or AIS
 pattern instead, except bytes 0 to 6 of word 0 (FAS, MFAS and the zero SM
 columns). Nothing else in the frame changes, so a transparent level keeps its
 bytes and its BIP-8 stays valid (the intermediate-node rule).
+
+A transmit tap takes TX_MAINT at each frame start of the context and keeps it
+for the rest of that frame, so a signal starts and ends at a frame boundary of
+the ODU it replaces. For a direct context and a carrier this is the frame start
+flag on the tx outer tap, and for a sub-tributary its own frame start on the tx
+inner tap, whatever the carrier frame. Without the rule a carrier frame cut by
+a signal could carry pattern bytes in its JC while its row 4 shows no
+maintenance, and a sub-tributary word that straddles two carrier words could
+leave half data, half pattern. The BIP-8 accumulators run over the words as
+sent, so the first frame after a signal carries the BIP-8 of the last pattern
+frame.
 
 Jobs
 ~~~~

@@ -10,6 +10,8 @@ module tb_amp_looh;
   localparam int CLIENT_FLIP_CTX = 3;  // errors injected at its client, under the TCM2 BIP-8
   localparam int ODU3_CARRIER = 0;
   localparam int ODU2_CARRIER = 20;
+  localparam int MAINT_CARRIER = ODU2_CARRIER;  // sends AIS, OCI and LCK by command in test maint
+  localparam int MAINT_SUB = 2;  // sends LCK by command in test maint
 
   // Level modes: PM both, TCM1 source, TCM2 sink, TCM3 both, TCM4 to TCM6 transparent
   localparam logic [LEVELS-1:0][1:0] MODES = {
@@ -417,6 +419,168 @@ module tb_amp_looh;
     end
   endtask
 
+  // LINE CHECK OF THE CARRIER IN MAINTENANCE
+  // A frame of the carrier carries the maintenance pattern in every byte but row 1 columns 1 to
+  // 7, or in none. A frame whose PM STAT shows no maintenance signal is taken as the receiver
+  // takes it: its three JC copies must agree, and each sub-tributary's positions follow the JC
+  // read from such a frame one multiframe earlier. A stuff word is zero and a data word is not.
+  localparam int MAINT_SLOTS = 4;
+  logic [WORD_BITS-1:0] line_frame[ODU_WORDS];
+  bit line_check_on = 1'b0;
+  bit line_have_last = 1'b0;
+  int line_last_mfas;
+  bit line_pos_valid = 1'b0;
+  int line_pos[CONTEXTS];
+  bit [1:0] line_jc_next[CONTEXTS];
+  bit line_jc_next_valid[CONTEXTS];
+  bit [1:0] line_jc_force[CONTEXTS];
+  bit line_jc_force_valid[CONTEXTS];
+  int line_clean_frames = 0;
+  int line_pattern_frames = 0;
+  int line_partial_frames = 0;
+  int line_jc_checks = 0;
+  int line_position_checks = 0;
+
+  function automatic bit pattern_word(input logic [WORD_BITS-1:0] w, input bit first);
+    logic [7:0] b;
+    b = w[7:0];
+    if (b != AIS_BYTE && b != OCI_BYTE && b != LCK_BYTE) return 1'b0;
+    if (first) return w[WORD_BITS-57:0] == {(WORD_BYTES - 7) {b}};
+    return w == {WORD_BYTES{b}};
+  endfunction
+
+  function automatic int line_owner(input int slot);
+    for (int s = 0; s < SUBS; s++) begin
+      if (SUB_PARENT[s] == MAINT_CARRIER && SUB_SLOTS[s][slot]) return SUB_CTX[s];
+    end
+    return -1;
+  endfunction
+
+  function automatic int line_first_slot(input int ctx);
+    for (int slot = 0; slot < 16; slot++) if (SUB_SLOTS[sub_index(ctx)][slot]) return slot;
+    return -1;
+  endfunction
+
+  // Payload word w of the frame: lanes in order, past the overhead lane of each row
+  function automatic logic [WORD_BITS-1:0] line_payload(input int w);
+    logic [WORD_BITS-1:0] pw;
+    for (int q = 0; q < LANES; q++) begin
+      int j;
+      int lane;
+      j = LANES * w + q;
+      lane = ODU_WORDS * (j / PAYLOAD_WORDS) + 1 + (j % PAYLOAD_WORDS);
+      pw[WORD_BITS-1-LANE_BITS*q-:LANE_BITS] = line_frame[lane/LANES][WORD_BITS-1-LANE_BITS*(lane%LANES)-:LANE_BITS];
+    end
+    return pw;
+  endfunction
+
+  task automatic line_forget();
+    line_have_last = 1'b0;
+    line_pos_valid = 1'b0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      line_jc_next_valid[c]  = 1'b0;
+      line_jc_force_valid[c] = 1'b0;
+    end
+  endtask
+
+  task automatic check_line_frame();
+    int patterns;
+    int mfas;
+    int f;
+    int starting;
+    logic [7:0] jc_byte[3];
+    logic [2:0] pm_stat;
+    patterns = 0;
+    for (int k = 0; k < ODU_WORDS; k++) patterns += int'(pattern_word(line_frame[k], k == 0));
+    if (patterns == ODU_WORDS) line_pattern_frames++;
+    else if (patterns == 0) line_clean_frames++;
+    else begin
+      line_partial_frames++;
+      fail_check($sformatf(
+                 "carrier %0d frame %0d: %0d of %0d words carry a maintenance pattern",
+                 MAINT_CARRIER,
+                 car_frames[MAINT_CARRIER],
+                 patterns,
+                 ODU_WORDS
+                 ));
+    end
+
+    // A frame in maintenance tells the receiver nothing
+    pm_stat = line_frame[oh_word(3)][oh_bit(3, 0)-5-:3];
+    if (pm_stat == 3'b111 || pm_stat == 3'b110 || pm_stat == 3'b101) begin
+      line_forget();
+      return;
+    end
+    mfas = int'(line_frame[0][WORD_BITS-1-8*OH_MFAS-:8]);
+    f = mfas % MAINT_SLOTS;
+    if (line_have_last && mfas != (line_last_mfas + 1) % 256) line_forget();
+    line_have_last = 1'b1;
+    line_last_mfas = mfas;
+    if (f == 0) begin
+      line_pos_valid = 1'b1;
+      for (int c = 0; c < CONTEXTS; c++) begin
+        line_jc_force[c] = line_jc_next[c];
+        line_jc_force_valid[c] = line_jc_next_valid[c];
+        line_jc_next_valid[c] = 1'b0;
+        line_pos[c] = 0;
+      end
+    end
+
+    // JC copies
+    for (int r = 0; r < 3; r++) jc_byte[r] = line_frame[oh_word(r)][oh_bit(r, 7)-:8];
+    starting = -1;
+    for (int s = 0; s < SUBS; s++) begin
+      if (SUB_PARENT[s] == MAINT_CARRIER && line_first_slot(SUB_CTX[s]) == f) starting = SUB_CTX[s];
+    end
+    line_jc_checks++;
+    if (jc_byte[0] != jc_byte[1] || jc_byte[0] != jc_byte[2] || jc_byte[0][7:2] != 0
+        || jc_byte[0][1:0] == JC_UNUSED || (starting < 0 && jc_byte[0] != 0)) begin
+      fail_check($sformatf(
+                 "carrier %0d frame %0d: JC bytes %h %h %h",
+                 MAINT_CARRIER,
+                 f,
+                 jc_byte[0],
+                 jc_byte[1],
+                 jc_byte[2]
+                 ));
+    end
+    if (starting >= 0) begin
+      line_jc_next[starting] = jc_byte[0][1:0];
+      line_jc_next_valid[starting] = 1'b1;
+    end
+
+    // Positions of each sub-tributary, fixed stuff F = 0, NJO at 0 and PJO at 1
+    if (!line_pos_valid) return;
+    for (int w = 0; w < PAYLOAD_WORDS; w++) begin
+      int c;
+      int p;
+      bit data;
+      logic [WORD_BITS-1:0] pw;
+      pw = line_payload(w);
+      c  = line_owner((PAYLOAD_WORDS * f + w) % MAINT_SLOTS);
+      if (c < 0) begin
+        if (pw != '0) fail_check($sformatf("carrier %0d: unused slot not zero", MAINT_CARRIER));
+        continue;
+      end
+      p = line_pos[c];
+      line_pos[c]++;
+      if (!line_jc_force_valid[c]) continue;
+      data = (p >= 2) || (p == 0 && line_jc_force[c] == JC_NJO_DATA)
+          || (p == 1 && line_jc_force[c] != JC_PJO_STUFF);
+      line_position_checks++;
+      if (data ? (pw == '0) : (pw != '0)) begin
+        fail_check($sformatf(
+                   "carrier %0d ctx %0d: %s word at position %0d under JC %02b",
+                   MAINT_CARRIER,
+                   c,
+                   data ? "stuff" : "data",
+                   p,
+                   line_jc_force[c]
+                   ));
+      end
+    end
+  endtask
+
   always @(posedge clk) begin
     if (rst_n) begin
       gdm_amp_valid <= '0;
@@ -438,10 +602,12 @@ module tb_amp_looh;
         gdm_amp_valid   <= '1;
         gdm_amp_word[0] <= looh_gmx_word;
         gdm_amp_word[1] <= '{ctx: looh_gmx_word.ctx, sof: looh_gmx_word.sof, data: line};
+        if (car == MAINT_CARRIER) line_frame[car_k[car]] = looh_gmx_word.data;
         car_k[car]++;
         if (car_k[car] == ODU_WORDS) begin
           car_k[car] = 0;
           car_frames[car]++;
+          if (car == MAINT_CARRIER && line_check_on) check_line_frame();
         end
       end
     end
@@ -460,6 +626,9 @@ module tb_amp_looh;
   int bip_checked[PORTS][CONTEXTS];
   bit check_port1_bip = 1'b1;
   localparam int WARM_FRAMES = 6;
+  bit rx_hold[CONTEXTS];  // words ignored while the context's carrier is in maintenance
+  bit maint_test = 1'b0;
+  int rx_pattern_frames[PORTS][CONTEXTS];
 
   function automatic bit rewritten(input int w, input int b);
     for (int r = 1; r < ROWS; r++) begin
@@ -479,6 +648,28 @@ module tb_amp_looh;
     n = rx_mfas[p][ctx];
     s = sub_index(ctx);
     rx_frames[p][ctx]++;
+
+    // A sub-tributary in maintenance sends whole frames of the pattern, which carry its BIP-8
+    begin
+      int patterns;
+      patterns = 0;
+      for (int k = 0; k < ODU_WORDS; k++)
+      patterns += int'(pattern_word(rx_frame[p][ctx][k], k == 0));
+      if (patterns == ODU_WORDS) begin
+        rx_pattern_frames[p][ctx]++;
+        rx_prev_bip[p][ctx] = frame_bip(rx_frame[p][ctx]);
+        rx_prev_ok[p][ctx]  = 1'b1;
+        return;
+      end
+      if (patterns != 0) begin
+        fail_check(
+            $sformatf(
+            "port %0d ctx %0d frame %0d: %0d words carry a maintenance pattern", p, ctx, n, patterns
+            ));
+        rx_prev_ok[p][ctx] = 1'b0;
+        return;
+      end
+    end
 
     // Content against the client frame with the same frame number
     if (client_frame_number[s][n%HISTORY] != n) begin
@@ -520,7 +711,7 @@ module tb_amp_looh;
                      )
                      ));
         end
-        if (status != 8'h01) begin
+        if ((maint_test ? status[2:0] != 3'b001 : status != 8'h01)) begin
           fail_check($sformatf(
                      "port %0d ctx %0d level %0d frame %0d: status %h", p, ctx, l, n, status));
         end
@@ -553,6 +744,9 @@ module tb_amp_looh;
           ctx = int'(amp_egr_word[p].ctx);
           if (sub_index(ctx) < 0) begin
             fail_check($sformatf("port %0d: word for ctx %0d", p, ctx));
+          end else if (rx_hold[ctx]) begin
+            rx_k[p][ctx] = -1;
+            rx_prev_ok[p][ctx] = 1'b0;
           end else begin
             if (amp_egr_word[p].sof) begin
               if (rx_k[p][ctx] > 0 && rx_frames[p][ctx] > 0) begin
@@ -662,10 +856,75 @@ module tb_amp_looh;
                   });
       end
     end
+    reg_write(R_CTX_CFG + ctx, sub_cfg(MAINT_NONE));
+  endtask
+
+  function automatic logic [31:0] sub_cfg(input am_maint_e maint);
+    logic [31:0] cfg;
     cfg = '0;
     cfg[0] = 1'b1;
     for (int l = 0; l < LEVELS; l++) cfg[2+2*l+:2] = MODES[l];
-    reg_write(R_CTX_CFG + ctx, cfg);
+    cfg[25:24] = maint;
+    return cfg;
+  endfunction
+
+  // MAINTENANCE SIGNALS BY COMMAND
+  // Each write lands at a random point of a frame. The carrier's levels are all transparent, so
+  // the outer tap changes only what the command asks for.
+  task automatic carrier_maintenance(input am_maint_e maint);
+    int earlier;
+    for (int s = 0; s < SUBS; s++) if (SUB_PARENT[s] == MAINT_CARRIER) rx_hold[SUB_CTX[s]] = 1'b1;
+    earlier = line_pattern_frames;
+    repeat ($urandom_range(3000)) @(posedge clk);
+    reg_write(R_CTX_CFG + MAINT_CARRIER, 32'h1 | (32'(maint) << 24));
+    run_carrier_frames(MAINT_CARRIER, 6);
+    repeat ($urandom_range(3000)) @(posedge clk);
+    reg_write(R_CTX_CFG + MAINT_CARRIER, 32'h1);
+
+    // Back in force after 3 good frames and a multiframe start, then a margin for the pacing of
+    // the sub-tributary frames
+    run_carrier_frames(MAINT_CARRIER, 4 * MAINT_SLOTS);
+    for (int s = 0; s < SUBS; s++) if (SUB_PARENT[s] == MAINT_CARRIER) rx_hold[SUB_CTX[s]] = 1'b0;
+    $display("RESULT carrier %0d sent %s in %0d whole frames", MAINT_CARRIER, maint.name(),
+             line_pattern_frames - earlier);
+    if (line_pattern_frames - earlier < 5) begin
+      fail_check($sformatf(
+                 "carrier %0d: %0d frames in %s",
+                 MAINT_CARRIER,
+                 line_pattern_frames - earlier,
+                 maint.name()
+                 ));
+    end
+  endtask
+
+  task automatic sub_maintenance(input am_maint_e maint);
+    int earlier[PORTS];
+    for (int p = 0; p < PORTS; p++) earlier[p] = rx_pattern_frames[p][MAINT_SUB];
+    repeat ($urandom_range(3000)) @(posedge clk);
+    reg_write(R_CTX_CFG + MAINT_SUB, sub_cfg(maint));
+    run_sub_frames(3);
+    repeat ($urandom_range(3000)) @(posedge clk);
+    reg_write(R_CTX_CFG + MAINT_SUB, sub_cfg(MAINT_NONE));
+    run_sub_frames(2);
+    for (int p = 0; p < PORTS; p++) begin
+      $display("RESULT port %0d ctx %0d: %0d whole frames of %s", p, MAINT_SUB,
+               rx_pattern_frames[p][MAINT_SUB] - earlier[p], maint.name());
+      if (rx_pattern_frames[p][MAINT_SUB] - earlier[p] < 2) begin
+        fail_check($sformatf(
+                   "port %0d ctx %0d: %0d frames of %s",
+                   p,
+                   MAINT_SUB,
+                   rx_pattern_frames[p][MAINT_SUB] - earlier[p],
+                   maint.name()
+                   ));
+      end
+    end
+  endtask
+
+  task automatic run_carrier_frames(input int car, input int frames);
+    int target;
+    target = car_frames[car] + frames;
+    while (car_frames[car] < target) @(posedge clk);
   endtask
 
   // RESULTS
@@ -726,7 +985,10 @@ module tb_amp_looh;
     bit with_errors;
     if (!$value$plusargs("test=%s", test_name)) test_name = "clean";
     with_errors = test_name == "errors";
-    if (test_name != "clean" && test_name != "errors") $fatal(1, "unknown test %s", test_name);
+    maint_test  = test_name == "maint";
+    if (test_name != "clean" && test_name != "errors" && !maint_test) begin
+      $fatal(1, "unknown test %s", test_name);
+    end
     for (int p = 0; p < PORTS; p++) for (int c = 0; c < CONTEXTS; c++) rx_k[p][c] = -1;
     for (int c = 0; c < CONTEXTS; c++) flip_word_at[c] = -1;
     for (int s = 0; s < SUBS; s++) last_flip_frame[s] = -1000;
@@ -740,6 +1002,7 @@ module tb_amp_looh;
     for (int s = 0; s < SUBS; s++)
     write_ctx(SUB_CTX[s], 1'b1, SUB_KIND[s], SUB_PARENT[s], SUB_SLOTS[s]);
     for (int s = 0; s < SUBS; s++) configure_looh(SUB_CTX[s]);
+    if (maint_test) reg_write(R_CTX_CFG + MAINT_CARRIER, 32'h1);
     repeat (200) @(posedge clk);
 
     carrier_rate[ODU3_CARRIER] = 0.72;
@@ -766,6 +1029,19 @@ module tb_amp_looh;
       line_flip_on   = 1'b0;
       run_sub_frames(3);
       repeat (2000) @(posedge clk);
+    end else if (maint_test) begin
+      line_check_on = 1'b1;
+      carrier_maintenance(MAINT_LCK);
+      carrier_maintenance(MAINT_AIS);
+      carrier_maintenance(MAINT_OCI);
+      sub_maintenance(MAINT_LCK);
+      run_sub_frames(12);
+      $display("RESULT carrier %0d line: %0d clean frames, %0d in maintenance, %0d partly",
+               MAINT_CARRIER, line_clean_frames, line_pattern_frames, line_partial_frames);
+      $display("RESULT carrier %0d line: %0d JC checks, %0d position checks", MAINT_CARRIER,
+               line_jc_checks, line_position_checks);
+      if (line_position_checks == 0) fail_check("no sub-tributary position was checked");
+      checks += line_jc_checks + line_position_checks;
     end else begin
       run_sub_frames(15);
     end
@@ -783,7 +1059,7 @@ module tb_amp_looh;
         end
       end
     end
-    check_counters();
+    if (!maint_test) check_counters();
 
     // Every line error reached its sub-tributary, and no other word changed
     for (int s = 0; s < SUBS; s++) begin

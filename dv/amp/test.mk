@@ -58,3 +58,9 @@ TESTS += test-amp-start
 .PHONY: test-amp-start
 test-amp-start: sim-amp
 	@scripts/vsim amp-start $(AMP_SIM) -- +test=start
+
+TESTS += test-amp-looh-maint
+
+.PHONY: test-amp-looh-maint
+test-amp-looh-maint: sim-amp-looh
+	@scripts/vsim amp-looh-maint $(AMP_LOOH_SIM) -- +test=maint

@@ -244,6 +244,7 @@ module tb_ltx;
   byte unsigned frame_sm_status;
   byte unsigned frame_tti[LEVELS+1];
   bit frame_transition = 0;
+  int frame_maint = 0;  // maintenance command in force at the frame start
   longint frame_start_cycle;
   bit previous_complete = 0;
   byte unsigned previous_bip;
@@ -268,7 +269,7 @@ module tb_ltx;
     if (seq >= 0) begin
       source.frame(seq, odu);
       mfas = source.mfas(seq);
-      pattern = model.maint;
+      pattern = frame_maint;
     end else begin
       foreach (odu[i]) odu[i] = 0;
       mfas = previous_start_mfas + 1;
@@ -294,17 +295,19 @@ module tb_ltx;
     previous_start_mfas = frame_mfas;
     frame_mfas = beat[WORD_BITS-25-:8] ^ model.scrambler.keystream[3];
     frame_sm_status = model.sm_status();
+    frame_maint = model.maint;
     for (int t = 0; t <= LEVELS; t++) frame_tti[t] = model.tti[t][frame_mfas%64];
     frame_transition  = 0;
     frame_start_cycle = cycle;
     frames_started++;
   endtask
 
+  // A maintenance command takes effect at the next frame start, so the frame in progress is
+  // still checked in full under the old one
   task automatic control_point();
     if (request_maint >= 0) begin
       csr_ltx_cfg.maint <= am_maint_e'(request_maint);
-      model.maint = request_maint;
-      frame_transition = 1;
+      model.maint   = request_maint;
       request_maint = -1;
     end
     if (request_reconfig) begin

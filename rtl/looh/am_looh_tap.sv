@@ -64,16 +64,39 @@ module am_looh_tap
   logic [CONTEXTS-1:0][7:0] last_bip_q;
   logic rewrite;
   logic [WORD_BITS-1:0] data_out;
+  am_maint_e [CONTEXTS-1:0] maint_q;  // maintenance signal of the frame in progress
+  am_maint_e frame_maint;
 
   assign tap_looh_lookup_ctx = ctx;
   assign rewrite = TX && src_tap_valid && synced && looh_tap_prep.enable;
+
+  // A TX_MAINT write takes effect at the context's next frame start and lasts whole frames, so no
+  // word of a carrier or a sub-tributary is cut between data and pattern.
+  assign frame_maint = (word_index == '0) ? looh_tap_prep.maint : maint_q[ctx];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned c = 0; c < CONTEXTS; c++) begin
+        maint_q[c] <= MAINT_NONE;
+      end
+    end else begin
+      for (int unsigned c = 0; c < CONTEXTS; c++) begin
+        if (!cfg_ctx_enable[c]) begin
+          maint_q[c] <= MAINT_NONE;
+        end
+      end
+      if (TX && src_tap_valid && enabled) begin
+        maint_q[ctx] <= (synced && looh_tap_prep.enable) ? frame_maint : MAINT_NONE;
+      end
+    end
+  end
 
   always_comb begin
     data_out = src_tap_word.data;
     tap_looh_sent_valid = 1'b0;
     if (rewrite) begin
-      if (looh_tap_prep.maint != MAINT_NONE) begin
-        data_out = maint_word(looh_tap_prep.maint);
+      if (frame_maint != MAINT_NONE) begin
+        data_out = maint_word(frame_maint);
         if (word_index == '0) begin
           data_out[WORD_BITS-1-:LANE_BITS] = (src_tap_word.data[WORD_BITS-1-:LANE_BITS] & ~OH_KEEP)
               | (data_out[WORD_BITS-1-:LANE_BITS] & OH_KEEP);

@@ -266,6 +266,7 @@ module am_ltx
   beat_info_t info_s1;
   logic [WORD_BITS-1:0] data_s1;
   logic ais_s1;
+  am_maint_e maint_s1;  // taken at the frame start and held for the whole frame
   logic [7:0] mfas_s1;
   logic [WORD_BITS-1:0] expanded;
 
@@ -283,6 +284,14 @@ module am_ltx
       valid_s1 <= 1'b0;
     end else if (advance) begin
       valid_s1 <= produce;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      maint_s1 <= MAINT_NONE;
+    end else if (advance && produce && info_d1.index == '0) begin
+      maint_s1 <= csr_ltx_cfg.maint;
     end
   end
 
@@ -311,8 +320,8 @@ module am_ltx
   logic [WORD_BITS-1:0] data_d2;
   logic [7:0] fold_d2;
 
-  assign pattern_on = ais_s1 || csr_ltx_cfg.maint != MAINT_NONE;
-  assign pattern = ais_s1 ? AIS_BYTE : maint_byte(csr_ltx_cfg.maint);
+  assign pattern_on = ais_s1 || maint_s1 != MAINT_NONE;
+  assign pattern = ais_s1 ? AIS_BYTE : maint_byte(maint_s1);
 
   // Row 1 columns 1-7 keep their bytes, and BIP covers columns 8 to 3824 only.
   always_comb begin
