@@ -216,6 +216,10 @@ Justification:
   covers a read that misses because the sub-tributary was flushed at a table
   flip after its position was decided. The fill word is not shown to the
   transmit tap.
+* A sub-tributary that waits as ODU-AIS never drains its buffer. It has data
+  positions in every carrier frame, so it leaves AIS at one of them, and a
+  drain at a fixed stuff or justification position after a burst that lifts
+  the fill past T would discard word 0 of its first frame.
 
 Carrier rate:
 
@@ -228,6 +232,17 @@ Carrier rate:
 * The carrier's Cm therefore stays within one word of its nominal value in
   every multiframe once settled (14712 or 14713 for an ODU3, 3662 or 3663 for
   an ODU2), and the carrier is never sent as ODU-AIS for ingress silence.
+
+Maintenance signals on a carrier:
+
+* AIS, OCI or LCK sent by command on a carrier replaces whole carrier frames
+  (see the transmit rewrite of the LO overhead engine). Underneath, am_amp
+  goes on deciding JC and positions and reading sub-tributary words, and the
+  words placed under the pattern are lost.
+* The first carrier frame after the signal therefore carries JC, NJO and PJO
+  exactly as the carrier's justification for that multiframe says, including
+  a JC that was decided and sent while the pattern covered it. A receiver
+  that lost that JC takes no words of the sub-tributary in that multiframe.
 
 Carrier tables:
 
@@ -546,7 +561,9 @@ MFAS, SM and the source levels of the ODU4, computes BIP-8 over columns 8 to
 scrambles. SM and ODU4 BDI and BEI sent by port p come from port p's own
 receiver. Received BEI counts are accumulated and sent at most 8 per frame, so
 none is lost when receive and transmit frames are not aligned. ODU4-AIS, OCI or
-LCK can be sent by command.
+LCK can be sent by command. am_ltx takes the command at each ODU4 frame start
+and holds it for the whole frame, so a signal starts and ends at a frame
+boundary.
 
 Tributary buffer
 ----------------
@@ -567,8 +584,9 @@ as 512 pages of 4 words.
   than it, and the head reads those first, so the order is kept at every head
   offset, also when head and tail share a page. A pool page leaves when the head has emptied it.
 * Every word carries a frame-start tag.
-* On overflow (ring full and no pool page allowed) the context drops the word,
-  recenters at its next frame start and counts the event. Nothing else moves.
+* On overflow (ring full and no pool page allowed, or on egress a full bank
+  queue) the context drops the word, recenters at its next frame start and
+  counts the event. Nothing else moves.
 
 Bank conflicts are resolved by a staging queue per bank, with forwarding for
 reads of staged words. The side that cannot wait wins its bank: the mapper's
@@ -634,12 +652,30 @@ Staging queue bounds:
   cycles: 160 cycles of reads of the blocked bank, two for the writes in flight
   and two retirements. The buffer checker asserts the depth and this stall limit
   (2 per context plus 4) in every test.
-* Egress writers are never held off. A pacer read is refused while the head bank
-  of its context has a staged write, so a non-empty egress queue retires one
-  entry every cycle and grows only in a cycle where both ports write the same
-  bank. We have not derived a bound for every tail arrangement, because two
-  ports can meet on one bank for several cycles when the tails of many contexts
-  line up. The checker asserts the depth of 4 in every egress test.
+* Egress writers are never held off, because the demapper cannot wait. A pacer
+  read is refused while the head bank of its context has a staged write, but a
+  read accepted in the two cycles before a write lands still takes the bank,
+  so a queue may retire nothing for two cycles.
+* Without a further rule the egress fill has no bound. Each port writes one
+  word a cycle to whichever context the line brings, and the next cell of a
+  context can lie in any bank. When the tails of enough contexts on each port
+  sit in one bank, both ports write that bank in consecutive cycles. A queue
+  that retires every cycle then gains one entry a cycle and passes 4 entries in
+  the fourth such cycle. Behind two accepted reads of the bank it gains two in
+  each of those cycles and passes 4 in the third.
+* An egress write that finds its bank queue full is therefore refused. The
+  free entries are counted after this cycle's retirement, and port 0 is placed
+  first, so port 1 sees one entry less in a bank that port 0 writes in the
+  same cycle. A refused word counts as an overflow of its own context. The
+  context's count and pointers stay as they were, it recenters at its next
+  frame start and it raises one overflow event. No queue ever counts a word
+  that it does not hold.
+* The formal job ``tbuf_queue_egress`` proves without a depth limit
+  (induction of depth 1) that no queue of the egress build with 4 contexts and
+  64-bit words passes 4 entries, with both writers, the reader and the flushes
+  free. The buffer checker asserts the depth of 4 in every egress test of the
+  buffer bench, and ``test-tbuf-egress-queue-full`` drives both ports into one
+  bank until words are refused, with and without reads of that bank.
 
 Mapper and demapper
 -------------------
@@ -1057,6 +1093,17 @@ With TX_MAINT set, every word of the context carries the OCI, LCK or AIS
 pattern instead, except bytes 0 to 6 of word 0 (FAS, MFAS and the zero SM
 columns). Nothing else in the frame changes, so a transparent level keeps its
 bytes and its BIP-8 stays valid (the intermediate-node rule).
+
+A transmit tap takes TX_MAINT at each frame start of the context and keeps it
+for the rest of that frame, so a signal starts and ends at a frame boundary of
+the ODU it replaces. For a direct context and a carrier this is the frame start
+flag on the tx outer tap, and for a sub-tributary its own frame start on the tx
+inner tap, whatever the carrier frame. Without the rule a carrier frame cut by
+a signal could carry pattern bytes in its JC while its row 4 shows no
+maintenance, and a sub-tributary word that straddles two carrier words could
+leave half data, half pattern. The BIP-8 accumulators run over the words as
+sent, so the first frame after a signal carries the BIP-8 of the last pattern
+frame.
 
 Jobs
 ~~~~
