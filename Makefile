@@ -18,11 +18,12 @@ include $(sort $(wildcard dv/*/test.mk))
 
 # The longest tests and builds start first, in this order. The tests are listed by their run
 # time, and the top-level ones take 80 to 580 s each.
-LONG_TESTS := test-top-facing test-top-isolation-odu0 test-top-isolation test-top-protection
-LONG_TESTS += test-top-isolation-mix test-top-amp-reconfig test-top-cm-range test-top-amp-r6-maint
+LONG_TESTS := test-top-facing test-top-isolation-odu0 test-top-protection test-top-isolation-mix
+LONG_TESTS += test-top-amp-reconfig test-top-cm-range test-top-amp-r6-maint test-top-isolation
 LONG_TESTS += test-top-looh-defects test-top-failures test-top-tx-stall test-top-looh-counters
 LONG_TESTS += test-top-amp-sub-ais test-top-amp-r6-lof test-top-prot-wtr test-top-looh-clean
-LONG_TESTS += test-top-ohm test-top-looh-clean-mix test-top-prot-holdoff test-top-odu0-p0
+LONG_TESTS += test-top-ohm test-top-looh-clean-mix test-top-prot-holdoff test-top-looh-amp-ais
+LONG_TESTS += test-top-looh-amp-bip test-top-looh-amp-clean test-top-odu0-p0
 LONG_TESTS += test-top-odu0-p1 test-top-prot-both test-top-prot-commands test-top-amp-carriers
 LONG_TESTS += test-top-amp-regs test-top-prot-switch test-top-prot-isolation test-top-amp-r5
 LONG_TESTS += test-top-looh-bip test-top-amp-r4 test-top-amp-protection test-top-prot-defect
@@ -32,7 +33,7 @@ LONG_BUILDS := sim-top sim-top-facing sim-amp-looh sim-amp sim-formal-sva sim-fe
 # Line coverage and the cover points of dv/coverage in the unit benches. The top-level benches
 # build without them, because coverage adds about 75,000 points (one per instance) to the
 # top-level build and made it several times longer. make COVERAGE=1 test-top-<name> still
-# measures one. Mutant runs set COVERAGE=0.
+# measures one. Mutant runs take the main tree's setting.
 COVERAGE ?= 1
 export COVERAGE
 TOP_LEVEL_SIMS := sim-top sim-top-facing $(filter test-top-%,$(TESTS))
@@ -89,11 +90,13 @@ coverage:
 
 # Continuous integration: every build and check in one pool of jobs, with the longest first,
 # and then the coverage of the tests that ran. A test waits outside the pool until its build has
-# ended, so the mutants and the short checks fill the pool while the top-level build runs.
+# ended, so the short checks fill the pool while the top-level build runs. The mutants come last,
+# because each reuses the compiled code of its unit bench from the compiler cache, and they are
+# short enough to fill the pool's tail.
 LONG_BUILD_ORDER = $(filter $(SIM_BUILDS),$(LONG_BUILDS))
 SHORT_BUILD_ORDER = $(filter-out $(LONG_BUILDS),$(SIM_BUILDS))
 CI_ORDER = $(addprefix -b ,$(LONG_BUILD_ORDER)) elab $(FORMAL_TARGETS) lint
-CI_ORDER += $(addprefix -b ,$(SHORT_BUILD_ORDER)) $(MUTANT_LONG) $(TEST_ORDER) $(MUTANT_SHORT)
+CI_ORDER += $(addprefix -b ,$(SHORT_BUILD_ORDER)) $(TEST_ORDER) $(MUTANT_TARGETS)
 
 ci:
 	@rm -f build/sim/*/coverage.on build/sim/*/coverage.dat
