@@ -271,9 +271,12 @@ Receive demux (one per port):
   may switch tables while the signal lasts.
 * JC is the bitwise majority of the three copies, with 10 read as 00. It is
   taken only from good frames and applies to the sub-tributary whose
-  FIRST_SLOT equals f in the bank that governs the next multiframe. A
-  sub-tributary for which no good JC arrived delivers no words in the next
-  multiframe. A JC whose three copies differ sets the AMP event bit.
+  FIRST_SLOT equals f in the bank that bit 7 of the same frame announces. The
+  accepted bank cannot be used for this, because a new announce is accepted
+  only at its third frame, and the JC of frames 0 and 1 of that multiframe
+  already belongs to the new bank. A sub-tributary for which no good JC
+  arrived delivers no words in the next multiframe. A JC whose three copies
+  differ sets the AMP event bit.
 * A word is emitted for a sub-tributary only when its PARENT, in that port's
   bank for this carrier, is this carrier and the bank is in force.
 * Each sub-tributary is delineated by its own FAS like a direct context

@@ -668,6 +668,30 @@ module tb_amp;
     client_on[5] = 1'b0;
   endtask
 
+  // Move ctx 2 between carrier slots 1 and 0, with ctx 1 removed from slot 0 at the first switch.
+  // The JC of frames 0 and 1 of the multiframe that announces a switch belongs to the new bank,
+  // and ctx 2 runs far below nominal, so its JC is mostly 11 and a JC taken from the wrong bank
+  // shows as a stuff word delivered or a data word lost.
+  task automatic reslot_low(input int switches);
+    start_client(2, 0, 473.98, -1200.0);
+    run_frames(0, 16 * 6);
+    for (int i = 0; i < switches; i++) begin
+      int idle;
+      idle = 1 - int'(gmx_tx_bank);
+      desc[idle][1].enable = 1'b0;
+      desc[idle][2].slots = (i % 2 == 0) ? 16'h0001 : 16'h0002;
+      write_ctx(idle, 1);
+      write_ctx(idle, 2);
+      touched[1] = 1'b1;
+      repeat (200) @(posedge clk);
+      gmx_tx_bank <= 1'(idle);
+      @(posedge clk);
+      wait (car_bank[0] == idle);
+      client_on[1] = 1'b0;
+      run_frames(0, 16 * 3);
+    end
+  endtask
+
   // A new ODU3 carrier with four ODU1 in the idle bank only, then a switch to it
   localparam int unsigned NEW_CARRIER = 40;
 
@@ -845,7 +869,7 @@ module tb_amp;
         burst = 1'b1;
         setup_odu3_odu1(1'b1, 16);
       end
-      "reslot", "loss", "lck", "tap", "new_carrier", "new_carrier_jc", "miss": begin
+      "reslot", "reslot_jc", "loss", "lck", "tap", "new_carrier", "new_carrier_jc", "miss": begin
         setup_odu3_odu1(1'b1, 15);
       end
       default: $fatal(1, "unknown test %s", test_name);
@@ -859,6 +883,10 @@ module tb_amp;
         run_frames(0, 16 * 6);
         reslot();
         run_frames(0, 16 * 12);
+      end
+      "reslot_jc": begin
+        reslot_low(4);
+        run_frames(0, 16 * 4);
       end
       "loss", "lck": begin
         run_frames(0, 16 * 6);

@@ -52,3 +52,9 @@ TESTS += test-amp-new-carrier-jc
 .PHONY: test-amp-new-carrier-jc
 test-amp-new-carrier-jc: sim-amp
 	@scripts/vsim amp-new-carrier-jc $(AMP_SIM) -- +test=new_carrier_jc
+
+TESTS += test-amp-reslot-jc
+
+.PHONY: test-amp-reslot-jc
+test-amp-reslot-jc: sim-amp
+	@scripts/vsim amp-reslot-jc $(AMP_SIM) -- +test=reslot_jc

@@ -71,7 +71,7 @@ module am_amp_dmx
     logic [AMP_SLOT_W-1:0] slot;
     logic [AMP_SLOT_W-1:0] f;
     logic bank;
-    logic bank_next;
+    logic jc_bank;  // bank announced in this frame, valid in row 4
     logic deliver;
     logic mf_start;
     logic jc_valid;
@@ -277,7 +277,10 @@ module am_amp_dmx
     x1_car.f = st_new.f;
     x1_car.slot = carrier_slot(payload_index, st_new.f, mask);
     x1_car.bank = st_new.bank;
-    x1_car.bank_next = st_new.accepted ? st_new.accepted_bank : st_new.bank;
+    // The JC of a frame belongs to the bank that the same frame announces. The announce is
+    // accepted only at the third agreeing frame, so frames 0 and 1 of the multiframe before a
+    // flip would otherwise look their JC up in the old bank.
+    x1_car.jc_bank = mf_byte[7];
     x1_car.deliver = st_new.locked && !st_new.maint && !x1_fail_q;
     x1_car.jc = st.jc;
   end
@@ -353,7 +356,7 @@ module am_amp_dmx
       .slot_bank  (x2_q.bank),
       .slot       (x2_q.slot),
       .jc_valid   (x2_q.jc_valid),
-      .jc_bank    (x2_q.bank_next),
+      .jc_bank    (x2_q.jc_bank),
       .f          (x2_q.f),
       .sub_hit    (x3_sub_hit),
       .sub        (x3_sub),
