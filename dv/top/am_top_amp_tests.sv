@@ -914,6 +914,7 @@ package am_top_amp_tests;
     task run();
       am_amp_carrier big;
       am_amp_carrier compact;
+      am_top_context moving[$];
       int n;
       env.watchdog_cycles = longint'((SETTLE_FRAMES + 1800) * OTU_BEATS / LINE_RATE);
       n = 0;
@@ -946,13 +947,19 @@ package am_top_amp_tests;
       wait_carriers(bank, 2'b11);
       note("port 1 back in the new tables");
 
-      // The clients of the ODU3 move to port 1 and must arrive whole
+      // The clients of the ODU3 move to port 1 and must arrive whole. A client whose copy on
+      // port 1 has not found its LO frame yet is under SF-P, which refuses the forced switch,
+      // so the switch is written again until every selector shows port 1.
+      moving.delete();
       foreach (subs[i]) begin
         if (subs[i].carrier != big) continue;
         touch(subs[i].entry.ctx);
         command(subs[i].entry.ctx, 0);
         command(subs[i].entry.ctx, 2);
+        subs[i].entry.port = 1;
+        moving.push_back(subs[i].entry);
       end
+      wait_selected(env, moving, "odu3_clients");
 
       // After the move one forward jump is allowed, and no other
       env.wait_frames(20);
@@ -967,7 +974,6 @@ package am_top_amp_tests;
         if (subs[i].carrier != big) continue;
         env.reg_read(REG_SNC_STATUS + 16'(16 * subs[i].entry.ctx), status);
         if (!status[4]) env.scoreboard.error($sformatf("ctx %0d not on port 1 (SNC_STATUS %08h)", subs[i].entry.ctx, status));
-        subs[i].entry.port = 1;
       end
       finish_amp();
     endtask

@@ -598,21 +598,26 @@ package am_top_tests;
   // It then takes effect before any data reaches egress, as it would for a user
   // who commands the selectors before the traffic is turned up.
   task automatic wait_selectors(am_top_test test, string when);
+    wait_selected(test.env, test.plan, when);
+  endtask
+
+  // Each context of the list on its port, with a refused forced switch written again
+  task automatic wait_selected(am_tb_env env, am_top_context contexts[$], string when);
     bit [31:0] status;
     bit [31:0] command;
     bit pending;
     for (int f = 0; f <= RECOVER_FRAMES; f++) begin
       pending = 0;
-      foreach (test.plan[i]) begin
-        test.env.reg_read(REG_SNC_STATUS + 16'(16 * test.plan[i].ctx), status);
-        if (status[SNC_SELECTED] != test.plan[i].port[0]) begin
+      foreach (contexts[i]) begin
+        env.reg_read(REG_SNC_STATUS + 16'(16 * contexts[i].ctx), status);
+        if (status[SNC_SELECTED] != contexts[i].port[0]) begin
           pending = 1;
 
           // A forced switch written while SF-P was in force is refused, so it is written again
-          if (test.plan[i].port == 1) begin
-            test.env.reg_read(REG_SNC_COMMAND + 16'(16 * test.plan[i].ctx), command);
+          if (contexts[i].port == 1) begin
+            env.reg_read(REG_SNC_COMMAND + 16'(16 * contexts[i].ctx), command);
             if (command[2:0] != 3'd2) begin
-              test.env.reg_write(REG_SNC_COMMAND + 16'(16 * test.plan[i].ctx), 32'd2);
+              env.reg_write(REG_SNC_COMMAND + 16'(16 * contexts[i].ctx), 32'd2);
             end
           end
         end
@@ -621,19 +626,19 @@ package am_top_tests;
         $display("RESULT %s_selectors_settled_frames %0d", when, f);
         return;
       end
-      test.env.wait_frames(1);
+      env.wait_frames(1);
     end
-    foreach (test.plan[i]) begin
-      test.env.reg_read(REG_SNC_STATUS + 16'(16 * test.plan[i].ctx), status);
-      if (status[SNC_SELECTED] != test.plan[i].port[0]) begin
-        test.env.scoreboard.error($sformatf(
-                                  "%s: ctx %0d SNC_STATUS %03h after %0d frames, port %0d wanted",
-                                  when,
-                                  test.plan[i].ctx,
-                                  status[11:0],
-                                  RECOVER_FRAMES,
-                                  test.plan[i].port
-                                  ));
+    foreach (contexts[i]) begin
+      env.reg_read(REG_SNC_STATUS + 16'(16 * contexts[i].ctx), status);
+      if (status[SNC_SELECTED] != contexts[i].port[0]) begin
+        env.scoreboard.error($sformatf(
+                             "%s: ctx %0d SNC_STATUS %03h after %0d frames, port %0d wanted",
+                             when,
+                             contexts[i].ctx,
+                             status[11:0],
+                             RECOVER_FRAMES,
+                             contexts[i].port
+                             ));
       end
     end
   endtask
@@ -1282,15 +1287,20 @@ package am_top_tests;
     endtask
 
     // WTR of every context in the mask, dated from the status reads around the visit that
-    // clears its SF on working, since a context leaves server failure after its port does
+    // clears its SF on working, since a context leaves server failure after its port does.
+    // The port can fail again shortly after its signal returns (the framer first keeps its old
+    // alignment), and SF then comes back and restarts WTR. Each context is therefore read until
+    // its selector moves, and only its last clear of SF counts. A clear read counts only when
+    // port 0 was up throughout that read.
     task time_wtr(string what, bit [CONTEXTS-1:0] mask, int wtr_frames);
       localparam int STATUS_SF_W = 6;
       localparam int VISIT_SLACK_CYCLES = 432;
       longint unsigned recovered;
       longint unsigned limit;
       longint unsigned start;
+      longint unsigned port_change;  // last change of port 0's failure
       longint unsigned sf_read[CONTEXTS];  // start of the last read showing SF on working
-      longint unsigned clear_read[CONTEXTS];  // end of the first read showing it clear
+      longint unsigned clear_read[CONTEXTS];  // end of the first read showing it clear after that
       longint unsigned moved_at[CONTEXTS];
       longint unsigned least;
       longint unsigned most;
@@ -1300,10 +1310,17 @@ package am_top_tests;
       bit [CONTEXTS-1:0] cleared;
       bit [CONTEXTS-1:0] moved;
       bit [31:0] status;
+      bit port_down;
+      bit done;
+      int port_returns;
 
       for (int i = 0; i < 400_000 && env.ctl_vif.port_sf[0]; i++) env.wait_cycles(1);
       if (env.ctl_vif.port_sf[0]) abort($sformatf("%s: port 0 failure never cleared", what));
       recovered = env.cycle_count;
+      port_change = recovered;
+      port_down = 0;
+      port_returns = 0;
+      done = 0;
       cleared = ~mask;
       moved = ~mask;
       foreach (sf_read[c]) begin
@@ -1312,18 +1329,16 @@ package am_top_tests;
         moved_at[c] = 0;
       end
 
-      // SF CLEAR PER CONTEXT
-      limit = recovered + longint'(200 * FRAME_CYCLES);
-      while (cleared != '1 && env.cycle_count < limit) begin
-        for (int c = 0; c < CONTEXTS; c++) begin
-          if (cleared[c]) continue;
-          start = env.cycle_count;
-          env.reg_read(REG_SNC_STATUS + 16'(16 * c), status);
-          if (status[STATUS_SF_W]) begin
-            sf_read[c] = start;
-          end else begin
-            cleared[c] = 1'b1;
-            clear_read[c] = env.cycle_count;
+      // PORT 0 FAILING AGAIN, AND THE MOVES, IN EVERY CYCLE
+      fork
+        while (!done) begin
+          if (env.ctl_vif.port_sf[0] != port_down) begin
+            port_down = env.ctl_vif.port_sf[0];
+            port_change = env.cycle_count;
+            if (port_down) begin
+              port_returns++;
+              cleared &= moved;
+            end
           end
           for (int m = 0; m < CONTEXTS; m++) begin
             if (!moved[m] && !env.ctl_vif.sel_port[m]) begin
@@ -1331,35 +1346,49 @@ package am_top_tests;
               moved_at[m] = env.cycle_count;
             end
           end
+          env.wait_cycles(1);
         end
-      end
-      if (cleared != '1) begin
-        env.scoreboard.error($sformatf(
-                             "%s: SF on working never cleared on contexts %020h", what, ~cleared));
-      end
+      join_none
 
-      // MOVE PER CONTEXT
-      limit = env.cycle_count + longint'((wtr_frames + 2) * FRAME_CYCLES);
+      // SF PER CONTEXT, UNTIL EVERY SELECTOR HAS MOVED
+      limit = recovered + longint'((200 + wtr_frames) * FRAME_CYCLES);
       while (moved != '1 && env.cycle_count < limit) begin
-        for (int m = 0; m < CONTEXTS; m++) begin
-          if (!moved[m] && !env.ctl_vif.sel_port[m]) begin
-            moved[m] = 1'b1;
-            moved_at[m] = env.cycle_count;
+        for (int c = 0; c < CONTEXTS; c++) begin
+          if (moved[c]) continue;
+          start = env.cycle_count;
+          env.reg_read(REG_SNC_STATUS + 16'(16 * c), status);
+          if (status[STATUS_SF_W]) begin
+            sf_read[c] = start;
+            cleared[c] = 1'b0;
+          end else if (!cleared[c] && !port_down && port_change < start) begin
+            cleared[c] = 1'b1;
+            clear_read[c] = env.cycle_count;
           end
         end
         env.wait_cycles(1);
       end
+      done = 1;
+      $display("RESULT %s_port0_failures_after_recovery %0d", what, port_returns);
       if (moved != '1) begin
         env.scoreboard.error($sformatf("%s: selectors %020h never returned to port 0", what, ~moved
                              ));
       end
 
-      // BOUNDS FROM THE SF CLEAR
+      // BOUNDS FROM THE LAST SF CLEAR
       clear_latest = 0;
       wtr_shortest = '1;
       wtr_longest  = 0;
       for (int c = 0; c < CONTEXTS; c++) begin
-        if (!mask[c] || !cleared[c] || moved_at[c] == 0) continue;
+        if (!mask[c] || moved_at[c] == 0) continue;
+        if (!cleared[c]) begin
+          env.scoreboard.error($sformatf(
+                               "%s: ctx %0d returned at %0d without a read showing SF clear",
+                               what,
+                               c,
+                               moved_at[c]
+                               ));
+          continue;
+        end
         least = sf_read[c] + longint'((wtr_frames - 1) * FRAME_CYCLES);
         most  = clear_read[c] + longint'(wtr_frames * FRAME_CYCLES) + VISIT_SLACK_CYCLES;
         if (moved_at[c] < least || moved_at[c] > most) begin
