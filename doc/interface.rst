@@ -425,7 +425,9 @@ request means working.
 Wait-to-restore runs only in revertive mode:
 
 * WTR starts at a visit that finds no request above WTR when the request of
-  the previous visit was SF. The selector stays on protection.
+  the previous visit was SF. The selector stays on protection. SF_W in
+  SNC_STATUS is the signal fail that the request uses, so this is the visit
+  after which SF_W first reads clear.
 * The visit that counts the W-th tick after the start (W is SNC_WTR) ends WTR
   with NR, and the selector returns to working. This comes within the same
   bounds after SF clears as a declaration after a defect appears. With W at 0
