@@ -960,14 +960,20 @@ at the highest rate that am_snc takes.
 Measured at the top level (``make test-top-protection``), from the change of
 the port failure to the move of the last of the 80 selectors:
 
-==============================================  =======  ==========
-case                                            cycles   ODU4 frames
-==============================================  =======  ==========
-fibre cut on port 0 (rx valid held low)         163      0.310
-random data on port 1                           163      0.310
-WTR of 30 frames, port 0 recovered              15,658   29.798
-hold-off of 40 frames, port 0 cut               20,896   39.766
-==============================================  =======  ==========
+==============================================  ===============  =============
+case                                            cycles           ODU4 frames
+==============================================  ===============  =============
+fibre cut on port 0 (rx valid held low)         163              0.310
+random data on port 1                           163              0.310
+WTR of 30 frames, port 0 recovered              14,645 - 16,391  27.87 - 31.19
+hold-off of 40 frames, port 0 cut               21,008           39.979
+==============================================  ===============  =============
+
+The WTR row runs from the status reads around the last clear of SF on working
+to the move, the shortest from the first read that shows it clear and the
+longest from the last read that shows it set. In this run port 0 failed once
+more about 4 frames after its signal returned, for about 8 frames, so SF was
+declared again and WTR started from the second clear.
 
 With the overhead engine connected (``make test-top-prot-defect``), a defect
 written into the LO status byte of port 0 moves the selector within these
