@@ -58,3 +58,15 @@ TESTS += test-amp-reslot-jc
 .PHONY: test-amp-reslot-jc
 test-amp-reslot-jc: sim-amp
 	@scripts/vsim amp-reslot-jc $(AMP_SIM) -- +test=reslot_jc
+
+TESTS += test-amp-start
+
+.PHONY: test-amp-start
+test-amp-start: sim-amp
+	@scripts/vsim amp-start $(AMP_SIM) -- +test=start
+
+TESTS += test-amp-looh-maint
+
+.PHONY: test-amp-looh-maint
+test-amp-looh-maint: sim-amp-looh
+	@scripts/vsim amp-looh-maint $(AMP_LOOH_SIM) -- +test=maint
