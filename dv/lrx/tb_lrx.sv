@@ -162,6 +162,7 @@ module tb_lrx;
   // ALIGNMENT MODEL
   // Frame and multiframe state predicted from the output stream, reset like the design.
   bit m_oof, m_lof, m_oom, m_lom;
+  bit m_miss;  // FAS and MFAS of the frame both missed
   int unsigned m_fas_miss, m_lof_count, m_mfas_miss, m_mfas_hit, m_lom_count;
   logic [7:0] m_mfas;
   bit m_los;
@@ -172,6 +173,7 @@ module tb_lrx;
     m_lof = 1;
     m_oom = 1;
     m_lom = 1;
+    m_miss = 0;
     m_fas_miss = 0;
     m_lof_count = 0;
     m_mfas_miss = 0;
@@ -196,6 +198,7 @@ module tb_lrx;
   int unsigned lom_entries = 0;
   int unsigned los_entries = 0;
   int unsigned beats_checked = 0;
+  int unsigned frames_missed = 0;
   int unsigned expect_fas_errors = 0;
   int unsigned expect_mfas_errors = 0;
   int unsigned evt_oof = 0;
@@ -225,6 +228,9 @@ module tb_lrx;
     bit mf_change = 0;
     bit lof_before = m_lof;
     bit lom_before = m_lom;
+
+    m_miss = !fas_ok && mfas != mfas_expected;
+    if (m_miss) frames_missed++;
 
     // frame alignment
     mon_frame++;
@@ -328,7 +334,7 @@ module tb_lrx;
     if (beat.index == '0) begin
       frame_start(beat);
     end
-    expected = '{oof: m_oof, lof: m_lof, oom: m_oom, lom: m_lom};
+    expected = '{oof: m_oof, lof: m_lof, oom: m_oom, lom: m_lom, miss: m_miss};
     if (beat.align != expected) begin
       fail($sformatf("index %0d flags %b, model %b", beat.index, beat.align, expected));
     end
@@ -532,6 +538,18 @@ module tb_lrx;
     end
     while (m_oom || m_lom) step();
     $display("RESULT lom_entries %0d", lom_entries);
+
+    // only a frame with both FAS and MFAS wrong is flagged as missed
+    count_before = frames_missed;
+    fas_bad[gen_frame+2] = 1;
+    mfas_bad[gen_frame+2] = 1;
+    fas_bad[gen_frame+4] = 1;
+    mfas_bad[gen_frame+6] = 1;
+    wait_frames(10);
+    $display("RESULT frames_missed %0d", frames_missed - count_before);
+    if (frames_missed != count_before + 1) begin
+      fail("a frame with FAS and MFAS both wrong not seen once by the model");
+    end
 
     // LOS only past los_cycles idle cycles, cleared by the next beat
     steps(los_cycles, DRIVE_IDLE);

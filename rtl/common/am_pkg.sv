@@ -126,6 +126,7 @@ package am_pkg;
     logic lof;
     logic oom;
     logic lom;
+    logic miss;  // FAS and MFAS of this frame both missed
   } am_align_t;
 
   typedef struct packed {
@@ -137,6 +138,8 @@ package am_pkg;
   // ODU4 frame word: index 0..477; mfas is the OTU MFAS of the frame
   typedef struct packed {
     logic sf;
+    logic skip;  // frame not demapped, its FAS and MFAS both missed
+    logic unaligned;  // OOF, OOM or an index slip since the last word
     logic [7:0] mfas;
     logic [WORD_W-1:0] index;
     logic [WORD_BITS-1:0] data;

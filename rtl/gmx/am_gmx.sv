@@ -690,6 +690,8 @@ module am_gmx
       gmx_ltx_valid <= s9_q.valid;
       if (s9_q.valid) begin
         gmx_ltx_word.sf <= 1'b0;
+        gmx_ltx_word.skip <= 1'b0;
+        gmx_ltx_word.unaligned <= 1'b0;
         gmx_ltx_word.mfas <= s9_q.mfas;
         gmx_ltx_word.index <= s9_q.index;
         gmx_ltx_word.data <= line_data;

@@ -296,6 +296,27 @@ module am_lrx
     end
   end
 
+  // FRAME MISS
+  // FAS is judged at stage 3 and MFAS at stage 6, both on beat 0 of the frame, so the flag is
+  // settled before that beat leaves and covers every beat of the frame.
+  logic fas_found_s3;
+  logic [2:0] fas_pipe_q;  // stages 4 to 6
+  logic miss_q;
+  logic miss_next;
+
+  assign fas_found_s3 = confirm || fly_hit;
+  assign miss_next = mf_start ? (!fas_pipe_q[2] && !mfas_ok) : miss_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fas_pipe_q <= '0;
+      miss_q <= 1'b0;
+    end else if (advance) begin
+      fas_pipe_q <= {fas_pipe_q[1:0], fas_found_s3};
+      miss_q <= miss_next;
+    end
+  end
+
   // OUTPUT BEAT
   logic [WORD_BITS-1:0] out_data_q;
   logic [BEAT_W-1:0] out_index_q;
@@ -316,7 +337,13 @@ module am_lrx
       lrx_fecd_valid <= advance && full_s6;
       if (advance) begin
         out_index_q <= index_s6_q;
-        out_align_q <= '{oof: oof_pipe_q[2], lof: lof_pipe_q[2], oom: oom_next, lom: lom_next};
+        out_align_q <= '{
+            oof: oof_pipe_q[2],
+            lof: lof_pipe_q[2],
+            oom: oom_next,
+            lom: lom_next,
+            miss: miss_next
+        };
       end
     end
   end
@@ -355,7 +382,7 @@ module am_lrx
   end
 
   assign lrx_csr_status = '{
-          align: '{oof: oof_q, lof: lof_q, oom: oom_q, lom: lom_q},
+          align: '{oof: oof_q, lof: lof_q, oom: oom_q, lom: lom_q, miss: miss_q},
           los: los_q,
           offset: fly_offset_q
       };

@@ -64,6 +64,7 @@ module am_ohm
   logic [WORD_BITS-1:0] strip_data_s1;
   logic strip_lost_s1;
   logic strip_unsafe_s1;
+  logic strip_miss_s1;
   logic line_fail;
 
   am_ohm_strip u_strip (
@@ -77,6 +78,7 @@ module am_ohm
       .strip_ohm_data_s1  (strip_data_s1),
       .strip_ohm_lost_s1  (strip_lost_s1),
       .strip_ohm_unsafe_s1(strip_unsafe_s1),
+      .strip_ohm_miss_s1  (strip_miss_s1),
       .strip_ohm_line_fail(line_fail)
   );
 
@@ -348,17 +350,23 @@ module am_ohm
   logic [WORD_W-1:0] word_index_s2;
   logic [WORD_BITS-1:0] word_data_s2;
   logic word_lost_s2;
+  logic word_unsafe_s2;
+  logic word_miss_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      word_valid_s2 <= 1'b0;
-      word_index_s2 <= '0;
-      word_lost_s2  <= 1'b0;
+      word_valid_s2  <= 1'b0;
+      word_index_s2  <= '0;
+      word_lost_s2   <= 1'b0;
+      word_unsafe_s2 <= 1'b0;
+      word_miss_s2   <= 1'b0;
     end else begin
       word_valid_s2 <= strip_valid_s1;
       if (strip_valid_s1) begin
-        word_index_s2 <= strip_index_s1;
-        word_lost_s2  <= strip_lost_s1;
+        word_index_s2  <= strip_index_s1;
+        word_lost_s2   <= strip_lost_s1;
+        word_unsafe_s2 <= strip_unsafe_s1;
+        word_miss_s2   <= strip_miss_s1;
       end
     end
   end
@@ -372,6 +380,8 @@ module am_ohm
   // WORD OUTPUT
   logic word_sf;
   logic out_sf_q;
+  logic out_skip_q;
+  logic out_unaligned_q;
   logic [7:0] out_mfas_q;
   logic [WORD_W-1:0] out_index_q;
   logic [WORD_BITS-1:0] out_data_q;
@@ -380,16 +390,20 @@ module am_ohm
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ohm_gdm_valid <= 1'b0;
-      out_sf_q      <= 1'b0;
-      out_mfas_q    <= '0;
-      out_index_q   <= '0;
+      ohm_gdm_valid   <= 1'b0;
+      out_sf_q        <= 1'b0;
+      out_skip_q      <= 1'b0;
+      out_unaligned_q <= 1'b0;
+      out_mfas_q      <= '0;
+      out_index_q     <= '0;
     end else begin
       ohm_gdm_valid <= word_valid_s2;
       if (word_valid_s2) begin
-        out_sf_q    <= word_sf;
-        out_mfas_q  <= mfas_q;
-        out_index_q <= word_index_s2;
+        out_sf_q        <= word_sf;
+        out_skip_q      <= word_miss_s2;
+        out_unaligned_q <= word_unsafe_s2;
+        out_mfas_q      <= mfas_q;
+        out_index_q     <= word_index_s2;
       end
     end
   end
@@ -407,6 +421,8 @@ module am_ohm
   end
 
   assign ohm_gdm_word.sf    = out_sf_q;
+  assign ohm_gdm_word.skip  = out_skip_q;
+  assign ohm_gdm_word.unaligned = out_unaligned_q;
   assign ohm_gdm_word.mfas  = out_mfas_q;
   assign ohm_gdm_word.index = out_index_q;
   assign ohm_gdm_word.data  = out_data_q;

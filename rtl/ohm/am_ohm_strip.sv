@@ -14,6 +14,7 @@ module am_ohm_strip
     output logic [WORD_BITS-1:0] strip_ohm_data_s1,
     output logic strip_ohm_lost_s1,  // LOS, LOF or LOM since the last word
     output logic strip_ohm_unsafe_s1,  // any alignment flag or index slip since the last word
+    output logic strip_ohm_miss_s1,  // FAS and MFAS of the frame both missed
     output logic strip_ohm_line_fail  // LOS now, or LOF or LOM on the last beat
 );
 
@@ -156,10 +157,12 @@ module am_ohm_strip
       strip_ohm_index_s1  <= '0;
       strip_ohm_lost_s1   <= 1'b0;
       strip_ohm_unsafe_s1 <= 1'b0;
+      strip_ohm_miss_s1   <= 1'b0;
     end else if (fecd_ohm_valid && beat_emit) begin
       strip_ohm_index_s1  <= beat_word_index;
       strip_ohm_lost_s1   <= flags_lost;
       strip_ohm_unsafe_s1 <= flags_unsafe;
+      strip_ohm_miss_s1   <= fecd_ohm_beat.align.miss;
     end
   end
 
