@@ -41,6 +41,7 @@ rtl/gmx/am_gmx_cm.sv
 rtl/gmx/am_gmx.sv
 rtl/gdm/am_gdm_delay.sv
 rtl/gdm/am_gdm_dec.sv
+rtl/gdm/am_gdm_scan.sv
 rtl/gdm/am_gdm.sv
 rtl/snc/am_snc_eval.sv
 rtl/snc/am_snc.sv

@@ -5,6 +5,7 @@ module am_gdm_chk
     input logic              clk,
     input logic              rst_n,
     input logic              fail,
+    input logic              pay_fail,
     input logic              scan_active_q,
     input logic              in_valid_q,
     input logic [WORD_W-1:0] idx,
@@ -42,10 +43,10 @@ module am_gdm_chk
       gmx_gdm_bank
   )));
 
-  // Nothing leaves a failed or held port
+  // Nothing written under a failure, and nothing of a held frame, leaves the port
   a_no_words_held :
   assert property (@(posedge clk) disable iff (!rst_n) gdm_tbuf_valid |-> !$past(
-      fail, 4
+      pay_fail, 4
   ) && $past(
       pay_deliver, 4
   ));

@@ -5,6 +5,7 @@ rtl/sim/fakeram7_64x256.sv
 rtl/common/am_lo_delin.sv
 rtl/gdm/am_gdm_delay.sv
 rtl/gdm/am_gdm_dec.sv
+rtl/gdm/am_gdm_scan.sv
 rtl/gdm/am_gdm.sv
 dv/gmx/am_gmx_chk.sv
 dv/gmx/am_gdm_chk.sv

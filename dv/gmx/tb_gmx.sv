@@ -298,6 +298,12 @@ module tb_gmx;
   int garble_index[PORTS];  // multiframe byte of the first of them without SF, or -1
   bit garbling[PORTS];
   bit garble_sf[PORTS];  // the garbled frame started under SF, so its index is not read
+  bit garble_skip[PORTS];  // garbled frames come with neither FAS nor MFAS found
+  bit sf_random[PORTS];  // words under SF carry random data instead of ODU-AIS
+  int restart_word[PORTS];  // word of the next frame at which the far end restarts, or -1
+  int restart_skip[PORTS];  // frames without FAS and MFAS that follow a far-end restart
+  bit restarting[PORTS];
+  int skip_left[PORTS];
   logic [PORTS-1:0] line_valid_q[$];
   am_odu_word_t line_word_q[PORTS][$];
 
@@ -319,6 +325,16 @@ module tb_gmx;
           garbling[p]  = !dropping[p] && garble_left[p] > 0;
           garble_sf[p] = sf_force[p];
           if (garbling[p]) garble_left[p]--;
+          if (restarting[p]) begin
+            restarting[p] = 1'b0;
+            skip_left[p]  = restart_skip[p];
+          end else if (skip_left[p] > 0) begin
+            skip_left[p]--;
+          end
+        end
+        if (restart_word[p] >= 0 && w.index == restart_word[p]) begin
+          restarting[p]   = 1'b1;
+          restart_word[p] = -1;
         end
         if (w.index == ODU_ROW_WORD[3] && corrupt_announce[p] > 0) begin
           w.data[71] = !w.data[71];
@@ -343,6 +359,7 @@ module tb_gmx;
         if (sf_force[p]) begin
           w.sf   = 1'b1;
           w.data = ONES;
+          if (sf_random[p]) for (int k = 0; k < 8; k++) w.data[32*k+:32] = $urandom;
         end
         // A line framer still on its old phase passes random words without SF
         if (garbling[p]) begin
@@ -351,6 +368,12 @@ module tb_gmx;
             w.data[71:64]   = 8'(garble_index[p]);
             garble_index[p] = -1;
           end
+          w.skip = garble_skip[p];
+        end
+        // Another stream from the restart word on, without any flag until the next frame start
+        if (restarting[p] || skip_left[p] > 0) begin
+          for (int k = 0; k < 8; k++) w.data[32*k+:32] = $urandom;
+          w.skip = skip_left[p] > 0;
         end
         if (!dropping[p]) line_word_q[p].push_back(w);
       end
@@ -679,9 +702,25 @@ module tb_gmx;
     if (gmx_ltx_valid && gmx_ltx_word.index == ODU_WORDS - 1) line_frames++;
   end
 
+  // A delivered word must be one that the client of its context wrote, or ODU-AIS
+  bit line_blind[PORTS];  // the line carries another stream, so the port's output is resynced
+  bit relocking[PORTS];
+  int unsigned foreign_words[PORTS];
+
+  function automatic bit client_word(input int c, input logic [255:0] w);
+    int unsigned seq;
+    seq = w[191:160];
+    return is_ais_word(w) || (seq < next_seq[c] && w == lo_word(c, seq));
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n) begin
       for (int p = 0; p < PORTS; p++) begin
+        if (gdm_tbuf_valid[p] && !client_word(gdm_tbuf_word[p].ctx, gdm_tbuf_word[p].data)) begin
+          foreign_words[p]++;
+          fail_check($sformatf("port %0d context %0d: word %0h that no client wrote", p,
+                               gdm_tbuf_word[p].ctx, gdm_tbuf_word[p].data[255:160]));
+        end
         if (gdm_tbuf_valid[p]) begin
           got_q[p][gdm_tbuf_word[p].ctx].push_back(gdm_tbuf_word[p].data);
           // Every data word names its own context, so a word of another slot shows at once
@@ -704,13 +743,27 @@ module tb_gmx;
                        ));
           end
         end
-        if (sf_force[p] || gdm_reset) begin
+        if (sf_force[p] || gdm_reset || line_blind[p]) begin
           port_fail_serial[p] = mf_serial;
           for (int c = 0; c < CONTEXTS; c++) flag_gap[p][c] = -1;
           for (int c = 0; c < CONTEXTS; c++) begin
             port_resync[p][c] = 1'b1;
             port_first_serial[p][c] = -1;
             got_q[p][c].delete();
+          end
+          relocking[p] = 1'b1;
+        end
+
+        // Words written before a failure can still leave after it, and the stream then pauses
+        // until the context relocks, so it may jump once more while the context is failed
+        if (relocking[p]) begin
+          relocking[p] = 1'b0;
+          for (int c = 0; c < CONTEXTS; c++) begin
+            if (gdm_ctx_sf[p][c]) begin
+              relocking[p] = 1'b1;
+              port_resync[p][c] = 1'b1;
+              port_first_serial[p][c] = -1;
+            end
           end
         end
       end
@@ -1244,7 +1297,8 @@ module tb_gmx;
 
   // Port 0 loses the frames after frame start_frame of a multiframe. A context in frame must leave
   // server failure with the port, at the multiframe start that ends the hold, and its first frame
-  // start after the failure must be a FAS within one LO frame of its first delivered word.
+  // start after the failure must be a FAS within one LO frame of the first word it delivers once
+  // it has left server failure. Words written before the outage may leave earlier.
   // The line may also carry garbled frames without SF after the outage, as a line framer on its old
   // phase does until it loses frame, and a context whose JC frame falls among them waits as well.
   int outage_garble = 0;
@@ -1276,7 +1330,11 @@ module tb_gmx;
     while (clear.size() < ctx_list.size() && line_frames < start + 3 * MF_FRAMES) begin
       @(posedge clk);
       foreach (ctx_list[i]) begin
-        if (!clear.exists(i) && !gdm_ctx_sf[0][ctx_list[i]]) clear[i] = line_frames;
+        if (!clear.exists(i) && !gdm_ctx_sf[0][ctx_list[i]]) begin
+          clear[i] = line_frames;
+          first_flag_frame[0][ctx_list[i]] = 0;
+          first_word_frame[0][ctx_list[i]] = 0;
+        end
       end
     end
     wait_frames(400);
@@ -1362,6 +1420,131 @@ module tb_gmx;
              sf_returns[0][59]);
   endtask
 
+  // Port 0 fails for a few words while the words before the failure are still in the delay line.
+  // The words under SF carry random data, and none of them may leave once the failure clears.
+  task automatic fail_window(input int frame, input int word, input int words, input int ctx_list[$]);
+    int left;
+    @(posedge clk iff (gmx_ltx_valid && gmx_ltx_word.index == word && line_frame_mf == frame));
+    sf_force[0] = 1'b1;
+    left = words;
+    while (left > 0) begin
+      @(posedge clk);
+      if (gmx_ltx_valid) left--;
+    end
+    sf_force[0] = 1'b0;
+    wait_multiframes(3);
+    foreach (ctx_list[i]) check_running(ctx_list[i]);
+    $display("RESULT failure of %0d words from frame %0d word %0d: foreign words %0d", words,
+             frame, word, foreign_words[0]);
+  endtask
+
+  task automatic run_gdm_failgate();
+    int odu2[$];
+    for (int s = 40; s < 48; s++) odu2.push_back(s);
+    map_context(0, 0, '{0}, 454.0);
+    map_context(0, 1, '{30}, 454.0);
+    map_context(0, 2, odu2, 3662.65);
+    map_context(0, 3, '{79}, 454.0);
+    set_rate(0, ppm(454.0, 100.0));
+    set_rate(1, ppm(454.0, -100.0));
+    set_rate(2, ppm(3662.65, 50.0));
+    set_rate(3, 454.0);
+    sf_random[0] = 1'b1;
+    wait_multiframes(4);
+    for (int c = 0; c <= 3; c++) check_running(c);
+
+    // After the multiframe byte, across a frame start, and while the JC scan runs
+    fail_window(30, 400, 100, '{0, 1, 2, 3});
+    fail_window(50, 450, 60, '{0, 1, 2, 3});
+    fail_window(79, 362, 100, '{0, 1, 2, 3});
+    fail_window(20, 10, 4, '{0, 1, 2, 3});
+  endtask
+
+  // A loss of signal followed by random frames without SF, as a line framer on its old phase passes
+  // them. The second of them carries multiframe index 79 and, by chance, passes as a frame with
+  // FAS or MFAS found. It must neither start a JC scan that empties the JC kept over the loss nor
+  // deliver a word. Later outages send the random frames as missed frames.
+  task automatic run_gdm_los79();
+    int flex[$];
+    for (int s = 0; s < 20; s++) flex.push_back(s);
+    map_context(0, 34, flex, 9062.0);
+    map_context(0, 59, '{43}, 454.0);
+    set_rate(34, ppm(9062.0, 23.0));
+    set_rate(59, ppm(454.0, 86.0));
+    wait_multiframes(4);
+    check_running(34);
+    check_running(59);
+
+    outage_garble = 3;
+    outage_garble_index = 79;
+    relock_outage(14, 5, '{34, 59}, '{4.2, 84.2});
+    outage_garble_index = 79;
+    relock_outage(50, 3, '{34, 59}, '{4.2, 84.2});
+    garble_skip[0] = 1'b1;
+    outage_garble_index = 79;
+    relock_outage(14, 5, '{34, 59}, '{4.2, 84.2});
+    garble_skip[0] = 1'b0;
+    outage_garble = 0;
+    outage_garble_index = -1;
+    $display("RESULT port 0 foreign words %0d, returns to server failure: context 34 %0d, 59 %0d",
+             foreign_words[0], sf_returns[0][34], sf_returns[0][59]);
+  endtask
+
+  // The far end restarts inside a frame at a given word, so the rest of that frame and the next
+  // frames carry another stream. The frame start after the restart shows neither FAS nor MFAS,
+  // and neither that frame nor the one in which the restart happened may deliver a word. Every
+  // context fails on the port and relocks once the stream is back.
+  task automatic far_end_restart(input int frame, input int word, input int frames,
+                                 input int ctx_list[$]);
+    logic [CONTEXTS-1:0] failed;
+    int unsigned foreign_before;
+    foreign_before = foreign_words[0];
+    failed = '0;
+    @(posedge clk iff (gmx_ltx_valid && gmx_ltx_word.index == 1 && line_frame_mf == frame));
+    restart_skip[0] = frames;
+    restart_word[0] = word;
+    line_blind[0] = 1'b1;
+    do begin
+      @(posedge clk);
+      failed |= gdm_ctx_sf[0];
+    end while (restart_word[0] >= 0 || restarting[0] || skip_left[0] > 0);
+
+    // The skew line and the delay line still hold words of the other stream
+    repeat (3 * ODU_WORDS) begin
+      @(posedge clk);
+      failed |= gdm_ctx_sf[0];
+    end
+    line_blind[0] = 1'b0;
+    wait_multiframes(3);
+    foreach (ctx_list[i]) begin
+      if (!failed[ctx_list[i]]) begin
+        fail_check($sformatf("context %0d not failed on a far-end restart", ctx_list[i]));
+      end
+      check_running(ctx_list[i]);
+    end
+    $display("RESULT far-end restart at frame %0d word %0d, %0d frames missed: foreign words %0d",
+             frame, word, frames, foreign_words[0] - foreign_before);
+  endtask
+
+  task automatic run_gdm_restart();
+    int flex[$];
+    for (int s = 1; s <= 20; s++) flex.push_back(s);
+    map_context(0, 9, flex, 9062.0);
+    map_context(0, 68, '{22}, 454.0);
+    map_context(0, 70, '{50, 51}, 911.82);
+    set_rate(9, ppm(9062.0, -91.0));
+    set_rate(68, ppm(454.0, 100.0));
+    set_rate(70, ppm(911.82, -100.0));
+    wait_multiframes(4);
+    check_running(9);
+    check_running(68);
+    check_running(70);
+
+    far_end_restart(30, 400, 3, '{9, 68, 70});
+    far_end_restart(60, 100, 2, '{9, 68, 70});
+    far_end_restart(79, 460, 4, '{9, 68, 70});
+  endtask
+
   initial begin
     csr_gmx_cfg = '0;
     csr_gmx_cfg.ais_idle_cycles = 16'd2000;
@@ -1377,6 +1560,15 @@ module tb_gmx;
       garble_index[p] = -1;
       garbling[p] = 1'b0;
       garble_sf[p] = 1'b0;
+      garble_skip[p] = 1'b0;
+      sf_random[p] = 1'b0;
+      restart_word[p] = -1;
+      restart_skip[p] = 0;
+      restarting[p] = 1'b0;
+      skip_left[p] = 0;
+      line_blind[p] = 1'b0;
+      relocking[p] = 1'b0;
+      foreign_words[p] = 0;
     end
     for (int c = 0; c < CONTEXTS; c++) begin
       step[c] = 0;
@@ -1418,6 +1610,9 @@ module tb_gmx;
       "gdm_slip": run_gdm_slip();
       "gdm_relock": run_gdm_relock();
       "gdm_jckeep": run_gdm_jckeep();
+      "gdm_failgate": run_gdm_failgate();
+      "gdm_los79": run_gdm_los79();
+      "gdm_restart": run_gdm_restart();
       "carrier": run_carrier();
       "start": run_start();
       default: $fatal(1, "unknown test %s", test_name);

@@ -1,13 +1,14 @@
 TESTS += test-gmx-mixed test-gmx-flex80 test-gmx-cmrange test-gdm-bank
 TESTS += test-gdm-reset test-gdm-bank-ais test-gdm-realign test-gmx-carrier test-gdm-recover
 TESTS += test-gdm-slip test-gdm-relock test-gmx-start test-gdm-jckeep
+TESTS += test-gdm-failgate test-gdm-los79 test-gdm-restart
 SIM_BUILDS += sim-gmx
 
 GMX_SIM := tb_gmx -f dv/gmx/tb_gmx.f
 
 .PHONY: sim-gmx test-gmx-mixed test-gmx-flex80 test-gmx-cmrange test-gdm-bank test-gdm-reset test-gdm-bank-ais
 .PHONY: test-gdm-realign test-gmx-carrier test-gdm-recover test-gdm-slip test-gdm-relock test-gmx-start
-.PHONY: test-gdm-jckeep
+.PHONY: test-gdm-jckeep test-gdm-failgate test-gdm-los79 test-gdm-restart
 sim-gmx:
 	@VSIM_BUILD_ONLY=1 scripts/vsim sim-gmx $(GMX_SIM)
 
@@ -37,3 +38,9 @@ test-gmx-start: sim-gmx
 	@scripts/vsim gmx-start $(GMX_SIM) -- +test=start
 test-gdm-jckeep: sim-gmx
 	@scripts/vsim gdm-jckeep $(GMX_SIM) -- +test=gdm_jckeep
+test-gdm-failgate: sim-gmx
+	@scripts/vsim gdm-failgate $(GMX_SIM) -- +test=gdm_failgate
+test-gdm-los79: sim-gmx
+	@scripts/vsim gdm-los79 $(GMX_SIM) -- +test=gdm_los79
+test-gdm-restart: sim-gmx
+	@scripts/vsim gdm-restart $(GMX_SIM) -- +test=gdm_restart

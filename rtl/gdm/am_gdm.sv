@@ -77,6 +77,8 @@ module am_gdm
   // INPUT REGISTER
   logic in_valid_q;
   logic in_sf_q;
+  logic in_skip_q;
+  logic in_unaligned_q;
   logic [WORD_W-1:0] idx;
   logic [WORD_BITS-1:0] cur;
   logic sf_q;
@@ -86,6 +88,8 @@ module am_gdm
     if (!rst_n) begin
       in_valid_q <= 1'b0;
       in_sf_q <= 1'b0;
+      in_skip_q <= 1'b0;
+      in_unaligned_q <= 1'b0;
       idx <= '0;
       cur <= '0;
       sf_q <= 1'b1;
@@ -94,13 +98,41 @@ module am_gdm
       sf_q <= ohm_gdm_sf;
       if (ohm_gdm_valid) begin
         in_sf_q <= ohm_gdm_word.sf;
+        in_skip_q <= ohm_gdm_word.skip;
+        in_unaligned_q <= ohm_gdm_word.unaligned;
         idx <= ohm_gdm_word.index;
         cur <= ohm_gdm_word.data;
       end
     end
   end
 
-  assign fail = sf_q || (in_valid_q && in_sf_q);
+  // A frame without FAS and MFAS fails the port for as long as its words arrive
+  assign fail = sf_q || (in_valid_q && (in_sf_q || in_skip_q));
+
+  // FRAME STATUS
+  // Both flags collect over every cycle of a frame, not only over its words, so a loss of
+  // signal between two words of a frame still marks the words after it.
+  logic untrusted;
+  logic frame_word0;
+  logic frame_bad_q;  // overhead of this frame not to be trusted
+  logic frame_bad;
+  logic frame_fail_q;  // port failed since word 0, so the payload is not delivered
+  logic frame_fail;
+
+  assign untrusted = fail || (in_valid_q && in_unaligned_q);
+  assign frame_word0 = in_valid_q && (idx == '0);
+  assign frame_bad = (frame_bad_q && !frame_word0) || untrusted;
+  assign frame_fail = (frame_fail_q && !frame_word0) || fail;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_bad_q  <= 1'b1;
+      frame_fail_q <= 1'b1;
+    end else begin
+      frame_bad_q  <= frame_bad;
+      frame_fail_q <= frame_fail;
+    end
+  end
 
   // PAYLOAD EXTRACTION
   logic [WORD_BITS-LANE_BITS-1:0] prev_q;  // last three lanes of the previous word
@@ -135,7 +167,6 @@ module am_gdm
   // MULTIFRAME AND BANK
   logic [MF_W-1:0] mf_q;
   logic [MF_W-1:0] mf_next_q;
-  logic frame_bad_q;
   logic [MF_W-1:0] prev_index_q;
   logic prev_index_ok_q;
   logic bank_rx_q;
@@ -152,7 +183,6 @@ module am_gdm
   logic [7:0] mf_byte;
   logic [MF_W-1:0] rx_index;
   logic maint;
-  logic frame_bad;
   logic index_in_range;
   logic frame_good;
   logic [1:0] agree_new;
@@ -167,7 +197,6 @@ module am_gdm
   // ODU4 AIS, OCI or LCK fill the whole row 4 overhead lane
   assign maint = (cur[127:64] == {8{AIS_BYTE}}) || (cur[127:64] == {8{OCI_BYTE}})
       || (cur[127:64] == {8{LCK_BYTE}});
-  assign frame_bad = frame_bad_q || fail;
   assign index_in_range = (rx_index <= LAST_MF);
   assign frame_good = !frame_bad && !maint && prev_index_ok_q && (rx_index == mf_inc(prev_index_q));
 
@@ -196,7 +225,6 @@ module am_gdm
     if (!rst_n) begin
       mf_q <= '0;
       mf_next_q <= '0;
-      frame_bad_q <= 1'b1;
       prev_index_q <= '0;
       prev_index_ok_q <= 1'b0;
       jc1_q <= '0;
@@ -205,10 +233,7 @@ module am_gdm
     end else if (in_valid_q) begin
       if (idx == '0) begin
         mf_q <= mf_next_q;
-        frame_bad_q <= fail;
         jc1_q <= cur[199:192];
-      end else begin
-        frame_bad_q <= frame_bad;
       end
       if (idx == ROW2_WORD) begin
         jc2_q <= cur[71:64];
@@ -316,144 +341,42 @@ module am_gdm
   end
 
   // JC SCAN
-  // The JC of a frame is read only once the bank of the next multiframe is
-  // settled, so all 80 are scanned after the last multiframe byte.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scan_active_q <= 1'b0;
-      scan_frame_q  <= '0;
-    end else if (at_mf_byte && (frame_index == LAST_MF)) begin
-      scan_active_q <= 1'b1;
-      scan_frame_q  <= '0;
-    end else if (scan_active_q) begin
-      scan_active_q <= (scan_frame_q != LAST_MF);
-      scan_frame_q  <= mf_inc(scan_frame_q);
-    end
-  end
-
-  am_slot_entry_t scan_entry;
-  logic scan_enable;
-  logic scan_sub;
-  logic [SLOT_W-1:0] scan_first;
-  logic [SLOT_W-1:0] scan_slots;
-  logic scan_hit;
-
-  assign scan_entry = tbl_slot[bank_next_q][scan_frame_q];
-  assign scan_enable = tbl_ctx[bank_next_q][scan_entry.ctx].enable;
-  assign scan_sub = tbl_ctx[bank_next_q][scan_entry.ctx].sub;
-  assign scan_first = tbl_ctx[bank_next_q][scan_entry.ctx].first_slot;
-  assign scan_slots = tbl_ctx[bank_next_q][scan_entry.ctx].slot_count;
-  assign scan_hit = scan_entry.valid && scan_enable && !scan_sub && (scan_first == scan_frame_q);
-
-  logic k1_valid_q;
-  logic k1_hit_q;
-  logic k1_jc_valid_q;
-  logic [CTX_W-1:0] k1_ctx_q;
-  logic [23:0] k1_jc_q;
-  logic [SLOT_W-1:0] k1_slots_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      k1_valid_q <= 1'b0;
-      k1_hit_q <= 1'b0;
-      k1_jc_valid_q <= 1'b0;
-      k1_ctx_q <= '0;
-      k1_jc_q <= '0;
-      k1_slots_q <= '0;
-    end else begin
-      k1_valid_q <= scan_active_q;
-      if (scan_active_q) begin
-        k1_hit_q <= scan_hit;
-        k1_jc_valid_q <= jc_store_valid_q[scan_frame_q] && locked_q;
-        k1_ctx_q <= scan_entry.ctx;
-        k1_jc_q <= jc_store_q[scan_frame_q];
-        k1_slots_q <= scan_slots;
-      end
-    end
-  end
-
-  logic k2_valid_q;
-  logic k2_hit_q;
-  logic k2_jc_valid_q;
-  logic k2_crc_ok_q;
-  logic [CTX_W-1:0] k2_ctx_q;
-  logic [CM_W-1:0] k2_cm_q;
-  logic [CM_W-1:0] k2_positions_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      k2_valid_q <= 1'b0;
-      k2_hit_q <= 1'b0;
-      k2_jc_valid_q <= 1'b0;
-      k2_crc_ok_q <= 1'b0;
-      k2_ctx_q <= '0;
-      k2_cm_q <= '0;
-      k2_positions_q <= '0;
-    end else begin
-      k2_valid_q <= k1_valid_q;
-      if (k1_valid_q) begin
-        k2_hit_q <= k1_hit_q;
-        k2_jc_valid_q <= k1_jc_valid_q;
-        k2_crc_ok_q <= (jc_crc8(k1_jc_q[23:8]) == k1_jc_q[7:0]);
-        k2_ctx_q <= k1_ctx_q;
-        k2_cm_q <= k1_jc_q[23:8];
-        k2_positions_q <= {k1_slots_q, 9'd0} - CM_W'({k1_slots_q, 5'd0})
-            - CM_W'({k1_slots_q, 1'b0}) - CM_W'(k1_slots_q);
-      end
-    end
-  end
-
-  // Bad CRC or Cm above P keeps the Cm in hand
-  logic k2_accept;
-  logic k2_error;
+  logic scan_start;
   logic [CONTEXTS-1:0][CM_W-1:0] cm_next_q;
   logic [CONTEXTS-1:0][CM_W-1:0] gap_next_q;
   logic [CONTEXTS-1:0] cm_next_valid_q;
 
-  assign k2_accept = k2_valid_q && k2_hit_q && k2_jc_valid_q && k2_crc_ok_q
-      && (k2_cm_q <= k2_positions_q);
-  assign k2_error = k2_valid_q && k2_hit_q && k2_jc_valid_q && !k2_accept;
+  // A frame that moves the count gets no scan, so a random index 79 after a loss cannot empty
+  // the store
+  assign scan_start = at_mf_byte && (frame_index == LAST_MF) && !realign;
 
-  for (genvar c = 0; c < CONTEXTS; c++) begin : g_cm
-    localparam logic [CTX_W-1:0] CTX = CTX_W'(c);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        cm_next_q[c] <= '0;
-        gap_next_q[c] <= '1;
-        cm_next_valid_q[c] <= 1'b0;
-      end else if (fail) begin
-        cm_next_valid_q[c] <= 1'b0;
-      end else if (k2_accept && (k2_ctx_q == CTX)) begin
-        cm_next_q[c] <= k2_cm_q;
-        gap_next_q[c] <= k2_positions_q - k2_cm_q;
-        cm_next_valid_q[c] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gdm_pace_cm_valid <= 1'b0;
-      gdm_pace_cm <= '0;
-      gdm_csr_evt_valid <= 1'b0;
-      gdm_csr_evt <= '0;
-    end else begin
-      gdm_pace_cm_valid <= k2_valid_q && k2_hit_q && !fail
-          && (k2_accept || cm_next_valid_q[k2_ctx_q]);
-      gdm_csr_evt_valid <= k2_error && !fail;
-      if (k2_valid_q) begin
-        gdm_pace_cm.ctx <= k2_ctx_q;
-        gdm_pace_cm.cm <= k2_accept ? k2_cm_q : cm_next_q[k2_ctx_q];
-        gdm_csr_evt.jc_error <= k2_error;
-        gdm_csr_evt.ctx <= k2_ctx_q;
-      end
-    end
-  end
+  am_gdm_scan u_scan (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .scan_start       (scan_start),
+      .port_fail        (fail),
+      .bank_locked      (locked_q),
+      .bank_next        (bank_next_q),
+      .jc_store         (jc_store_q),
+      .jc_store_valid   (jc_store_valid_q),
+      .tbl_slot         (tbl_slot),
+      .tbl_ctx          (tbl_ctx),
+      .scan_active_q    (scan_active_q),
+      .scan_frame_q     (scan_frame_q),
+      .cm_next_q        (cm_next_q),
+      .gap_next_q       (gap_next_q),
+      .cm_next_valid_q  (cm_next_valid_q),
+      .gdm_pace_cm_valid(gdm_pace_cm_valid),
+      .gdm_pace_cm      (gdm_pace_cm),
+      .gdm_csr_evt_valid(gdm_csr_evt_valid),
+      .gdm_csr_evt      (gdm_csr_evt)
+  );
 
   // FRAME RECORD
   // Index, bank and delivery of the frame whose multiframe byte was read last. The delayed
-  // payload takes it at its first word, and a frame that finds none is not delivered.
+  // payload takes it at its first word, and a frame that finds none is not delivered. A far end
+  // that restarts inside a frame shows only at the next frame start, so a frame is also dropped
+  // when the word 0 after it arrives failed or without FAS and MFAS.
   logic record_valid_q;
   logic [MF_W-1:0] record_index_q;
   logic record_bank_q;
@@ -471,6 +394,8 @@ module am_gdm
       record_index_q <= frame_index;
       record_bank_q <= (frame_index == '0) ? bank_next_q : bank_rx_q;
       record_deliver_q <= !fail && ((frame_index == '0) ? locked_q : !hold_q && !realign);
+    end else if (frame_word0 && fail) begin
+      record_deliver_q <= 1'b0;
     end else if (record_take) begin
       record_valid_q <= 1'b0;
     end
@@ -480,6 +405,7 @@ module am_gdm
   logic delay_dec_valid_q;
   logic [WORD_BITS-1:0] delay_dec_data_q;
   logic delay_dec_first_q;
+  logic delay_dec_fail_q;
 
   am_gdm_delay u_delay (
       .clk              (clk),
@@ -487,9 +413,11 @@ module am_gdm
       .pay_delay_valid  (in_valid_q && (idx != '0)),
       .pay_delay_data   (payload),
       .pay_delay_first  (idx == 9'd1),
+      .pay_delay_fail   (frame_fail),
       .delay_dec_valid_q(delay_dec_valid_q),
       .delay_dec_data_q (delay_dec_data_q),
-      .delay_dec_first_q(delay_dec_first_q)
+      .delay_dec_first_q(delay_dec_first_q),
+      .delay_dec_fail_q (delay_dec_fail_q)
   );
 
   // DELAYED FRAME POSITION
@@ -529,7 +457,12 @@ module am_gdm
   end
 
   // PER-CONTEXT DECODE
+  // Each word is gated by the port state it was written under, because the port may have failed
+  // or recovered in the time it spent in the delay line.
   logic [CONTEXTS-1:0] lo_locked;
+  logic pay_fail;
+
+  assign pay_fail = delay_dec_valid_q && delay_dec_fail_q;
 
   am_gdm_dec u_dec (
       .clk           (clk),
@@ -539,8 +472,8 @@ module am_gdm
       .pay_slot      (pay_slot),
       .pay_bank      (pay_bank),
       .pay_mf_start  (pay_mf_start),
-      .pay_deliver   (pay_deliver && !fail),
-      .port_fail     (fail),
+      .pay_deliver   (pay_deliver && !pay_fail),
+      .pay_fail      (pay_fail),
       .tbl_slot      (tbl_slot),
       .tbl_ctx       (tbl_ctx),
       .cm_next       (cm_next_q),

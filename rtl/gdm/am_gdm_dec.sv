@@ -11,7 +11,7 @@ module am_gdm_dec
     input logic                 pay_bank,
     input logic                 pay_mf_start,  // first payload word of a multiframe
     input logic                 pay_deliver,
-    input logic                 port_fail,
+    input logic                 pay_fail,  // pay word written while its port had failed
 
     input am_slot_entry_t [1:0][SLOTS-1:0]    tbl_slot,
     input am_gmx_ctx_t    [1:0][CONTEXTS-1:0] tbl_ctx,
@@ -79,7 +79,7 @@ module am_gdm_dec
       cm_cur_q <= '0;
       gap_cur_q <= '1;
       cm_cur_valid_q <= '0;
-    end else if (port_fail) begin
+    end else if (pay_fail) begin
       cm_cur_valid_q <= '0;
     end else if (d1_valid_q && d1_mf_start_q) begin
       cm_cur_q <= cm_next;
@@ -124,7 +124,6 @@ module am_gdm_dec
   logic [CTX_W-1:0] d3_ctx_q;
   logic [CM_W-1:0] acc_new;
   am_lo_frame_t lo_new;
-  am_lo_frame_t lo_write;
   logic forward;
   logic [CM_W-1:0] acc_op;
   am_lo_frame_t lo_op;
@@ -142,7 +141,7 @@ module am_gdm_dec
       acc_op = acc_q[d2_ctx_q];
     end
     if (forward) begin
-      lo_op = lo_write;
+      lo_op = lo_new;
     end else begin
       lo_op = lo_q[d2_ctx_q];
     end
@@ -213,8 +212,7 @@ module am_gdm_dec
       .sof      (sof)
   );
 
-  assign lo_new   = positions_known ? lo_delin : lo_held(d3_lo_q);
-  assign lo_write = port_fail ? lo_held(lo_new) : lo_new;
+  assign lo_new = positions_known ? lo_delin : lo_held(d3_lo_q);
 
   // Context state write
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_state
@@ -245,8 +243,8 @@ module am_gdm_dec
       if (!rst_n) begin
         lo_q[c] <= '0;
       end else if (state_wr_en) begin
-        lo_q[c] <= lo_write;
-      end else if (port_fail) begin
+        lo_q[c] <= lo_new;
+      end else if (pay_fail) begin
         lo_q[c] <= lo_held(lo_q[c]);
       end
     end
@@ -262,7 +260,7 @@ module am_gdm_dec
       dec_tbuf_valid <= 1'b0;
       dec_tbuf_word  <= '0;
     end else begin
-      dec_tbuf_valid <= d3_valid_q && data_word && d3_deliver_q && d3_cm_valid_q && !port_fail;
+      dec_tbuf_valid <= d3_valid_q && data_word && d3_deliver_q && d3_cm_valid_q;
       if (d3_valid_q && data_word) begin
         dec_tbuf_word.ctx  <= d3_ctx_q;
         dec_tbuf_word.sof  <= sof;

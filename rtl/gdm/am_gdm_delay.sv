@@ -1,4 +1,4 @@
-// Payload delay line that holds each word until its frame's multiframe byte has been read.
+// Payload delay line that holds each word until the start of the next frame has been read.
 module am_gdm_delay
   import am_pkg::*;
 (
@@ -8,19 +8,23 @@ module am_gdm_delay
     input logic                 pay_delay_valid,
     input logic [WORD_BITS-1:0] pay_delay_data,
     input logic                 pay_delay_first,  // payload word 0 of a frame
+    input logic                 pay_delay_fail,  // port failed since word 0 of its frame
 
     output logic                 delay_dec_valid_q,
     output logic [WORD_BITS-1:0] delay_dec_data_q,
-    output logic                 delay_dec_first_q
+    output logic                 delay_dec_first_q,
+    output logic                 delay_dec_fail_q
 );
 
   localparam int unsigned BANKS = 2;
   localparam int unsigned BANK_DEPTH = 256;
   localparam int unsigned PTR_W = 9;
   localparam int unsigned BANK_ADDR_W = 8;
-  // The multiframe byte is payload word 357 of its frame, so word 0 must wait 358 words. An odd
-  // delay keeps the read and the write in different banks.
-  localparam int unsigned DELAY_WORDS = 359;
+  // Word 0 of a frame leaves only after word 0 of the next frame has been judged, two words
+  // later than one frame of 477 payload words. An odd delay keeps the read and the write in
+  // different banks.
+  localparam int unsigned DELAY_WORDS = 479;
+  localparam int unsigned FLAGS_W = 2;
 
   logic [PTR_W-1:0] write_ptr_q;
   logic [PTR_W-1:0] read_ptr;
@@ -29,7 +33,7 @@ module am_gdm_delay
   logic read_valid_q;
   logic read_bank_q;
   logic [BANKS-1:0][WORD_BITS-1:0] bank_data;
-  logic [BANKS-1:0] bank_first;
+  logic [BANKS-1:0][FLAGS_W-1:0] bank_flags;
 
   // POINTERS
   assign read_ptr = write_ptr_q - PTR_W'(DELAY_WORDS);
@@ -78,14 +82,14 @@ module am_gdm_delay
 
     am_ram_sp #(
         .DEPTH(BANK_DEPTH),
-        .WIDTH(1)
-    ) u_first (
+        .WIDTH(FLAGS_W)
+    ) u_flags (
         .clk      (clk),
         .ram_en   (bank_write || bank_read),
         .ram_we   (bank_write),
         .ram_addr (bank_addr),
-        .ram_wdata(pay_delay_first),
-        .ram_rdata(bank_first[b])
+        .ram_wdata({pay_delay_first, pay_delay_fail}),
+        .ram_rdata(bank_flags[b])
     );
   end
 
@@ -100,8 +104,8 @@ module am_gdm_delay
 
   always_ff @(posedge clk) begin
     if (read_valid_q) begin
-      delay_dec_data_q  <= bank_data[read_bank_q];
-      delay_dec_first_q <= bank_first[read_bank_q];
+      delay_dec_data_q <= bank_data[read_bank_q];
+      {delay_dec_first_q, delay_dec_fail_q} <= bank_flags[read_bank_q];
     end
   end
 
