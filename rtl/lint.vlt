@@ -19,8 +19,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/ltx/am_ltx.sv" -match "*csr_ltx_cfg*"
 lint_off -rule UNUSEDSIGNAL -file "*/ltx/am_ltx.sv" -match "*info_s3*"
 // am_gdm: both receive ports demap alike, so the PORT parameter only names the instance.
 lint_off -rule UNUSEDPARAM -file "*/gdm/am_gdm.sv" -match "*PORT*"
-// am_gdm: the multiframe index comes from the multiframe byte, so the MFAS carried with each word is not needed.
-lint_off -rule UNUSEDSIGNAL -file "*/gdm/am_gdm.sv" -match "*ohm_gdm_word*"
 // The read step leaves its write outputs open and the write steps their read outputs, because each
 // instance of am_tbuf_step serves one side.
 lint_off -rule PINCONNECTEMPTY -file "*/tbuf/am_tbuf.sv"

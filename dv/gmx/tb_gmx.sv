@@ -304,6 +304,7 @@ module tb_gmx;
   int restart_skip[PORTS];  // frames without FAS and MFAS that follow a far-end restart
   bit restarting[PORTS];
   int skip_left[PORTS];
+  logic [7:0] mfas_offset[PORTS];  // added to the MFAS of every word on the line
   logic [PORTS-1:0] line_valid_q[$];
   am_odu_word_t line_word_q[PORTS][$];
 
@@ -375,6 +376,7 @@ module tb_gmx;
           for (int k = 0; k < 8; k++) w.data[32*k+:32] = $urandom;
           w.skip = skip_left[p] > 0;
         end
+        w.mfas = w.mfas + mfas_offset[p];
         if (!dropping[p]) line_word_q[p].push_back(w);
       end
       ohm_gdm_sf[p] <= sf_force[p];
@@ -1303,6 +1305,7 @@ module tb_gmx;
   // phase does until it loses frame, and a context whose JC frame falls among them waits as well.
   int outage_garble = 0;
   int outage_garble_index = -1;
+  int outage_mfas_step = 0;  // MFAS jump after the outage, as from a far end that restarted
 
   task automatic relock_outage(input int start_frame, input int frames, input int ctx_list[$],
                                input real lo_frame_list[$]);
@@ -1319,6 +1322,7 @@ module tb_gmx;
     garble_index[0] = outage_garble_index;
     @(posedge clk iff (drop_left[0] == 0 && !dropping[0]));
     sf_force[0] = 1'b0;
+    mfas_offset[0] += 8'(outage_mfas_step);
     foreach (ctx_list[i]) begin
       first_flag_frame[0][ctx_list[i]] = 0;
       first_word_frame[0][ctx_list[i]] = 0;
@@ -1349,6 +1353,19 @@ module tb_gmx;
         bound += MF_FRAMES;
       end
       relock = clear.exists(i) ? real'(clear[i] - start) : -1.0;
+
+      // After an MFAS jump every JC held from before the gap belongs to another stream, so a
+      // context whose JC frame came before the first good frame must wait one more multiframe
+      if (outage_mfas_step != 0 && tb_first[0][c] <= start_frame + frames + outage_garble + 1) begin
+        bound = MF_FRAMES - start_frame + 2 + MF_FRAMES;
+        if (clear.exists(i) && relock <= real'(bound - MF_FRAMES)) begin
+          fail_check($sformatf(
+                     "context %0d: relocked after %0.0f frames on a JC from before the MFAS jump",
+                     c,
+                     relock
+                     ));
+        end
+      end
       flag_delay = real'(first_flag_frame[0][c]) - real'(first_word_frame[0][c]);
       $display("RESULT outage of %0d frames from frame %0d: context %0d relocked after %0.0f %s",
                frames, start_frame, c, relock, $sformatf(
@@ -1543,6 +1560,11 @@ module tb_gmx;
     far_end_restart(30, 400, 3, '{9, 68, 70});
     far_end_restart(60, 100, 2, '{9, 68, 70});
     far_end_restart(79, 460, 4, '{9, 68, 70});
+
+    // A far end that comes back after a gap with its index further on and its MFAS elsewhere
+    outage_mfas_step = 37;
+    relock_outage(30, 6, '{9, 68, 70}, '{4.2, 84.2, 42.0});
+    outage_mfas_step = 0;
   endtask
 
   initial begin
@@ -1566,6 +1588,7 @@ module tb_gmx;
       restart_skip[p] = 0;
       restarting[p] = 1'b0;
       skip_left[p] = 0;
+      mfas_offset[p] = '0;
       line_blind[p] = 1'b0;
       relocking[p] = 1'b0;
       foreign_words[p] = 0;

@@ -79,6 +79,7 @@ module am_gdm
   logic in_sf_q;
   logic in_skip_q;
   logic in_unaligned_q;
+  logic [7:0] in_mfas_q;
   logic [WORD_W-1:0] idx;
   logic [WORD_BITS-1:0] cur;
   logic sf_q;
@@ -90,6 +91,7 @@ module am_gdm
       in_sf_q <= 1'b0;
       in_skip_q <= 1'b0;
       in_unaligned_q <= 1'b0;
+      in_mfas_q <= '0;
       idx <= '0;
       cur <= '0;
       sf_q <= 1'b1;
@@ -100,6 +102,7 @@ module am_gdm
         in_sf_q <= ohm_gdm_word.sf;
         in_skip_q <= ohm_gdm_word.skip;
         in_unaligned_q <= ohm_gdm_word.unaligned;
+        in_mfas_q <= ohm_gdm_word.mfas;
         idx <= ohm_gdm_word.index;
         cur <= ohm_gdm_word.data;
       end
@@ -291,11 +294,14 @@ module am_gdm
 
   logic [15:0] fail_cycles_q;
   logic [MF_W-1:0] good_index_q;  // index of the last good frame
+  logic [7:0] good_mfas_q;  // and its MFAS
   logic good_store;
-  logic wrapped;
+  logic [7:0] mfas_step;
+  logic [MF_W-1:0] index_step;
+  logic stale;
   logic jc_flush;
 
-  // A line that stops for a multiframe, or comes back with a lower index, gets no scan for the
+  // A line that stops for a multiframe, or comes back in another multiframe, gets no scan for the
   // frames it lost, so their JC would reach the next scan as the Cm of a later multiframe. The
   // store is emptied instead. A shorter failure keeps the JC of its own multiframe.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -309,20 +315,28 @@ module am_gdm
   end
 
   // A line framer on its old phase passes random words without SF after a short loss, so a
-  // trusted index can be noise. Only good frames write the store, and the lower index is taken
-  // from the first good frame against the last one before the gap.
+  // trusted index can be noise. Only good frames write the store, and the gap is judged at the
+  // first good frame against the last one before it. The far end steps MFAS and the index
+  // together, so across a gap inside one multiframe both move by the same amount. A lower index
+  // or any other step means the line came back in a later multiframe or from a far end that
+  // restarted, and the JC held belong to neither.
   assign good_store = at_mf_byte && frame_good;
-  assign wrapped = (rx_index <= good_index_q) && (rx_index != mf_inc(good_index_q));
+  assign mfas_step = in_mfas_q - good_mfas_q;
+  assign index_step = rx_index - good_index_q;
+  assign stale = (rx_index == mf_inc(good_index_q)) ? (mfas_step != 8'd1)
+      : ((rx_index <= good_index_q) || (mfas_step != {1'b0, index_step}));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       good_index_q <= '0;
+      good_mfas_q  <= '0;
     end else if (good_store) begin
       good_index_q <= rx_index;
+      good_mfas_q  <= in_mfas_q;
     end
   end
 
-  assign jc_flush = (fail_cycles_q == STALE_JC_CYCLES) || (good_store && wrapped);
+  assign jc_flush = (fail_cycles_q == STALE_JC_CYCLES) || (good_store && stale);
 
   for (genvar f = 0; f < MF_FRAMES; f++) begin : g_jc
     localparam logic [MF_W-1:0] FRAME = MF_W'(f);
