@@ -47,6 +47,26 @@ is high and has no ready, because the gearbox cannot wait. The receiver finds
 the frame at any bit offset of the word. ``rxN_valid`` held low for
 ``LRX_LOS_CYCLES`` cycles declares LOS.
 
+A received frame in which neither the FAS nor the MFAS matches under the
+alignment in force is a missed frame. This is how a far end that restarts at a
+new frame phase first shows, some frames before the port declares OOF or server
+failure. A missed frame is not demapped, and neither is the frame before it,
+in which the restart may have happened. For every context of the port:
+
+* no word of the missed frame or of the frame before it is written toward
+  egress, so no word of another stream reaches ``egr_tdata``;
+* the context's copy on that port has its raw defect set from the first word of
+  the missed frame, as for a server failure of the port (SF_W or SF_P in
+  SNC_STATUS after hold-off, and the CTX_SFn bit when that port is selected);
+* the defect stays set until the port has locked its bank on 3 good frames and
+  the context has a fresh Cm at a multiframe start, as after a server failure.
+
+The words that are not delivered are replaced at egress only as the pacer's
+rule for a failed copy allows: the context's buffered words leave first, then
+ODU-AIS follows while the copy stays failed. A frame with only its FAS or only
+its MFAS errored is not a missed frame and is demapped as usual. LRX_STATUS does
+not show missed frames.
+
 The transmit side is valid/ready. A word is transferred when ``txN_valid`` and
 ``txN_ready`` are both high, and ``txN_data`` holds while ``txN_valid`` is high
 and ``txN_ready`` is low. A port whose ready has been low for more than 64
@@ -359,6 +379,8 @@ The raw defect of context c on port p is set when any of the following holds:
 * server failure of port p (LOS, LOF, LOM, ODU4 AIS, OCI or LCK, or TSF of an
   ODU4 sink level), which reaches every context in the same cycle;
 * loss of the context's LO frame in the demapper of port p;
+* a missed frame on port p (see line ports), until the port has locked again
+  and the context has a fresh Cm;
 * with SNCP clear (1+1), PM AIS, OCI, LCK or TIM declared on the context's sink
   PM on port p;
 * with SNCP set (SNC/P), TSF of the context's TCM level given by TCM (1 to 6)

@@ -453,6 +453,15 @@ Alignment details that the testbench relies on:
 * The alignment pipeline is three beats deep and advances on received beats.
   Nothing leaves while it fills after reset, so every output beat carries a
   received beat and the first one has index 0.
+* A frame is missed when neither its FAS nor its MFAS matches under the
+  alignment in force. The FAS is compared at the flywheel offset (or at the
+  candidate that the frame confirms), and the MFAS against the value the
+  multiframe state expects, as for the OOM count. Both sit in beat 0, so the
+  miss flag is settled before that beat leaves and stays on every beat of the
+  frame. A frame with only one of the two wrong is not missed, because line
+  errors alone must not cost data. A far end that restarts at a new frame
+  phase shows as missed frames while the receiver still runs on its old
+  alignment, about 5 frames before OOF and 3 or more before the port fails.
 
 The decoder advances on valid beats. Its data path is a fixed delay of at least
 two rows, built from one-port RAM banks. One key-equation solver serves the 16
@@ -485,7 +494,9 @@ the decoder keeps each correction with the row it was computed for:
 am_ohm strips the FEC columns and emits 478 ODU4 words per frame. It terminates
 SM and monitors the ODU4 PM and TCM levels. The port declares server failure on
 LOS, LOF, LOM, an ODU4 AIS, OCI or LCK in PM, or TSF of a sink level. While it is
-failed, its ODU4 words carry ODU4-AIS and the failure flag.
+failed, its ODU4 words carry ODU4-AIS and the failure flag. Every word also
+carries the miss flag of its frame and an alignment flag (OOF, OOM or an index
+slip since the previous word) to the demapper.
 
 Monitoring details:
 
@@ -693,23 +704,46 @@ Mapper and demapper details:
   confirmed and the context has a fresh Cm, read from a JC of the multiframe
   before it. A line that stops gets no JC scan for the multiframes it loses, so
   the JC store is emptied when a failure has lasted 37,762 cycles (79 frames of
-  478 words) or when the port comes back with a lower multiframe index. A
-  shorter failure keeps the JC read earlier in its own multiframe.
-* A frame is good when the port has not failed, the frame carries no ODU4 AIS,
-  OCI or LCK, and its index is the previous index plus one. Only good frames
-  write the JC store, and the lower index is judged at the first good frame
-  after a gap, against the last good frame before it. After a short loss the
+  478 words), or when the first good frame after a gap does not continue the
+  last good frame before it. The far end steps the MFAS and the multiframe index
+  together, so a gap inside one multiframe moves both by the same number of
+  frames. A lower index, or an MFAS step that differs from the index step, means
+  that the line came back in a later multiframe or from a far end that
+  restarted. A shorter failure on the same far end keeps the JC read earlier in
+  its own multiframe.
+* A frame is monitored when the port has not failed and no miss, OOF, OOM or
+  index slip has been flagged from its word 0 up to its multiframe byte. A loss
+  of signal between two words of the frame counts as a failure of that frame.
+  Only a monitored frame that carries no ODU4 AIS, OCI or LCK gives an index,
+  a JC or a bank bit.
+* A frame is good when it is monitored, carries no ODU4 AIS, OCI or LCK, and
+  its index is the previous index plus one. Only good frames
+  write the JC store, and the gap is judged at the first good frame after it,
+  against the last good frame before it. After a short loss the
   line framer can stay on its old phase for a few frames and pass random words
   without server failure, and an index read from them must neither empty the
   store nor overwrite a stored JC.
-* The multiframe byte comes late in its frame (word 358), so the demapper holds
-  the payload in a delay line of 359 words and decodes every frame with its own
-  received index. When the byte cannot be trusted (a failed frame, ODU4 AIS, OCI
-  or LCK, or an index above 79), the index is the previous one plus one.
+* The multiframe byte comes late in its frame (word 358), and a far-end
+  restart inside a frame shows only at the next frame start. The demapper
+  therefore holds the payload in a delay line of 479 words, so that payload
+  word 0 of a frame leaves two words after word 0 of the next frame has
+  arrived, and it decodes every frame with its own received index. When the
+  byte cannot be trusted (a frame that is not monitored, ODU4 AIS, OCI or LCK,
+  or an index above 79), the index is the previous one plus one.
 * A trusted index that is not the previous one plus one restarts the multiframe
   count. The GMP positions of the interrupted multiframe are then unknown, so
   the port delivers no context word from that frame until the next frame with
-  index 0, where its bank flips as usual.
+  index 0, where its bank flips as usual. Such a frame starts no JC scan, even
+  with index 79, because after a loss of signal a random frame passes as
+  monitored whenever its MFAS byte happens to match (1 frame in 256), and its
+  index must not empty the JC store.
+* Each payload word carries through the delay line whether the port failed
+  between word 0 of its frame and that word, and it is gated by this status
+  when it leaves, not by the port state of that cycle. Words written before a
+  failure still leave during it, and words written under a failure never leave
+  once it has cleared. Note that the port state still clears every fresh Cm
+  and the bank lock at once, so a port that recovers delivers only from a
+  multiframe start as described above.
 * A context's LO framer sees only the words whose positions are known, that is
   the words the port delivers with a fresh Cm. It declares LO frame loss at the
   fifth consecutive frame position without a FAS, and clears it at the second of
@@ -734,6 +768,25 @@ Mapper and demapper details:
   FAS at any other word starts a new frame there at once. The mapper cuts its
   AIS frame short when it moves to data, and this keeps the start flag on the
   first data frame.
+
+A frame that the line receiver flags as missed is not demapped:
+
+* It writes no data word, and its index, JC and bank bit are not taken.
+* The port is treated as failed from the first word of the frame to its last,
+  exactly as under a declared server failure. The bank lock and every fresh Cm
+  are dropped, every enabled context of the port shows server failure and holds
+  it until the port has seen 3 good frames and reached a multiframe start with
+  a fresh Cm for the context.
+* The frame before it is not delivered either, because the far end may have
+  restarted anywhere inside it. A frame is delivered only when word 0 of the
+  next frame arrives on a port that has not failed and without a miss.
+* A frame with bit errors in only its FAS or only its MFAS is not missed and
+  is demapped as usual.
+
+The words that are not delivered are covered at egress by the pacer's rule for
+a failed copy. The selected copy of each context of that port shows server
+failure for the missed frames, so its buffer runs empty and egress sends
+ODU-AIS, and no word of another stream reaches egress.
 
 Egress pacer
 ------------
