@@ -18,7 +18,8 @@ include $(sort $(wildcard dv/*/test.mk))
 
 # The longest tests and builds start first, in this order. The tests are listed by their run
 # time, and the top-level ones take 80 to 580 s each.
-LONG_TESTS := test-top-facing test-top-isolation-odu0 test-top-isolation test-top-protection
+LONG_TESTS := test-top-facing test-top-facing-s2 test-top-facing-s3 test-top-isolation-odu0
+LONG_TESTS += test-top-isolation test-top-protection
 LONG_TESTS += test-top-isolation-mix test-top-amp-reconfig test-top-cm-range test-top-amp-r6-maint
 LONG_TESTS += test-top-looh-defects test-top-failures test-top-tx-stall test-top-looh-counters
 LONG_TESTS += test-top-amp-sub-ais test-top-amp-r6-lof test-top-prot-wtr test-top-looh-clean

@@ -942,6 +942,49 @@ package am_top_line_tests;
     endtask
   endclass
 
+  // FACING SCOREBOARD
+  // Once gaps are checked, a context's egress may skip words only where the pacer's rule for a
+  // failed copy covers them, that is after ODU-AIS words, or in the one resume that a selector
+  // move allows. Words that no client wrote are errors in the base class at all times.
+  class am_top_facing_scoreboard extends am_tb_scoreboard;
+    bit gap_check;
+    bit ais_since_data[CONTEXTS];
+    int unsigned covered_gaps;
+    int unsigned uncovered_gaps;
+    longint unsigned missing_words;
+
+    virtual function void check_word(int sink, int unsigned ctx, logic [WORD_BITS-1:0] data,
+                                     bit sof_known, bit sof, longint unsigned now);
+      logic [LANE_BITS-1:0] id_lane;
+      int unsigned seq;
+      if (sink == EGRESS && ctx < CONTEXTS) begin
+        id_lane = data[WORD_BITS-1-LANE_BITS-:LANE_BITS];
+        seq = id_lane[55:24];
+        if (is_ais(data)) begin
+          ais_since_data[ctx] = 1;
+        end else begin
+          if (gap_check && streams[ctx] != null && started[sink][ctx] && !switch_armed[ctx] &&
+              id_lane[63:56] == 8'(8'h80 | ctx) && seq > next_seq[sink][ctx]) begin
+            missing_words += seq - next_seq[sink][ctx];
+            if (ais_since_data[ctx]) begin
+              covered_gaps++;
+            end else begin
+              uncovered_gaps++;
+              error($sformatf(
+                    "egress ctx %0d: seq %0d follows %0d with no ODU-AIS in between",
+                    ctx,
+                    seq,
+                    next_seq[sink][ctx] - 1
+                    ));
+            end
+          end
+          ais_since_data[ctx] = 0;
+        end
+      end
+      super.check_word(sink, ctx, data, sof_known, sof, now);
+    endfunction
+  endclass
+
   // TWO CHIPS FACING EACH OTHER
   // Line p of chip A feeds line p of chip B and back, and both chips carry
   // the same table. A chip's clients are checked on its own lines and on
@@ -954,6 +997,7 @@ package am_top_line_tests;
     am_top_isolation_test chip[2];
     am_tb_env env[2];
     am_tb_scoreboard clients_of[2];
+    am_top_facing_scoreboard facing_board[2];  // [c] checks chip c's clients
     longint unsigned egress_before[2][CONTEXTS];
     int unsigned foreign_before;
     longint unsigned reset_cycle;
@@ -962,6 +1006,13 @@ package am_top_line_tests;
       am_tb_cross_channel crossed[2];
       env[0] = a;
       env[1] = b;
+      for (int c = 0; c < 2; c++) begin
+        am_top_facing_scoreboard board;
+        board = new();
+        env[c].scoreboard = board;
+        for (int p = 0; p < PORTS; p++) env[c].monitor[p].scoreboard = board;
+        facing_board[c] = board;
+      end
       for (int c = 0; c < 2; c++) chip[c] = new(env[c], 0);
       for (int p = 0; p < PORTS; p++) begin
         for (int c = 0; c < 2; c++) crossed[c] = new($urandom_range(60, 20));
@@ -1130,6 +1181,10 @@ package am_top_line_tests;
       note($sformatf("chip %0d reset under traffic at cycle %0d", c, reset_cycle));
       foreach (chip[c].plan[i]) resync_context(chip[c].plan[i].ctx);
       clients_of[c].resync_all();
+
+      // The other chip keeps running, so its egress of this chip's clients may only lose words
+      // under ODU-AIS. The reset chip's own egress starts again from scratch.
+      facing_board[c].gap_check = 1;
 
       env[c].ctl_vif.rst_n <= 1'b0;
       env[c].axil.idle();
@@ -1322,6 +1377,9 @@ package am_top_line_tests;
         $display("RESULT chip%0d_reset_accept_errors %0d", c, env[c].reset_accept_errors);
         if (env[c].reset_accept_errors != 0) error($sformatf("chip %0d active during reset", c));
       end
+      $display("RESULT chip0_egress_gaps covered %0d uncovered %0d missing_words %0d",
+               facing_board[1].covered_gaps, facing_board[1].uncovered_gaps,
+               facing_board[1].missing_words);
       $display("RESULT scoreboard_errors %0d", clients_of[0].errors + clients_of[1].errors);
       $display("RESULT cycles %0d", env[0].cycle_count);
       if (clients_of[0].errors + clients_of[1].errors == 0) $display("TEST PASSED");

@@ -12,7 +12,7 @@ TOP_SIM := tb_top $(TOP_BENCH)
 TESTS += test-top-tb-selftest test-top-odu0-p0 test-top-odu0-p1 test-top-tx-stall test-top-failures
 TESTS += test-top-isolation test-top-cm-range test-top-protection
 TESTS += test-top-ohm test-top-isolation-odu0 test-top-isolation-mix
-TESTS += test-top-facing
+TESTS += test-top-facing test-top-facing-s2 test-top-facing-s3
 
 # Two chips facing each other need their own build
 FACING_BENCH := $(TOP_RTL) $(TOP_TB) $(TOP_TESTS) dv/tb/tb_facing.sv
@@ -59,8 +59,15 @@ test-top-isolation-odu0:
 test-top-isolation-mix:
 	@SEED=31 scripts/vsim top-isolation-mix $(TOP_SIM) -- +TEST=isolation_mix +FRAMES=2000
 
+# The far-end restart lands at a different frame phase and word on each seed
 test-top-facing:
 	@SEED=37 scripts/vsim top-facing tb_facing $(FACING_BENCH)
+
+test-top-facing-s2:
+	@SEED=53 scripts/vsim top-facing-s2 tb_facing $(FACING_BENCH)
+
+test-top-facing-s3:
+	@SEED=71 scripts/vsim top-facing-s3 tb_facing $(FACING_BENCH)
 
 .PHONY: test-top-tb-selftest test-top-odu0-p0 test-top-odu0-p1 test-top-tx-stall test-top-failures
 .PHONY: test-top-isolation test-top-cm-range test-top-protection
@@ -69,6 +76,7 @@ test-top-protection:
 	@SEED=23 scripts/vsim top-protection $(TOP_SIM) -- +TEST=protection
 
 .PHONY: test-top-ohm test-top-isolation-odu0 test-top-isolation-mix test-top-facing
+.PHONY: test-top-facing-s2 test-top-facing-s3
 
 # Protection and LO overhead
 PROT_TESTS := test-top-prot-switch test-top-prot-holdoff test-top-prot-wtr test-top-prot-commands
@@ -172,5 +180,5 @@ test-top-looh-amp-ais:
 .PHONY: $(LOOH_AMP_TESTS)
 
 # Every other top-level test runs the one top build, so the pool starts it only once that is built
-$(filter-out test-top-tb-selftest test-top-facing,$(filter test-top-%,$(TESTS))): sim-top
-test-top-facing: sim-top-facing
+$(filter-out test-top-tb-selftest test-top-facing%,$(filter test-top-%,$(TESTS))): sim-top
+test-top-facing test-top-facing-s2 test-top-facing-s3: sim-top-facing
