@@ -67,6 +67,11 @@ ODU-AIS follows while the copy stays failed. A frame with only its FAS or only
 its MFAS errored is not a missed frame and is demapped as usual. LRX_STATUS does
 not show missed frames.
 
+One case is not covered. When the first frame after a far-end restart has an
+MFAS that matches by chance (1 frame in 256), it is not a missed frame, and the
+words of the new stream in the frame where the restart happened can reach
+egress, up to one frame's worth on the contexts of that port.
+
 The transmit side is valid/ready. A word is transferred when ``txN_valid`` and
 ``txN_ready`` are both high, and ``txN_data`` holds while ``txN_valid`` is high
 and ``txN_ready`` is low. A port whose ready has been low for more than 64

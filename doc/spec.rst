@@ -782,6 +782,13 @@ A frame that the line receiver flags as missed is not demapped:
   next frame arrives on a port that has not failed and without a miss.
 * A frame with bit errors in only its FAS or only its MFAS is not missed and
   is demapped as usual.
+* A random frame whose MFAS matches the expected value by chance (1 frame in
+  256) is not missed either. If it is the first frame after a far-end restart,
+  the frame in which the far end restarted is delivered, with the words of the
+  new stream from the restart on. The random frame itself is dropped as long as
+  the frame after it is missed. We accept this residual, up to one frame of
+  foreign words on the contexts of that port in about 1 far-end restart in
+  256, because closing it would need a delay line of two frames.
 
 The words that are not delivered are covered at egress by the pacer's rule for
 a failed copy. The selected copy of each context of that port shows server
