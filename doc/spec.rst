@@ -461,7 +461,7 @@ Alignment details that the testbench relies on:
   frame. A frame with only one of the two wrong is not missed, because line
   errors alone must not cost data. A far end that restarts at a new frame
   phase shows as missed frames while the receiver still runs on its old
-  alignment, about 5 frames before OOF and 3 or more before the port fails.
+  alignment, before it declares OOF.
 
 The decoder advances on valid beats. Its data path is a fixed delay of at least
 two rows, built from one-port RAM banks. One key-equation solver serves the 16
@@ -793,7 +793,8 @@ A frame that the line receiver flags as missed is not demapped:
 The words that are not delivered are covered at egress by the pacer's rule for
 a failed copy. The selected copy of each context of that port shows server
 failure for the missed frames, so its buffer runs empty and egress sends
-ODU-AIS, and no word of another stream reaches egress.
+ODU-AIS. Apart from the residual above, no word of another stream reaches
+egress.
 
 Egress pacer
 ------------
