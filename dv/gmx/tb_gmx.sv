@@ -305,6 +305,8 @@ module tb_gmx;
   bit restarting[PORTS];
   int skip_left[PORTS];
   logic [7:0] mfas_offset[PORTS];  // added to the MFAS of every word on the line
+  int mfas_error_frame[PORTS];  // multiframe index whose MFAS is errored once, or -1
+  bit mfas_erroring[PORTS];
   logic [PORTS-1:0] line_valid_q[$];
   am_odu_word_t line_word_q[PORTS][$];
 
@@ -376,7 +378,12 @@ module tb_gmx;
           for (int k = 0; k < 8; k++) w.data[32*k+:32] = $urandom;
           w.skip = skip_left[p] > 0;
         end
+        if (w.index == 0) begin
+          mfas_erroring[p] = mfas_error_frame[p] >= 0 && line_mf_of_frame() == mfas_error_frame[p];
+          if (mfas_erroring[p]) mfas_error_frame[p] = -1;
+        end
         w.mfas = w.mfas + mfas_offset[p];
+        if (mfas_erroring[p]) w.mfas = w.mfas ^ 8'h24;
         if (!dropping[p]) line_word_q[p].push_back(w);
       end
       ohm_gdm_sf[p] <= sf_force[p];
@@ -1557,6 +1564,13 @@ module tb_gmx;
     check_running(68);
     check_running(70);
 
+    // An errored MFAS alone, in a frame that follows the last good one, keeps every stored JC
+    mfas_error_frame[0] = 40;
+    wait_multiframes(3);
+    check_running(9);
+    check_running(68);
+    check_running(70);
+
     far_end_restart(30, 400, 3, '{9, 68, 70});
     far_end_restart(60, 100, 2, '{9, 68, 70});
     far_end_restart(79, 460, 4, '{9, 68, 70});
@@ -1589,6 +1603,8 @@ module tb_gmx;
       restarting[p] = 1'b0;
       skip_left[p] = 0;
       mfas_offset[p] = '0;
+      mfas_error_frame[p] = -1;
+      mfas_erroring[p] = 1'b0;
       line_blind[p] = 1'b0;
       relocking[p] = 1'b0;
       foreign_words[p] = 0;

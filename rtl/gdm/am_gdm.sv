@@ -315,16 +315,17 @@ module am_gdm
   end
 
   // A line framer on its old phase passes random words without SF after a short loss, so a
-  // trusted index can be noise. Only good frames write the store, and the gap is judged at the
+  // trusted index can be noise. Only good frames write the store, and a gap is judged at the
   // first good frame against the last one before it. The far end steps MFAS and the index
   // together, so across a gap inside one multiframe both move by the same amount. A lower index
   // or any other step means the line came back in a later multiframe or from a far end that
-  // restarted, and the JC held belong to neither.
+  // restarted, and the JC held belong to neither. A frame that follows the last good one is no
+  // gap, so an errored MFAS alone never empties the store.
   assign good_store = at_mf_byte && frame_good;
   assign mfas_step = in_mfas_q - good_mfas_q;
   assign index_step = rx_index - good_index_q;
-  assign stale = (rx_index == mf_inc(good_index_q)) ? (mfas_step != 8'd1)
-      : ((rx_index <= good_index_q) || (mfas_step != {1'b0, index_step}));
+  assign stale = (rx_index != mf_inc(good_index_q))
+      && ((rx_index <= good_index_q) || (mfas_step != {1'b0, index_step}));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
