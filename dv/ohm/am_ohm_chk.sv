@@ -106,6 +106,11 @@ module am_ohm_chk
       {ohm_gdm_word.sf, ohm_gdm_word.index}
   ));
 
+  // A word leaves three cycles after its beat and carries that beat's miss flag
+  a_skip_follows_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ohm_gdm_valid |-> ohm_gdm_word.skip == $past(fecd_ohm_beat.align.miss, 3));
+
   // SERVER FAILURE
   a_sf_carries_ais :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -134,6 +134,7 @@ module tb_ohm #(
       model.reset();
     end
     beat.align = align_now;
+    beat.align.miss = 1'($urandom_range(1));
     beat.index = BEAT_W'(index);
     beat.data = data;
     fecd_ohm_valid = valid;
