@@ -445,7 +445,8 @@ module tb_lrx;
     gbx_lrx_data = pop_beat();
     last_valid = 1'b1;
     @(negedge clk);
-    if (lrx_csr_status.align != '1 || lrx_csr_status.los) begin
+    if (lrx_csr_status.align != '{oof: 1, lof: 1, oom: 1, lom: 1, miss: 0} || lrx_csr_status.los)
+    begin
       fail("status after reset is not OOF, LOF, OOM, LOM");
     end
     monitor();
