@@ -1377,6 +1377,19 @@ package am_top_line_tests;
         $display("RESULT chip%0d_reset_accept_errors %0d", c, env[c].reset_accept_errors);
         if (env[c].reset_accept_errors != 0) error($sformatf("chip %0d active during reset", c));
       end
+      // Egress overflows and underflows of every context, live counters
+      for (int c = 0; c < 2; c++) begin
+        foreach (chip[c].plan[i]) begin
+          bit [31:0] overflows;
+          bit [31:0] underflows;
+          int ctx;
+          ctx = chip[c].plan[i].ctx;
+          env[c].reg_read(REG_CTX_COUNTER_LIVE + 16'(16 * ctx + 4), overflows);
+          env[c].reg_read(REG_CTX_COUNTER_LIVE + 16'(16 * ctx + 12), underflows);
+          $display("RESULT chip%0d_ctx%0d egress_overflows %0d egress_underflows %0d", c, ctx,
+                   overflows, underflows);
+        end
+      end
       $display("RESULT chip0_egress_gaps covered %0d uncovered %0d missing_words %0d",
                facing_board[1].covered_gaps, facing_board[1].uncovered_gaps,
                facing_board[1].missing_words);
