@@ -1110,6 +1110,27 @@ module tb_gmx;
     far_end_fixed = 1'b0;
     wait_multiframes(6);
     for (int c = 0; c <= 2; c++) check_running(c);
+
+    // A reset late in frame 79 makes frame 1 the first good frame, which follows frame 0 and so
+    // empties nothing. The JC of frame 0 was never stored, and the context whose first slot is 0
+    // must get no Cm report from the first scan.
+    map_context(0, 3, '{0}, 454.0);
+    set_rate(3, ppm(454.0, 60.0));
+    wait_multiframes(5);
+    check_running(3);
+    @(posedge clk iff (gmx_ltx_valid && gmx_ltx_word.index == 400 && line_frame_mf == 79));
+    @(negedge clk);
+    gdm_reset = 1'b1;
+    repeat (5) @(negedge clk);
+    gdm_reset = 1'b0;
+    far_end_fixed = 1'b1;
+    map_context(0, 0, '{5}, 454.0);
+    map_context(0, 1, '{20}, 454.0);
+    map_context(0, 2, '{60}, 454.0);
+    map_context(0, 3, '{0}, 454.0);
+    far_end_fixed = 1'b0;
+    wait_multiframes(6);
+    for (int c = 0; c <= 3; c++) check_running(c);
   endtask
 
   // Switch with ODU4 AIS on port 1 in every frame but 0 to 2. Frame 0 follows a frame without a
