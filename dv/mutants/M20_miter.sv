@@ -39,7 +39,7 @@ module am_gdm_dec_miter
       .pay_bank      (pay_bank),
       .pay_mf_start  (pay_mf_start),
       .pay_deliver   (pay_deliver),
-      .pay_fail     (pay_fail),
+      .pay_fail      (pay_fail),
       .tbl_slot      (tbl_slot),
       .tbl_ctx       (tbl_ctx),
       .cm_next       (cm_next),
