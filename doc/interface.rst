@@ -84,6 +84,14 @@ egress stream honours ``egr_tready`` stalls of any length. Words are held
 while ``egr_tready`` is low, and a context that fell behind catches up
 afterwards at up to one word per cycle.
 
+A stall no longer than the egress buffer absorbs (T_max in the specification,
+section Egress pacer, Egress stalls) costs no word: no context overflows,
+underflows or recenters, and every context returns within 2 words of its
+ideal clock. A longer stall overflows each context whose margin runs out.
+Such a context loses words up to its next frame start, where it restarts,
+and counts one egress overflow and one egress underflow in its own counters.
+Every word it delivers is still a word of its own stream, in order.
+
 Egress pacing
 ~~~~~~~~~~~~~
 
@@ -98,8 +106,9 @@ buffer, and stays idle when none has. The rate is the sum of two terms:
   nominal Cm of the context table is used. For an AMP sub-tributary the Cm is
   the number of words the demux delivered in the port's last ODU4 multiframe.
 * A fill term of 2^-12 words per cycle for each word that the buffer holds
-  above its target. The target is 8 words per slot (SLOT_COUNT), and never
-  less than 8 words.
+  above its target and above the whole words of credit, which are owed
+  already. The target is 8 words per slot (SLOT_COUNT), and never less than 8
+  words.
 
 These rules give the following behaviour at the egress port:
 

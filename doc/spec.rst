@@ -574,7 +574,7 @@ Bank conflicts are resolved by a staging queue per bank, with forwarding for
 reads of staged words. The side that cannot wait wins its bank: the mapper's
 reads on ingress, and the demapped writes of both ports on egress. The side that
 can wait yields: ingress writes see ``ing_tready`` low for a bounded number of
-cycles, and pacer reads are refused so that the scheduler picks again. Every
+cycles, and pacer reads are refused, taken back and picked again. Every
 staged write carries its context's generation number. Each flush, recenter or
 removal advances the generation, and a stale entry is dropped at retirement and
 never forwarded.
@@ -634,12 +634,14 @@ Staging queue bounds:
   cycles: 160 cycles of reads of the blocked bank, two for the writes in flight
   and two retirements. The buffer checker asserts the depth and this stall limit
   (2 per context plus 4) in every test.
-* Egress writers are never held off. A pacer read is refused while the head bank
-  of its context has a staged write, so a non-empty egress queue retires one
-  entry every cycle and grows only in a cycle where both ports write the same
-  bank. We have not derived a bound for every tail arrangement, because two
-  ports can meet on one bank for several cycles when the tails of many contexts
-  line up. The checker asserts the depth of 4 in every egress test.
+* Egress writers are never held off. A pacer read is refused when the bank
+  under its context's head held a staged write in the cycle before the pacer
+  chose it, or holds two when the read arrives (see the read handshake
+  below), so a read seldom keeps a non-empty egress queue from retiring. We
+  have not derived a bound for every tail arrangement, because two ports can
+  meet on one bank for several cycles when the tails of many contexts line up.
+  The buffer checker asserts the depth of 4 in every egress unit test, and the
+  top-level bench asserts it on the egress buffer in every top-level test.
 
 Mapper and demapper
 -------------------
@@ -755,7 +757,12 @@ sends no word, and its place in the output queue is returned.
   a refused read that leaves the cycle unused would make the egress slower
   than the load.
 * TREADY low holds the output word. Credits keep growing and the pacer catches
-  up afterwards.
+  up afterwards. The fill term counts only the words held beyond those already
+  owed (the whole words of credit), because the words that pile up during a
+  stall are owed, not surplus. Were they counted, the rate would rise with the
+  fill for as long as the stall and the catch-up last, and the credit would
+  ask for more words than the buffer holds, so the context would underflow
+  once it caught up.
 * A context restarts at a flip when its table entry changes (enable, slot
   count, first slot or nominal Cm) or when the egress buffer reports it as
   moved, which covers a change of any of its slots. It also restarts when its
@@ -777,6 +784,80 @@ sends no word, and its place in the output queue is returned.
   far less than one LO frame.
 * After 200 ODU4 frames of settling, the egress word count of every context
   stays within 2 words of an ideal clock at its true rate.
+
+Read handshake with the egress buffer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+No combinational path crosses from am_pace into the egress am_tbuf or back.
+Every signal between them leaves its unit from a flop:
+
+==========================  ====  ================================================
+signal (pacer side)         dir   meaning
+==========================  ====  ================================================
+``tbuf_pace_busy[c]``       in    the bank under the head of context c held a
+                                  staged write in the cycle before, so a read of
+                                  c chosen now will be refused
+``pace_tbuf_rd_valid``,     out   read request, one cycle after its choice
+``pace_tbuf_rd_ctx``
+``tbuf_pace_rd_refused``    in    the request of the cycle before was refused
+``tbuf_pace_rd_valid``,     in    the word, ``TBUF_RD_LATENCY`` cycles after an
+``tbuf_pace_rd_word``             accepted request
+``tbuf_pace_fill[c]``       in    words held by context c
+==========================  ====  ================================================
+
+The last scheduler stage checks its candidate and the alternative against the
+busy flags of the cycle, commits the pick (one word off the lag, one slot of
+the output queue, one read pending in the fill view) and registers the
+request. The buffer refuses a request when the flag it showed for that context
+in the cycle of the choice was set, or when the bank under the head holds two
+staged writes on arrival, and it answers in the next cycle. A refused read is
+taken back two cycles after its commit: its word of lag returns to its
+context, it leaves the reads pending, and its output queue slot returns when
+its place in the flight line comes out empty. The context is then picked
+again like any other. No read is ever sent against a set flag, so only the
+second cause refuses one, and that needs both ports to stage writes in the
+same bank within two cycles.
+
+We keep the choice against the flags because refusals that come only after
+the commit cost throughput. Each bank is busy in about 12% of cycles at full
+ODU4 load, and its state in one cycle says little about the next. A pacer that
+learns of the refusal after it has used the cycle loses about 12% of its read
+cycles and serves about 0.86 words per cycle against a load of 0.91, so every
+context falls behind its ideal clock without bound. An earlier attempt that
+took the refusal a cycle late missed the pacing target of the full-load test
+by 3,125 words for this reason. A pacer that ignores the flags and takes
+refused reads back, with no word of lag or credit lost, still misses it by
+the same mechanism (see the test plan).
+
+Egress stalls
+~~~~~~~~~~~~~
+
+While ``egr_tready`` is low, the output queue fills and reads stop, and the
+fill of every context rises at its arrival rate r. Once TREADY is back, the
+pacer sends up to one word per cycle. With ρ the sum of the rates of all
+contexts in words per cycle, the backlog of every context is gone T / (1 − ρ)
+cycles after a stall of T cycles began, and no fill rises after that. A
+context of n slots arrives at no more than n·R, where R = 477 / 42,038 =
+0.01135 words per cycle is the rate of one slot at Cm = P, so its fill rises
+by at most n·R·T / (1 − ρ) words.
+
+The margin M of a context above its target fill is 12n − 2 words of its ring
+(20n words less the target of 8n, less 2 words of loop ripple). When the pool
+can give every context its cap of 64 words, which holds with seven contexts
+or fewer (448 / 64), M grows by 64. The longest stall that the egress buffer
+absorbs without loss is therefore
+
+   T_max = M·(1 − ρ) / (n·R) cycles
+
+taken over every context. For example, an ODU0 on its ring alone gives
+881·(1 − ρ) cycles, 81 cycles (180 ns) at a full ODU4 (ρ = 0.908), and five
+ODU0 with their pool caps give 6,520·(1 − ρ) cycles, about 6,170 cycles
+(13.7 us) at their load of ρ = 0.054. Within T_max a stall costs no word, no
+context underflows or recenters, and every context returns to its ideal clock.
+A longer stall fills the ring and pool cap of a context, which then drops its
+words, recenters at its next frame start and counts an egress overflow. The
+pacer finds it empty with credit left, counts an egress underflow and waits
+for the target fill again. Only contexts whose own margin ran out are touched.
 
 Monitoring
 ----------

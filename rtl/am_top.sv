@@ -191,7 +191,7 @@ module am_top
   am_tbuf_evt_t tbuf_ing_csr_evt;
   logic pace_tbuf_rd_valid;
   logic [CTX_W-1:0] pace_tbuf_rd_ctx;
-  logic tbuf_pace_rd_ready;
+  logic tbuf_pace_rd_refused;
   logic [CONTEXTS-1:0] tbuf_pace_busy;
   logic tbuf_pace_rd_valid;
   am_ctx_word_t tbuf_pace_rd_word;
@@ -540,7 +540,7 @@ module am_top
       .tbuf_src_wr_ready(tbuf_ing_wr_ready),
       .dst_tbuf_rd_valid(amp_tbuf_rd_valid),
       .dst_tbuf_rd_ctx(amp_tbuf_rd_ctx),
-      .tbuf_dst_rd_ready(),
+      .tbuf_dst_rd_refused(),
       .tbuf_dst_busy(),
       .tbuf_dst_rd_valid(tbuf_amp_rd_valid),
       .tbuf_dst_rd_word(tbuf_amp_rd_word),
@@ -658,7 +658,7 @@ module am_top
       .tbuf_src_wr_ready(),
       .dst_tbuf_rd_valid(pace_tbuf_rd_valid),
       .dst_tbuf_rd_ctx(pace_tbuf_rd_ctx),
-      .tbuf_dst_rd_ready(tbuf_pace_rd_ready),
+      .tbuf_dst_rd_refused(tbuf_pace_rd_refused),
       .tbuf_dst_busy(tbuf_pace_busy),
       .tbuf_dst_rd_valid(tbuf_pace_rd_valid),
       .tbuf_dst_rd_word(tbuf_pace_rd_word),
@@ -716,7 +716,7 @@ module am_top
       .tbuf_pace_bank(tbuf_pace_bank),
       .pace_tbuf_rd_valid(pace_tbuf_rd_valid),
       .pace_tbuf_rd_ctx(pace_tbuf_rd_ctx),
-      .tbuf_pace_rd_ready(tbuf_pace_rd_ready),
+      .tbuf_pace_rd_refused(tbuf_pace_rd_refused),
       .tbuf_pace_busy(tbuf_pace_busy),
       .tbuf_pace_rd_valid(tbuf_pace_rd_valid),
       .tbuf_pace_rd_word(tbuf_pace_rd_word),

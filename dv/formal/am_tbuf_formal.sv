@@ -113,6 +113,7 @@ module am_tbuf_formal
   logic rd_valid;
   logic [CTX_W-1:0] rd_ctx;
   logic rd_ready;
+  logic rd_refused;
   logic out_valid;
   am_ctx_word_t out_word;
   logic [CTX_COUNT-1:0][FILL_W-1:0] fill;
@@ -177,7 +178,7 @@ module am_tbuf_formal
       .tbuf_src_wr_ready (wr_ready),
       .dst_tbuf_rd_valid (rd_valid),
       .dst_tbuf_rd_ctx   (rd_ctx),
-      .tbuf_dst_rd_ready (rd_ready),
+      .tbuf_dst_rd_refused(rd_refused),
       .tbuf_dst_rd_valid (out_valid),
       .tbuf_dst_rd_word  (out_word),
       .tbuf_dst_fill     (fill),
@@ -191,6 +192,9 @@ module am_tbuf_formal
       .tbuf_csr_evt_valid(evt_valid),
       .tbuf_csr_evt      (evt)
   );
+
+  // The proofs run the ingress build, which takes every read
+  assign rd_ready = 1'b1;
 
   // ACCEPTED TRAFFIC
   logic [PORTS-1:0] wr_take;

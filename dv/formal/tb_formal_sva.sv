@@ -35,6 +35,7 @@ module tb_formal_sva;
   logic rd_valid;
   logic [CTX_W-1:0] rd_ctx;
   logic rd_ready;
+  logic rd_refused;
   logic out_valid;
   am_ctx_word_t out_word;
   logic [CTX_COUNT-1:0][FILL_W-1:0] fill;
@@ -63,7 +64,7 @@ module tb_formal_sva;
       .tbuf_src_wr_ready (wr_ready),
       .dst_tbuf_rd_valid (rd_valid),
       .dst_tbuf_rd_ctx   (rd_ctx),
-      .tbuf_dst_rd_ready (rd_ready),
+      .tbuf_dst_rd_refused(rd_refused),
       .tbuf_dst_rd_valid (out_valid),
       .tbuf_dst_rd_word  (out_word),
       .tbuf_dst_fill     (fill),
@@ -132,6 +133,8 @@ module tb_formal_sva;
   int unsigned stall;
 
   assign wr_hit = wr_valid[0] && wr_ready[0] && wr_word[0].ctx == CTX_W'(TRACKED);
+  // The ingress build takes every read
+  assign rd_ready = 1'b1;
   assign rd_hit = rd_valid && rd_ready && rd_ctx == CTX_W'(TRACKED);
 
   always_ff @(posedge clk or negedge rst_n) begin

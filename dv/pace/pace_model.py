@@ -19,18 +19,21 @@ ODU_WORDS = 478
 SLOT_WORDS = 477
 RD_LATENCY = 4
 OUT_DEPTH = 8
-FILL_LAG = 2
+FILL_LAG = 3  # cycles from a committed read to the fill
+REFUSE_LAG = 2  # cycles from a committed read to its refusal
 TARGET_PER_SLOT = 8
 MIN_TARGET = 8
 KP = 2.0 ** -12
 UNDERFLOW_WORDS = 4
+PRELOAD_CYCLE = 100  # before the tables are in force, so no context has left its wait
 
 NOMINAL = {"odu0": 454.00, "odu1": 911.82, "odu2": 3662.65, "odu3": 14712.68}
 SLOTS = {"odu0": 1, "odu1": 2, "odu2": 8, "odu3": 31}
 
 
 class Context:
-    def __init__(self, ctx, kind, first_slot, slots, cm_nominal, ppm, port, steady=True):
+    def __init__(self, ctx, kind, first_slot, slots, cm_nominal, ppm, port, steady=True,
+                 step=None, preload=0):
         self.ctx = ctx
         self.kind = kind
         self.first_slot = first_slot
@@ -41,6 +44,17 @@ class Context:
         self.steady = steady  # held to the ideal clock after settling
         self.words_per_mf = cm_nominal * (1 + ppm * 1e-6)
         self.rate = self.words_per_mf / MF_CYCLES
+        # A step (multiframe, ppm) changes the offset from that multiframe on, and the ideal
+        # clock is the one after the step. Preloaded words arrive as a burst before the start.
+        self.step = step
+        self.preload = preload
+        if step:
+            self.rate = cm_nominal * (1 + step[1] * 1e-6) / MF_CYCLES
+
+    def words_in(self, mf):
+        if self.step and mf >= self.step[0]:
+            return self.cm_nominal * (1 + self.step[1] * 1e-6)
+        return self.words_per_mf
 
 
 def scenario(name, rng):
@@ -48,7 +62,8 @@ def scenario(name, rng):
     ctxs = []
     opts = {"frames": 450, "settle": 200, "refuse": 0.03, "drop": 0.02,
             "stalls": [], "sf": [], "reset": None, "reslot": [], "measure": True,
-            "burst": False, "skip": 0.0, "banks": False, "gaps": []}
+            "burst": False, "skip": 0.0, "banks": False, "gaps": [], "late": 0.005,
+            "trace": False}
     if name == "ppm":
         ctxs.append(Context(0, "odu0", 0, 1, 454.00, +100, 0))
         ctxs.append(Context(1, "odu0", 40, 1, 454.00, -100, 1))
@@ -98,7 +113,14 @@ def scenario(name, rng):
                 (65, 38, 0), (60, -10, 0), (69, -96, 0), (12, 99, 1), (4, 68, 0), (78, 81, 1),
                 (49, 1, 0), (56, 53, 0)]):
             ctxs.append(Context(ctx, "odu0", 66 + i, 1, NOMINAL["odu0"], ppm, port))
-        opts.update(frames=600, settle=200, refuse=0.12, drop=0.02, banks=True)
+        opts.update(frames=600, settle=200, refuse=0.12, drop=0.02, banks=True, late=0.01)
+    elif name == "transient":
+        # Two contexts start 64 and 10 words above their target fill, from a burst that arrives
+        # in one cycle, and step from +100 to -100 ppm (and back) at multiframe 3. Fill and
+        # phase error are traced at every frame.
+        ctxs.append(Context(7, "flex", 10, 40, 18000.0, +100, 0, step=(3, -100), preload=384))
+        ctxs.append(Context(2, "odu0", 0, 1, 454.00, -100, 1, step=(3, +100), preload=18))
+        opts.update(frames=450, settle=200, trace=True)
     elif name == "underflow":
         # The demapped words of one ODU0 stop twice while its selected copy stays good, once
         # for about six words, which the fill absorbs, and once for 30 frames, which empties
@@ -130,8 +152,8 @@ def arrivals(c, frames):
     acc = 0.0
     phase = c.first_slot * MF_CYCLES / (80 * SLOT_WORDS)
     for i in range(mfs):
-        cm = int(math.floor(acc + c.words_per_mf) - math.floor(acc))
-        acc += c.words_per_mf
+        cm = int(math.floor(acc + c.words_in(i)) - math.floor(acc))
+        acc += c.words_in(i)
         if i > 0:
             at = (i - 1) * MF_CYCLES + c.first_slot * FRAME_CYCLES + 100
             events.append((int(at), c.port, c.ctx, cm))
@@ -178,6 +200,8 @@ def write_stimulus(path, ctxs, opts, rng):
                 words = [w for w in words if w < lo or w >= hi]
                 lines.append((lo, 0, "F %d 1" % c.ctx))
                 lines.append((hi, 0, "F %d 0" % c.ctx))
+        for _ in range(c.preload):
+            lines.append((PRELOAD_CYCLE, 1, "W %d" % c.ctx))
         for w in words:
             if w < cycles:
                 lines.append((w, 1, "W %d" % c.ctx))
@@ -193,14 +217,17 @@ def write_stimulus(path, ctxs, opts, rng):
                 lines.append((t, 3, "N %d" % mask))
         elif rng.random() < opts["refuse"]:
             lines.append((t, 3, "N"))
+        if rng.random() < opts["late"]:
+            lines.append((t, 3, "L"))
     for at, ctx, walk in opts["reslot"]:
         lines.append((at, 4, "M %d %d" % (ctx, walk)))
     if opts["reset"]:
         lines.append((opts["reset"][0], 4, "Z %d" % opts["reset"][1]))
     lines.sort()
     with open(path, "w") as f:
-        f.write("H %d %d %d %d %d\n" % (cycles, len(ctxs), int(FRAME_CYCLES * 1000),
-                                       opts["settle"], 1 if opts["measure"] else 0))
+        f.write("H %d %d %d %d %d %d\n" % (cycles, len(ctxs), int(FRAME_CYCLES * 1000),
+                                          opts["settle"], 1 if opts["measure"] else 0,
+                                          1 if opts["trace"] else 0))
         for c in ctxs:
             f.write("X %d %d %d %d %.12e %d\n" % (c.ctx, c.slots, int(round(c.cm_nominal * 65536)),
                                                  c.port, c.rate, 1 if c.steady else 0))
@@ -256,12 +283,17 @@ def run_model(lines, cycles, ctxs):
     alt = -1
     reads_done = [0] * m
     group_best = []
-    flight = [-1] * RD_LATENCY
+    # A committed read goes out from a register, so its word comes one cycle later than the
+    # buffer latency. A refused read stays in the line without a word and frees its credit there.
+    flight = [-1] * (RD_LATENCY + 1)
+    request = -1
+    refund = -1
     out = []
     credit = OUT_DEPTH
     ready = True
     count = [0] * m
     samples = []
+    trace = []
     underflows = []
     next_sample = FRAME_CYCLES
     by_cycle = {}
@@ -269,7 +301,9 @@ def run_model(lines, cycles, ctxs):
         by_cycle.setdefault(at, []).append(text)
 
     for t in range(cycles):
+        lag_now = list(lag)
         refuse = 0
+        late = False
         drop = False
         for text in by_cycle.get(t, ()):
             f = text.split()
@@ -286,6 +320,8 @@ def run_model(lines, cycles, ctxs):
                 drop = True
             elif f[0] == "N":
                 refuse |= int(f[1]) if len(f) > 1 else 0xFF
+            elif f[0] == "L":
+                late = True
 
         # Scheduler stages, on the state at the start of the cycle. The alternative goes when
         # the first candidate cannot, for example because its head bank refuses the read.
@@ -336,6 +372,17 @@ def run_model(lines, cycles, ctxs):
         cand = best[0]
         alt = second[0]
 
+        # The read chosen in the last cycle reaches the buffer. The pacer never sends one against
+        # a set flag, so only a late refusal turns it back.
+        accepted = -1
+        refused = -1
+        if request >= 0:
+            if late:
+                refused = request
+                flight[0] = -2
+            else:
+                accepted = request
+
         # Egress output
         if out and ready and not drop:
             count[out.pop(0)] += 1
@@ -343,20 +390,25 @@ def run_model(lines, cycles, ctxs):
         done = flight.pop()
         if done >= 0:
             out.append(done)
+        elif done == -2:
+            credit += 1
         flight.insert(0, commit)
         if commit >= 0:
             credit -= 1
 
-        # Loop update
+        # Loop update, with the refusal of the read committed two cycles ago
+        if refund >= 0:
+            reads[REFUSE_LAG - 1] = -1
         pending = [0] * m
-        for r in reads + [commit]:
+        for r in reads:
             if r >= 0:
                 pending[r] += 1
         for i in range(m):
             if running[i]:
-                new_rate = min(max(rate_ff[i] + (avail[i] - target[i]) * KP, 0.0), 1.0)
-                lag[i] += rate[i] - (1 if commit == i else 0)
-                if avail[i] == 0 and lag[i] >= UNDERFLOW_WORDS:
+                owed = max(math.floor(lag[i]), 0)
+                new_rate = min(max(rate_ff[i] + (avail[i] - target[i] - owed) * KP, 0.0), 1.0)
+                lag[i] += rate[i] - (1 if commit == i else 0) + (1 if refund == i else 0)
+                if avail[i] == 0 and pending[i] == 0 and lag[i] >= UNDERFLOW_WORDS:
                     running[i] = False
                     lag[i] = 0.0
                     underflows.append((t, ids[i]))
@@ -366,16 +418,19 @@ def run_model(lines, cycles, ctxs):
                     running[i] = True
                     lag[i] = 0.0
             rate[i] = new_rate
-            avail[i] = max(fill[i] - pending[i], 0)
+            avail[i] = max(fill[i] - pending[i] - (1 if commit == i else 0), 0)
         reads = [commit] + reads[:-1]
-        if commit >= 0:
-            fill[commit] -= 1
-            reads_done[commit] += 1
+        if accepted >= 0:
+            fill[accepted] -= 1
+            reads_done[accepted] += 1
+        request = commit
+        refund = refused
 
         if t + 1 >= next_sample:
             samples.append((t + 1, list(count)))
+            trace.append((t + 1, list(fill), lag_now))
             next_sample += FRAME_CYCLES
-    return samples, underflows
+    return samples, underflows, trace
 
 
 def main():
@@ -389,10 +444,16 @@ def main():
     ctxs, opts = scenario(args.scenario, rng)
     lines, cycles = write_stimulus(os.path.join(args.outdir, "stim.txt"), ctxs, opts, rng)
     if not opts["measure"]:
-        open(os.path.join(args.outdir, "expect.txt"), "w").close()
-        open(os.path.join(args.outdir, "underflow.txt"), "w").close()
+        for name in ("expect.txt", "underflow.txt", "trace.txt"):
+            open(os.path.join(args.outdir, name), "w").close()
         return
-    samples, underflows = run_model(lines, cycles, ctxs)
+    samples, underflows, trace = run_model(lines, cycles, ctxs)
+    # Fill and phase error (lag, in words) of each context at every frame, for the transient
+    with open(os.path.join(args.outdir, "trace.txt"), "w") as f:
+        if opts["trace"]:
+            for t, fill, lag in trace:
+                f.write("%d %s\n" % (t, " ".join("%d %.6f" % (fill[i], lag[i])
+                                                  for i in range(len(ctxs)))))
     with open(os.path.join(args.outdir, "underflow.txt"), "w") as f:
         for t, ctx in underflows:
             f.write("%d %d\n" % (t, ctx))

@@ -7,6 +7,7 @@ module tb_pace;
   localparam int unsigned MAX_CTX = 80;
   localparam real MODEL_TOLERANCE = 2.0;
   localparam real IDEAL_TOLERANCE = 2.0;
+  localparam real TRACE_TOLERANCE = 2.0;  // fill and phase error against the model, in words
   localparam int UNDERFLOW_SLACK = 200;  // cycles between the model's underflow and the event
 
   // CLOCK AND RESET
@@ -28,7 +29,7 @@ module tb_pace;
   logic tbuf_pace_bank;
   logic pace_tbuf_rd_valid;
   logic [CTX_W-1:0] pace_tbuf_rd_ctx;
-  logic tbuf_pace_rd_ready;
+  logic tbuf_pace_rd_refused;
   logic [CONTEXTS-1:0] tbuf_pace_busy;
   logic tbuf_pace_rd_valid;
   am_ctx_word_t tbuf_pace_rd_word;
@@ -40,8 +41,6 @@ module tb_pace;
   logic pace_csr_evt_valid;
   am_pace_evt_t pace_csr_evt;
   logic [1:0][CONTEXTS-1:0] amp_pace_carrier = '0;
-
-  assign tbuf_pace_rd_ready = !(pace_tbuf_rd_ctx < CTX_W'(CONTEXTS) && tbuf_pace_busy[pace_tbuf_rd_ctx]);
 
   am_pace u_dut (.*);
 
@@ -56,6 +55,11 @@ module tb_pace;
   int unsigned frame_milli;
   int unsigned settle_frames;
   int unsigned measure;
+  int unsigned traced;
+  int trace_fd;
+  real worst_trace_fill = 0.0;
+  real worst_trace_lag = 0.0;
+  int unsigned trace_samples = 0;
   int ctx_id[MAX_CTX];
   int ctx_slots[MAX_CTX];
   int ctx_cm[MAX_CTX];
@@ -102,6 +106,15 @@ module tb_pace;
   logic drop_now;
   logic [TBUF_BANKS-1:0] refuse_banks;
   int unsigned read_count[CONTEXTS];
+
+  // BUFFER READ ANSWERS
+  // A read arrives a cycle after the pacer chose it against the busy flags of that cycle, and
+  // the refusal comes back a cycle after its arrival.
+  logic [CONTEXTS-1:0] busy_seen;
+  logic refuse_late;
+  logic refuse_next;
+  int unsigned reads_refused = 0;
+  int unsigned reads_against_flag = 0;
 
   // MEASUREMENT
   real worst_model = 0.0;
@@ -151,6 +164,9 @@ module tb_pace;
     gdm_pace_cm_valid = '0;
     drop_now = 1'b0;
     refuse_banks = '0;
+    refuse_late = 1'b0;
+    tbuf_pace_rd_refused = refuse_next;
+    refuse_next = 1'b0;
     while (next_cycle >= 0 && next_cycle <= int'(cycle)) begin
       int at, a, b, c;
       string kind;
@@ -177,6 +193,8 @@ module tb_pace;
           ready_level = 1'(a);
         end
         "D": drop_now = 1'b1;
+        // A read arriving now is refused whatever its flag, as when its bank has filled since
+        "L": refuse_late = 1'b1;
         // Reads are refused in the banks given, or in every bank
         "N": begin
           if ($sscanf(next_text, "%d %s %d", at, kind, a) == 3) refuse_banks |= TBUF_BANKS'(a);
@@ -260,8 +278,9 @@ module tb_pace;
     end
     due_cycle.delete();
     due_word.delete();
-    gmx_pace_bank   = 1'b0;
-    tbuf_pace_bank  = 1'b0;
+    refuse_next = 1'b0;
+    gmx_pace_bank = 1'b0;
+    tbuf_pace_bank = 1'b0;
     tbuf_pace_moved = '0;
     repeat (cycles) @(negedge clk);
     #200 rst_n = 1'b1;
@@ -273,8 +292,18 @@ module tb_pace;
 
   // Rising-edge bookkeeping: reads, egress words, events
   task automatic observe();
-    if (!rst_n) return;
-    if (pace_tbuf_rd_valid && tbuf_pace_rd_ready) begin
+    if (!rst_n) begin
+      busy_seen = '0;
+      return;
+    end
+    if (pace_tbuf_rd_valid && busy_seen[pace_tbuf_rd_ctx]) begin
+      reads_against_flag++;
+      fail($sformatf("read of context %0d against its busy flag", pace_tbuf_rd_ctx));
+    end
+    if (pace_tbuf_rd_valid && (refuse_late || busy_seen[pace_tbuf_rd_ctx])) begin
+      reads_refused++;
+      refuse_next = 1'b1;
+    end else if (pace_tbuf_rd_valid) begin
       int c;
       c = pace_tbuf_rd_ctx;
       read_count[c]++;
@@ -300,6 +329,7 @@ module tb_pace;
         due_word.push_back(w);
       end
     end
+    busy_seen = tbuf_pace_busy;
     if (egr_tvalid && !egr_tready) stall_cycles++;
     if (egr_tvalid && egr_tready) check_egress();
     if (pace_csr_evt_valid && pace_csr_evt.underflow) begin
@@ -404,6 +434,31 @@ module tb_pace;
     end
   endtask
 
+  // Fill and phase error at each ODU4 frame against the model. The lag read here is the one of
+  // the cycle that has just ended, which the model records before its update.
+  task automatic sample_trace();
+    int t;
+    if ($fscanf(trace_fd, "%d", t) != 1) begin
+      fail("model trace ends early");
+      return;
+    end
+    trace_samples++;
+    for (int i = 0; i < ctx_count; i++) begin
+      int  model_fill;
+      real model_lag;
+      real lag;
+      real diff;
+      void'($fscanf(trace_fd, "%d %f", model_fill, model_lag));
+      lag  = real'($signed(u_dut.lag_q[ctx_id[i]])) / 4294967296.0;
+      diff = real'(queue_seq[ctx_id[i]].size()) - real'(model_fill);
+      if (diff < 0) diff = -diff;
+      if (diff > worst_trace_fill) worst_trace_fill = diff;
+      diff = lag - model_lag;
+      if (diff < 0) diff = -diff;
+      if (diff > worst_trace_lag) worst_trace_lag = diff;
+    end
+  endtask
+
   // Counts at each ODU4 frame against the model and the ideal clock
   task automatic sample_counts();
     int t;
@@ -412,6 +467,7 @@ module tb_pace;
     if ($fscanf(expect_fd, "%d", t) != 1) return;
     samples++;
     frame = samples;
+    if (traced != 0) sample_trace();
     for (int i = 0; i < ctx_count; i++) begin
       real dev;
       void'($fscanf(expect_fd, "%d", value));
@@ -444,8 +500,21 @@ module tb_pace;
     if (stim_fd == 0 || expect_fd == 0) $fatal(1, "cannot open stimulus");
     void'($fgets(line, stim_fd));
     void'($sscanf(
-        line, "H %d %d %d %d %d", total_cycles, ctx_count, frame_milli, settle_frames, measure
+        line,
+        "H %d %d %d %d %d %d",
+        total_cycles,
+        ctx_count,
+        frame_milli,
+        settle_frames,
+        measure,
+        traced
     ));
+    if (traced != 0) begin
+      string trace_path;
+      if (!$value$plusargs("trace=%s", trace_path)) $fatal(1, "no +trace");
+      trace_fd = $fopen(trace_path, "r");
+      if (trace_fd == 0) $fatal(1, "cannot open %s", trace_path);
+    end
     for (int i = 0; i < ctx_count; i++) begin
       void'($fgets(line, stim_fd));
       void'($sscanf(
@@ -472,6 +541,10 @@ module tb_pace;
     tbuf_pace_moved = '0;
     tbuf_pace_bank = 1'b0;
     tbuf_pace_busy = '0;
+    tbuf_pace_rd_refused = 1'b0;
+    busy_seen = '0;
+    refuse_late = 1'b0;
+    refuse_next = 1'b0;
     tbuf_pace_rd_valid = 1'b0;
     tbuf_pace_rd_word = '0;
     egr_tready = 1'b1;
@@ -525,11 +598,22 @@ module tb_pace;
       if (worst_ideal > IDEAL_TOLERANCE) fail("deviation from the ideal clock above 2 words");
       if (worst_model > MODEL_TOLERANCE) fail("difference from the model above 2 words");
     end
+    if (traced != 0) begin
+      $display("RESULT trace_frames %0d", trace_samples);
+      $display("RESULT worst_fill_difference_from_model_words %0.3f (tolerance %0.1f)",
+               worst_trace_fill, TRACE_TOLERANCE);
+      $display("RESULT worst_phase_error_difference_from_model_words %0.3f (tolerance %0.1f)",
+               worst_trace_lag, TRACE_TOLERANCE);
+      if (trace_samples != samples) fail("frames without a model trace");
+      if (worst_trace_fill > TRACE_TOLERANCE) fail("fill differs from the model");
+      if (worst_trace_lag > TRACE_TOLERANCE) fail("phase error differs from the model");
+    end
     $display("RESULT frames_sampled %0d", samples);
     $display("RESULT egress_words %0d", egress_count.sum());
     $display("RESULT ais_frames %0d", ais_frames);
     $display("RESULT ais_frames_cut_by_data %0d", ais_cut_frames);
     $display("RESULT stall_cycles %0d", stall_cycles);
+    $display("RESULT reads_refused_late %0d", reads_refused);
     $display("RESULT underflow_events %0d", underflows);
     $display("RESULT reslots_with_a_late_walk %0d", reslots);
     check_underflows();

@@ -60,6 +60,7 @@ class am_tb_env;
   longint unsigned tx_beats[PORTS];
   longint unsigned tx_starved[PORTS];
   longint unsigned egress_words;
+  longint unsigned egress_count[CONTEXTS];
   int unsigned reset_accept_errors;
   int unsigned reset_cycles;
   int unsigned fill_max[2][CONTEXTS];
@@ -104,6 +105,7 @@ class am_tb_env;
       fill_last[1][c] = 0;
       fill_step_max[0][c] = 0;
       fill_step_max[1][c] = 0;
+      egress_count[c] = 0;
     end
     fill_step_limit = 0;
     sel_last = '0;
@@ -205,6 +207,7 @@ class am_tb_env;
     // EGRESS
     if (egr_vif.tvalid && egr_vif.tready && reset_off) begin
       egress_words++;
+      egress_count[egr_vif.tdest]++;
       scoreboard.check_word(am_tb_scoreboard::EGRESS, egr_vif.tdest, egr_vif.tdata, 1,
                             egr_vif.tuser, cycle_count);
     end

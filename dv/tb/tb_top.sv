@@ -66,6 +66,14 @@ module tb_top;
   assign ctl.probe_valid = 1'b1;
   assign ctl.ing_fill = u_dut.u_tbuf_ing.tbuf_dst_fill;
   assign ctl.egr_fill = u_dut.u_tbuf_egr.tbuf_dst_fill;
+
+  // The egress writers are never held off, so the staging queues rely on the read refusals
+  for (genvar b = 0; b < TBUF_BANKS; b++) begin : g_egress_queue
+    egress_queue_bound :
+    assert property (@(posedge clk) disable iff (!ctl.rst_n)
+        32'(u_dut.u_tbuf_egr.queue_count[b]) <= 4)
+    else $error("egress staging queue %0d above 4 entries", b);
+  end
 `else
   assign ctl.probe_valid = 1'b0;
   assign ctl.ing_fill = '0;
@@ -112,6 +120,7 @@ module tb_top;
     env = new(line0, line1, ingress, egress, axil, ctl);
     env.start();
     if (am_top_looh_amp_tests::owns()) am_top_looh_amp_tests::run(env);
+    else if (am_top_egress_tests::owns()) am_top_egress_tests::run(env);
     else if (am_top_prot_tests::owns()) am_top_prot_tests::run(env);
     else if (am_top_amp_tests::owns()) am_top_amp_tests::run(env);
     else am_top_line_tests::run(env);

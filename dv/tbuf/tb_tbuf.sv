@@ -19,7 +19,8 @@ module tb_tbuf;
   logic [PORTS-1:0] wr_ready;
   logic rd_valid;
   logic [CTX_W-1:0] rd_ctx;
-  logic rd_ready;
+  logic rd_refused;
+  logic [CTX-1:0] busy;
   logic out_valid;
   am_ctx_word_t out_word;
   logic [CTX-1:0][FILL_W-1:0] fill;
@@ -36,26 +37,27 @@ module tb_tbuf;
   am_tbuf #(
       .EGRESS(EGRESS)
   ) dut (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .src_tbuf_wr_valid (wr_valid),
-      .src_tbuf_wr_word  (wr_word),
-      .tbuf_src_wr_ready (wr_ready),
-      .dst_tbuf_rd_valid (rd_valid),
-      .dst_tbuf_rd_ctx   (rd_ctx),
-      .tbuf_dst_rd_ready (rd_ready),
-      .tbuf_dst_rd_valid (out_valid),
-      .tbuf_dst_rd_word  (out_word),
-      .tbuf_dst_fill     (fill),
-      .csr_tbl_wr_valid  (tbl_valid),
-      .csr_tbl_wr        (tbl),
-      .gmx_tbuf_bank     (bank),
-      .gmx_tbuf_switch   (bank_switch),
-      .sel_tbuf_port     (sel),
-      .flush_tbuf_valid  (flush_valid),
-      .flush_tbuf_ctx    (flush_ctx),
-      .tbuf_csr_evt_valid(evt_valid),
-      .tbuf_csr_evt      (evt)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .src_tbuf_wr_valid  (wr_valid),
+      .src_tbuf_wr_word   (wr_word),
+      .tbuf_src_wr_ready  (wr_ready),
+      .dst_tbuf_rd_valid  (rd_valid),
+      .dst_tbuf_rd_ctx    (rd_ctx),
+      .tbuf_dst_rd_refused(rd_refused),
+      .tbuf_dst_busy      (busy),
+      .tbuf_dst_rd_valid  (out_valid),
+      .tbuf_dst_rd_word   (out_word),
+      .tbuf_dst_fill      (fill),
+      .csr_tbl_wr_valid   (tbl_valid),
+      .csr_tbl_wr         (tbl),
+      .gmx_tbuf_bank      (bank),
+      .gmx_tbuf_switch    (bank_switch),
+      .sel_tbuf_port      (sel),
+      .flush_tbuf_valid   (flush_valid),
+      .flush_tbuf_ctx     (flush_ctx),
+      .tbuf_csr_evt_valid (evt_valid),
+      .tbuf_csr_evt       (evt)
   );
 
   bind am_tbuf am_tbuf_chk #(
@@ -65,25 +67,29 @@ module tb_tbuf;
       .CAP_PAGES  (CAP_PAGES),
       .BANK_DEPTH (BANK_DEPTH)
   ) u_chk (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .ctx_q            (ctx_q),
-      .ctx_ring         (ctx_ring),
-      .ctx_ready        (ctx_ready),
-      .ra_valid_q       (ra_valid_q),
-      .ra_in_range_q    (ra_in_range_q),
-      .ra_ctx_q         (ra_ctx_q),
-      .wa_valid_q       (2'(wa_valid_q)),
-      .wa_ctx_q         (14'(wa_ctx_q)),
-      .flush_mask       (flush_mask),
-      .queue_count      (queue_count),
-      .bank_fwd_hit     (bank_fwd_hit),
-      .write_commit     (2'(write_commit)),
-      .enq_tag          ((2 * $bits(am_tbuf_tag_t))'(enq_tag)),
-      .s1_hit_q         (s1_hit_q),
-      .s1_tag_q         (s1_tag_q),
-      .tbuf_src_wr_ready(tbuf_src_wr_ready[0]),
-      .src_tbuf_wr_valid(src_tbuf_wr_valid)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ctx_q              (ctx_q),
+      .ctx_ring           (ctx_ring),
+      .ctx_ready          (ctx_ready),
+      .ra_valid_q         (ra_valid_q),
+      .ra_in_range_q      (ra_in_range_q),
+      .ra_ctx_q           (ra_ctx_q),
+      .wa_valid_q         (2'(wa_valid_q)),
+      .wa_ctx_q           (14'(wa_ctx_q)),
+      .flush_mask         (flush_mask),
+      .queue_count        (queue_count),
+      .bank_fwd_hit       (bank_fwd_hit),
+      .write_commit       (2'(write_commit)),
+      .enq_tag            ((2 * $bits(am_tbuf_tag_t))'(enq_tag)),
+      .s1_hit_q           (s1_hit_q),
+      .s1_tag_q           (s1_tag_q),
+      .tbuf_src_wr_ready  (tbuf_src_wr_ready[0]),
+      .src_tbuf_wr_valid  (src_tbuf_wr_valid),
+      .dst_tbuf_rd_valid  (dst_tbuf_rd_valid),
+      .dst_tbuf_rd_ctx    (dst_tbuf_rd_ctx),
+      .tbuf_dst_rd_refused(tbuf_dst_rd_refused),
+      .tbuf_dst_busy      (tbuf_dst_busy)
   );
 
   // MODEL AND SCOREBOARD
@@ -135,13 +141,16 @@ module tb_tbuf;
       free_start = model.pool_free;
 
       // requests of the last cycle: reads, then writes, then flushes
-      if (read_pend) begin
+      // A read is answered in the cycle after it, and a refused one leaves no trace.
+      if (read_pend && rd_refused) begin
+        yields++;
+        if (!EGRESS) fail("ingress read refused");
+      end else if (read_pend) begin
         e.hit = model.read(read_pend_ctx, e.data, e.sof);
         e.ctx = read_pend_ctx;
         e.due = cycle + TBUF_RD_LATENCY - 1;
         expected.push_back(e);
       end
-      if (rd_valid && !rd_ready) yields++;
       for (int w = 0; w < WRITERS; w++) begin
         if (pend_valid[w]) begin
           model.write(int'(pend_word[w].ctx), pend_word[w].data, pend_word[w].sof, w, free_start);
@@ -168,7 +177,7 @@ module tb_tbuf;
       end
       flush_pend = flush_valid;
       flush_pend_ctx = int'(flush_ctx);
-      read_pend = rd_valid && rd_ready;
+      read_pend = rd_valid;
       read_pend_ctx = int'(rd_ctx);
       if (!EGRESS && wr_valid[0] && !wr_ready[0]) begin
         stall++;

@@ -5,7 +5,7 @@ TOP_TB := +incdir+dv/tb dv/tb/am_tb_if.sv dv/tb/am_tb_pkg.sv
 TOP_RTL := -f rtl/am_top.f $(wildcard rtl/sim/*.sv) +define+AM_TB_TBUF_PROBE +define+AM_TB_SNC_PROBE
 
 TOP_TESTS := dv/top/am_top_tests.sv dv/top/am_top_line_tests.sv dv/top/am_top_prot_tests.sv
-TOP_TESTS += dv/top/am_top_amp_tests.sv dv/top/am_top_looh_amp_tests.sv
+TOP_TESTS += dv/top/am_top_amp_tests.sv dv/top/am_top_looh_amp_tests.sv dv/top/am_top_egress_tests.sv
 TOP_BENCH := $(TOP_RTL) $(TOP_TB) $(TOP_TESTS) dv/tb/tb_top.sv
 TOP_SIM := tb_top $(TOP_BENCH)
 
@@ -170,6 +170,12 @@ test-top-looh-amp-ais:
 	@SEED=137 scripts/vsim top-looh-amp-ais $(TOP_SIM) -- +TEST=looh_amp_ais
 
 .PHONY: $(LOOH_AMP_TESTS)
+
+# Egress TREADY stalls up to the longest that the egress buffer absorbs, and one beyond it
+TESTS += test-top-egress-stall
+.PHONY: test-top-egress-stall
+test-top-egress-stall:
+	@SEED=11 scripts/vsim top-egress-stall $(TOP_SIM) -- +TEST=egress_stall
 
 # Every other top-level test runs the one top build, so the pool starts it only once that is built
 $(filter-out test-top-tb-selftest test-top-facing,$(filter test-top-%,$(TESTS))): sim-top

@@ -3,7 +3,7 @@ module am_pace
   import am_pkg::*;
 #(
     parameter int unsigned MF_CYCLES_INIT = 42038,  // first guess of the multiframe period
-    parameter int unsigned FILL_LAG = 2,  // cycles from an accepted read to the fill
+    parameter int unsigned FILL_LAG = 3,  // cycles from a committed read to the fill
     parameter int unsigned TARGET_PER_SLOT = 8,  // fill target in words per slot
     parameter int unsigned KP_SHIFT = 12  // fill gain, 2^-KP_SHIFT words per cycle per word
 ) (
@@ -28,8 +28,8 @@ module am_pace
     // EGRESS BUFFER
     output logic                        pace_tbuf_rd_valid,
     output logic         [   CTX_W-1:0] pace_tbuf_rd_ctx,
-    input  logic                        tbuf_pace_rd_ready,
-    input  logic         [CONTEXTS-1:0] tbuf_pace_busy,      // a read would be refused
+    input  logic                        tbuf_pace_rd_refused,  // read of two cycles ago
+    input  logic         [CONTEXTS-1:0] tbuf_pace_busy,        // a read sent now is refused
     input  logic                        tbuf_pace_rd_valid,
     input  am_ctx_word_t                tbuf_pace_rd_word,
 
@@ -277,6 +277,10 @@ module am_pace
   );
 
   // READS NOT YET IN THE FILL
+  // The buffer answers a read two cycles after its commit. A refused read leaves the reads
+  // pending here and gives its word of lag back to its context.
+  localparam int unsigned REFUSE_LAG = 2;
+  localparam int unsigned PENDING_W = $clog2(FILL_LAG + 1);
   logic commit_valid;
   logic [CTX_W-1:0] commit_ctx;
   logic commit_ais;
@@ -284,12 +288,19 @@ module am_pace
   logic [FILL_LAG-1:0][CTX_W-1:0] read_ctx_q;
   logic [FILL_LAG:0] read_valid;
   logic [FILL_LAG:0][CTX_W-1:0] read_ctx;
+  logic refund_valid;
+  logic [CTX_W-1:0] refund_ctx;
 
   always_comb begin
     read_valid  = {read_valid_q, commit_valid && !commit_ais};
     read_ctx[0] = commit_ctx;
     for (int unsigned k = 0; k < FILL_LAG; k++) begin
       read_ctx[k+1] = read_ctx_q[k];
+    end
+    refund_valid = tbuf_pace_rd_refused && read_valid[REFUSE_LAG];
+    refund_ctx   = read_ctx[REFUSE_LAG];
+    if (refund_valid) begin
+      read_valid[REFUSE_LAG] = 1'b0;
     end
   end
 
@@ -323,32 +334,40 @@ module am_pace
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_ctx
     localparam logic [CTX_W-1:0] CTX_ID = CTX_W'(c);
     logic commit_hit;
+    logic refund_hit;
     logic [FILL_W:0] target;
-    logic [1:0] reads_pending;
+    logic [PENDING_W-1:0] reads_pending;
     logic [FILL_W:0] avail_keep;
     logic [FILL_W:0] avail_take;
     logic [FILL_W:0] avail_next;
+    logic [LAG_INT_W-1:0] owed;
     logic signed [ERROR_W-1:0] fill_error;
     logic signed [RATE_W+2:0] correction;
     logic signed [RATE_W+2:0] rate_sum;
     logic signed [LAG_W-1:0] lag;
     logic signed [LAG_W:0] lag_grow;
     logic signed [LAG_W:0] lag_take;
+    logic signed [LAG_W:0] lag_give;
     logic [LAG_W-1:0] lag_grow_sat;
     logic [LAG_W-1:0] lag_take_sat;
+    logic [LAG_W-1:0] lag_give_sat;
     logic [LAG_W-1:0] lag_next;
     logic signed [LAG_INT_W-1:0] lag_int;
     logic running;
     logic fill_ready;
     logic empty;
+    logic drained;
     logic frame_end;
 
     assign commit_hit = commit_valid && commit_ctx == CTX_ID;
+    assign refund_hit = refund_valid && refund_ctx == CTX_ID;
     assign target = cfg[c].slot_count > SLOT_W'(MIN_TARGET / TARGET_PER_SLOT) ?
         (FILL_W + 1)'(cfg[c].slot_count) * (FILL_W + 1)'(TARGET_PER_SLOT) : (FILL_W + 1)'(MIN_TARGET);
     assign running = state_q[c] == CTX_RUN || state_q[c] == CTX_AIS;
     assign fill_ready = {1'b0, avail_q[c]} >= target;
     assign empty = avail_q[c] == '0;
+    // A refused read holds its word back from the fill view until the refusal arrives
+    assign drained = empty && !commit_hit && reads_pending == '0;
     assign frame_end = commit_hit && commit_ais && ais_index_q[c] == WORD_W'(ODU_WORDS - 1);
     assign lag = $signed(lag_q[c]);
     assign lag_int = $signed(lag[LAG_W-1-:LAG_INT_W]);
@@ -357,7 +376,7 @@ module am_pace
     always_comb begin
       reads_pending = '0;
       for (int unsigned k = 1; k <= FILL_LAG; k++) begin
-        reads_pending = reads_pending + 2'(read_valid[k] && read_ctx[k] == CTX_ID);
+        reads_pending = reads_pending + PENDING_W'(read_valid[k] && read_ctx[k] == CTX_ID);
       end
     end
 
@@ -365,7 +384,16 @@ module am_pace
     assign avail_keep = {1'b0, tbuf_pace_fill[c]} - (FILL_W + 1)'(reads_pending);
     assign avail_take = avail_keep - {{FILL_W{1'b0}}, 1'b1};
     assign avail_next = commit_hit && !commit_ais ? avail_take : avail_keep;
-    assign fill_error = $signed({2'b00, avail_q[c]}) - $signed({1'b0, target});
+    // Words already owed are not surplus. Counting them would raise the rate while egress
+    // stalls, and the catch-up would then ask for more words than the buffer holds.
+    assign owed = lag_int < 0 ? '0 : unsigned'(lag_int);
+    assign fill_error = $signed(
+        {2'b00, avail_q[c]}
+    ) - $signed(
+        {1'b0, target}
+    ) - $signed(
+        {{(ERROR_W - LAG_INT_W) {1'b0}}, owed}
+    );
     assign correction = $signed(
         {{(RATE_W + 3 - ERROR_W) {fill_error[ERROR_W-1]}}, fill_error}
     ) <<< (RATE_FRAC - KP_SHIFT);
@@ -373,8 +401,19 @@ module am_pace
     assign lag_grow = $signed({lag[LAG_W-1], lag}) + $signed({(LAG_W + 1 - RATE_W)'(0), rate_q[c]});
     assign lag_take = lag_grow - $signed({1'b0, LAG_ONE});
     assign lag_grow_sat = lag_grow > $signed({1'b0, LAG_MAX}) ? LAG_MAX : lag_grow[LAG_W-1:0];
+    assign lag_give = lag_grow + $signed({1'b0, LAG_ONE});
     assign lag_take_sat = lag_take < $signed({1'b1, LAG_MIN}) ? LAG_MIN : lag_take[LAG_W-1:0];
-    assign lag_next = commit_hit ? lag_take_sat : lag_grow_sat;
+    assign lag_give_sat = lag_give > $signed({1'b0, LAG_MAX}) ? LAG_MAX : lag_give[LAG_W-1:0];
+
+    // A pick and the refund of an earlier pick of the same context cancel
+    always_comb begin
+      lag_next = lag_grow_sat;
+      if (commit_hit && !refund_hit) begin
+        lag_next = lag_take_sat;
+      end else if (refund_hit && !commit_hit) begin
+        lag_next = lag_give_sat;
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -441,10 +480,10 @@ module am_pace
               end
             end
             CTX_RUN: begin
-              if (empty && !commit_hit && sf_pace_ctx[c]) begin
+              if (drained && sf_pace_ctx[c]) begin
                 state_q[c] <= CTX_AIS;
                 ais_index_q[c] <= '0;
-              end else if (empty && !commit_hit && lag_int >= LAG_UNDERFLOW) begin
+              end else if (drained && lag_int >= LAG_UNDERFLOW) begin
                 state_q[c] <= CTX_WAIT;
                 lag_q[c] <= '0;
                 underflow_pending_q[c] <= 1'b1;
@@ -515,7 +554,6 @@ module am_pace
       .commit_ais        (commit_ais),
       .pace_tbuf_rd_valid(pace_tbuf_rd_valid),
       .pace_tbuf_rd_ctx  (pace_tbuf_rd_ctx),
-      .tbuf_pace_rd_ready(tbuf_pace_rd_ready),
       .tbuf_pace_rd_valid(tbuf_pace_rd_valid),
       .tbuf_pace_rd_word (tbuf_pace_rd_word),
       .egr_tdata         (egr_tdata),

@@ -13,7 +13,7 @@ module am_pace_sched
     input  logic [CONTEXTS-1:0][      1:0] ctx_lag_words,   // whole words of lag, saturated at 3
     input  logic [CONTEXTS-1:0][      1:0] ctx_word_count,  // words held, saturated at 3
     input  logic [CONTEXTS-1:0]            ctx_ais,
-    input  logic [CONTEXTS-1:0]            ctx_busy,        // a read now would be refused
+    input  logic [CONTEXTS-1:0]            ctx_busy,        // a read sent now is refused
     input  logic [  WORD_W-1:0]            pick_ais_index,  // AIS word of the candidate
     input  logic [         7:0]            pick_ais_mfas,
     output logic [   CTX_W-1:0]            pick_ctx,
@@ -26,7 +26,6 @@ module am_pace_sched
     // EGRESS BUFFER
     output logic                     pace_tbuf_rd_valid,
     output logic         [CTX_W-1:0] pace_tbuf_rd_ctx,
-    input  logic                     tbuf_pace_rd_ready,
     input  logic                     tbuf_pace_rd_valid,
     input  am_ctx_word_t             tbuf_pace_rd_word,
 
@@ -45,6 +44,7 @@ module am_pace_sched
   localparam int unsigned CREDIT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned ROUND = 2 ** $clog2(GROUPS);
   localparam logic [KEY_W-1:0] KEY_WORD = KEY_W'(4);
+  localparam int unsigned FLIGHT = TBUF_RD_LATENCY + 1;  // request register, then the buffer
 
   typedef struct packed {
     logic valid;
@@ -152,6 +152,7 @@ module am_pace_sched
   // STAGE C: CHECK AGAINST THE STATE NOW, THEN ISSUE
   // The alternative goes only when the first candidate cannot. It was not corrected for in
   // stages A and B, so a second pick of it may find no word here and leave the cycle idle.
+  // A pick is committed here, and a read that the buffer refuses later is given back.
   logic [CREDIT_W-1:0] out_credit_q;
   logic cand_ok;
   logic alt_ok;
@@ -171,9 +172,7 @@ module am_pace_sched
   assign issue_ctx = use_alt ? alt_ctx_q : cand_ctx_q;
   assign pick_ctx = issue_ctx;
   assign issue = (cand_ok || alt_ok) && out_credit_q != 0;
-  assign pace_tbuf_rd_valid = issue && !ctx_ais[issue_ctx];
-  assign pace_tbuf_rd_ctx = issue_ctx;
-  assign commit_valid = issue && (ctx_ais[issue_ctx] || tbuf_pace_rd_ready);
+  assign commit_valid = issue;
   assign commit_ctx = issue_ctx;
   assign commit_ais = ctx_ais[issue_ctx];
 
@@ -181,22 +180,27 @@ module am_pace_sched
     if (!rst_n) begin
       group_best_q <= '0;
       cand_valid_q <= 1'b0;
-      cand_ctx_q   <= '0;
-      alt_valid_q  <= 1'b0;
-      alt_ctx_q    <= '0;
+      cand_ctx_q <= '0;
+      alt_valid_q <= 1'b0;
+      alt_ctx_q <= '0;
+      pace_tbuf_rd_valid <= 1'b0;
+      pace_tbuf_rd_ctx <= '0;
     end else begin
       group_best_q <= group_best;
       cand_valid_q <= first_valid;
-      cand_ctx_q   <= first_ctx;
-      alt_valid_q  <= second_valid;
-      alt_ctx_q    <= second_ctx;
+      cand_ctx_q <= first_ctx;
+      alt_valid_q <= second_valid;
+      alt_ctx_q <= second_ctx;
+      pace_tbuf_rd_valid <= issue && !commit_ais;
+      pace_tbuf_rd_ctx <= issue_ctx;
     end
   end
 
   // WORDS IN FLIGHT
-  // The line matches the buffer read latency, so AIS words keep their place among data words.
-  flight_t [TBUF_RD_LATENCY-1:0] flight_q;
-  logic [TBUF_RD_LATENCY-1:0] flight_valid_q;
+  // The line matches the read register and the buffer latency, so AIS words keep their place
+  // among data words.
+  flight_t [FLIGHT-1:0] flight_q;
+  logic [FLIGHT-1:0] flight_valid_q;
   flight_t flight_in;
 
   assign flight_in.ais = commit_ais;
@@ -210,10 +214,10 @@ module am_pace_sched
       flight_valid_q <= '0;
     end else begin
       flight_q[0] <= flight_in;
-      for (int unsigned k = 1; k < TBUF_RD_LATENCY; k++) begin
+      for (int unsigned k = 1; k < FLIGHT; k++) begin
         flight_q[k] <= flight_q[k-1];
       end
-      flight_valid_q <= {flight_valid_q[TBUF_RD_LATENCY-2:0], commit_valid};
+      flight_valid_q <= {flight_valid_q[FLIGHT-2:0], commit_valid};
     end
   end
 
@@ -221,7 +225,7 @@ module am_pace_sched
   flight_t flight_out;
   logic [WORD_BITS-1:0] ais_data;
 
-  assign flight_out = flight_q[TBUF_RD_LATENCY-1];
+  assign flight_out = flight_q[FLIGHT-1];
 
   always_comb begin
     ais_data = '1;
@@ -230,38 +234,59 @@ module am_pace_sched
     end
   end
 
-  // OUTPUT FIFO
+  // OUTPUT QUEUE
+  // The head word sits in its own register and the rest in a FIFO behind it, so the egress
+  // stream leaves from flops. A word that finds the head free and the FIFO empty goes straight
+  // into the head, so the queue keeps the latency of a plain FIFO.
   out_entry_t [OUT_DEPTH-1:0] out_q;
   logic [OUT_W-1:0] out_wr_ptr_q;
   logic [OUT_W-1:0] out_rd_ptr_q;
-  logic [CREDIT_W-1:0] out_count_q;
+  logic [CREDIT_W-1:0] out_count_q;  // head and FIFO
+  logic [CREDIT_W-1:0] fifo_count_q;
+  logic head_valid_q;
+  out_entry_t head_q;
   logic out_push;
   logic out_drop;
   logic out_pop;
+  logic head_load;
+  logic head_bypass;
+  logic fifo_push;
+  logic fifo_pop;
   out_entry_t out_in;
 
-  // A read that the buffer could not serve leaves no word, and its slot goes back to the credit
-  assign out_push = flight_valid_q[TBUF_RD_LATENCY-1] && (flight_out.ais || tbuf_pace_rd_valid);
-  assign out_drop = flight_valid_q[TBUF_RD_LATENCY-1] && !out_push;
-  assign out_pop = egr_tvalid && egr_tready;
+  // A read that the buffer refused or could not serve leaves no word, and its slot goes back to
+  // the credit
+  assign out_push = flight_valid_q[FLIGHT-1] && (flight_out.ais || tbuf_pace_rd_valid);
+  assign out_drop = flight_valid_q[FLIGHT-1] && !out_push;
+  assign out_pop = head_valid_q && egr_tready;
   assign out_in.ctx = flight_out.ctx;
   assign out_in.sof = flight_out.ais ? flight_out.ais_index == '0 : tbuf_pace_rd_word.sof;
   assign out_in.data = flight_out.ais ? ais_data : tbuf_pace_rd_word.data;
+  assign head_load = !head_valid_q || egr_tready;
+  assign fifo_pop = head_load && fifo_count_q != '0;
+  assign head_bypass = head_load && fifo_count_q == '0 && out_push;
+  assign fifo_push = out_push && !head_bypass;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_wr_ptr_q <= '0;
       out_rd_ptr_q <= '0;
       out_count_q  <= '0;
+      fifo_count_q <= '0;
+      head_valid_q <= 1'b0;
       out_credit_q <= CREDIT_W'(OUT_DEPTH);
     end else begin
-      if (out_push) begin
+      if (fifo_push) begin
         out_wr_ptr_q <= out_wr_ptr_q + 1'b1;
       end
-      if (out_pop) begin
+      if (fifo_pop) begin
         out_rd_ptr_q <= out_rd_ptr_q + 1'b1;
       end
+      if (head_load) begin
+        head_valid_q <= fifo_pop || head_bypass;
+      end
       out_count_q <= out_count_q + CREDIT_W'(out_push) - CREDIT_W'(out_pop);
+      fifo_count_q <= fifo_count_q + CREDIT_W'(fifo_push) - CREDIT_W'(fifo_pop);
       out_credit_q <= out_credit_q - CREDIT_W'(commit_valid) + CREDIT_W'(out_pop)
           + CREDIT_W'(out_drop);
     end
@@ -269,14 +294,19 @@ module am_pace_sched
 
   // Data flops carry no reset
   always_ff @(posedge clk) begin
-    if (out_push) begin
+    if (fifo_push) begin
       out_q[out_wr_ptr_q] <= out_in;
+    end
+    if (fifo_pop) begin
+      head_q <= out_q[out_rd_ptr_q];
+    end else if (head_bypass) begin
+      head_q <= out_in;
     end
   end
 
-  assign egr_tvalid = out_count_q != 0;
-  assign egr_tdata  = out_q[out_rd_ptr_q].data;
-  assign egr_tdest  = out_q[out_rd_ptr_q].ctx;
-  assign egr_tuser  = out_q[out_rd_ptr_q].sof;
+  assign egr_tvalid = head_valid_q;
+  assign egr_tdata  = head_q.data;
+  assign egr_tdest  = head_q.ctx;
+  assign egr_tuser  = head_q.sof;
 
 endmodule

@@ -20,7 +20,7 @@ module am_tbuf
 
     input  logic                                     dst_tbuf_rd_valid,
     input  logic         [    CTX_W-1:0]             dst_tbuf_rd_ctx,
-    output logic                                     tbuf_dst_rd_ready,
+    output logic                                     tbuf_dst_rd_refused,
     output logic         [CTX_COUNT-1:0]             tbuf_dst_busy,
     output logic                                     tbuf_dst_rd_valid,
     output am_ctx_word_t                             tbuf_dst_rd_word,
@@ -187,6 +187,7 @@ module am_tbuf
   // multiplexer and the pointer update sit in different cycles.
   logic [WRITERS-1:0] write_take;
   logic read_take;
+  logic read_refuse;
   logic read_in_range;
   logic [CTX_W-1:0] read_ctx;
 
@@ -203,12 +204,38 @@ module am_tbuf
     end
     read_in_range = 32'(dst_tbuf_rd_ctx) < CTX_COUNT;
     read_ctx = read_in_range ? dst_tbuf_rd_ctx : '0;
-    tbuf_dst_rd_ready = EGRESS ? !(read_in_range && bank_busy[head_bank[read_ctx]]) : 1'b1;
-    for (int unsigned c = 0; c < CTX_COUNT; c++) begin
-      tbuf_dst_busy[c] = EGRESS && bank_busy[head_bank[c]];
-    end
-    read_take = dst_tbuf_rd_valid && tbuf_dst_rd_ready;
+    read_take = dst_tbuf_rd_valid && !read_refuse;
   end
+
+  // READ REFUSAL
+  // The reader chooses from flags published a cycle after the bank state they show and sends
+  // its read from a register, and the refusal goes back from a register, so no path crosses the
+  // two units. A read is refused when the flag that the reader saw for its context was set, or
+  // when the bank under the head has since filled to REFUSE_COUNT staged writes.
+  localparam int unsigned REFUSE_COUNT = 2;
+  logic [CTX_COUNT-1:0] busy_q;
+  logic [CTX_COUNT-1:0] busy_seen_q;
+
+  always_comb begin
+    read_refuse = EGRESS && read_in_range && (busy_seen_q[read_ctx] ||
+        32'(queue_count[head_bank[read_ctx]]) >= REFUSE_COUNT);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q <= '0;
+      busy_seen_q <= '0;
+      tbuf_dst_rd_refused <= 1'b0;
+    end else begin
+      for (int unsigned c = 0; c < CTX_COUNT; c++) begin
+        busy_q[c] <= EGRESS && bank_busy[head_bank[c]];
+      end
+      busy_seen_q <= busy_q;
+      tbuf_dst_rd_refused <= dst_tbuf_rd_valid && read_refuse;
+    end
+  end
+
+  assign tbuf_dst_busy = busy_q;
 
   logic [WRITERS-1:0] wa_valid_q;
   logic [WRITERS-1:0][CTX_W-1:0] wa_ctx_q;
@@ -245,7 +272,7 @@ module am_tbuf
         wa_ready_q[w] <= ctx_ready[src_tbuf_wr_word[w].ctx];
       end
     end
-    if (read_take) begin
+    if (dst_tbuf_rd_valid) begin
       ra_in_range_q <= read_in_range;
       ra_ctx_q <= read_ctx;
       ra_state_q <= ctx_q[read_ctx];

@@ -28,7 +28,11 @@ module am_tbuf_chk
     input logic s1_hit_q,
     input am_tbuf_tag_t s1_tag_q,
     input logic tbuf_src_wr_ready,
-    input logic [PORTS-1:0] src_tbuf_wr_valid
+    input logic [PORTS-1:0] src_tbuf_wr_valid,
+    input logic dst_tbuf_rd_valid,
+    input logic [CTX_W-1:0] dst_tbuf_rd_ctx,
+    input logic tbuf_dst_rd_refused,
+    input logic [CTX_COUNT-1:0] tbuf_dst_busy
 );
 
   // OWN TRAFFIC ONLY
@@ -123,5 +127,32 @@ module am_tbuf_chk
     a_writers_ready :
     assert property (@(posedge clk) disable iff (!rst_n) tbuf_src_wr_ready);
   end
+
+  // READ ANSWERS
+  logic [CTX_COUNT-1:0] busy_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_seen_q <= '0;
+    end else begin
+      busy_seen_q <= tbuf_dst_busy;
+    end
+  end
+
+  a_refusal_answers_read :
+  assert property (@(posedge clk) disable iff (!rst_n) tbuf_dst_rd_refused |-> $past(
+      dst_tbuf_rd_valid
+  ) && !ra_valid_q)
+  else $error("refusal without a read, or a refused read stepped");
+
+  a_flag_refuses :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dst_tbuf_rd_valid && 32'(dst_tbuf_rd_ctx) < CTX_COUNT && busy_seen_q[dst_tbuf_rd_ctx]
+      |=> tbuf_dst_rd_refused)
+  else $error("read against a busy flag taken");
+
+  a_ingress_takes_reads :
+  assert property (@(posedge clk) disable iff (!rst_n) EGRESS || !tbuf_dst_rd_refused)
+  else $error("ingress read refused");
 
 endmodule

@@ -1,0 +1,221 @@
+package am_top_egress_tests;
+  import am_pkg::*;
+  import am_tb_pkg::*;
+  import am_top_tests::*;
+
+  // EGRESS STALLS
+  // Five ODU0 run through port 0 with TREADY high except for the stalls of the test. Stalls up to
+  // the longest that the egress buffer absorbs must cost nothing, and a longer one overflows and
+  // recenters each context on its own.
+  class am_top_egress_stall_test extends am_top_test;
+    localparam int unsigned CONTEXT_COUNT = 5;
+    localparam real SLOT_RATE = 477.0 / 42038.0;  // words per cycle of one slot at Cm = P
+    localparam int unsigned MARGIN_WORDS = 12 - 2 + 64;  // ring above the target, and the pool cap
+    localparam real IDEAL_TOLERANCE = 2.0;
+    localparam int unsigned SHORT_STALL = 45;  // 100 ns
+    localparam int unsigned LONG_STALL = 20000;
+    localparam int unsigned SETTLE_FRAMES = 220;
+    localparam int unsigned WINDOW_FRAMES = 30;
+    localparam int unsigned COUNTER_EGRESS_OVERFLOW = 1;
+    localparam int unsigned COUNTER_EGRESS_UNDERFLOW = 3;
+
+    int unsigned stall_max;
+    bit measuring;
+    int unsigned band;  // a recenter moves the ideal clock, so each one opens a new band
+    real dev_min[2][CONTEXTS];
+    real dev_max[2][CONTEXTS];
+    bit dev_seen[2][CONTEXTS];
+    int unsigned samples;
+
+    function new(am_tb_env env);
+      super.new(env);
+      measuring = 0;
+      band = 0;
+      samples = 0;
+      foreach (dev_seen[b, c]) dev_seen[b][c] = 0;
+    endfunction
+
+    // Egress count against the ideal clock of each client, once per frame while measuring
+    task sample_loop();
+      forever begin
+        env.wait_frames(1);
+        if (!measuring) continue;
+        samples++;
+        foreach (plan[i]) begin
+          int unsigned c;
+          real dev;
+          c = plan[i].ctx;
+          dev = real'(env.egress_count[c]) - plan[i].client.words_per_cycle * real'(env.cycle_count);
+          if (!dev_seen[band][c] || dev < dev_min[band][c]) dev_min[band][c] = dev;
+          if (!dev_seen[band][c] || dev > dev_max[band][c]) dev_max[band][c] = dev;
+          dev_seen[band][c] = 1;
+        end
+      end
+    endtask
+
+    task read_events(output bit [31:0] value[CONTEXTS][4]);
+      foreach (plan[i]) begin
+        for (int k = 0; k < 4; k++) begin
+          env.reg_read(REG_CTX_COUNTER_LIVE + 16'(16 * plan[i].ctx + 4 * k), value[plan[i].ctx][k]);
+        end
+      end
+    endtask
+
+    // TREADY low for the given cycles, then the catch-up and a measuring window
+    task stall(int unsigned cycles, real load);
+      measuring = 0;
+      note($sformatf("egress TREADY low for %0d cycles", cycles));
+      env.sink.stall_left = cycles;
+      env.wait_cycles(cycles + int'(real'(cycles) / (1.0 - load)));
+      env.wait_frames(10);
+      measuring = 1;
+      env.wait_frames(WINDOW_FRAMES);
+    endtask
+
+    task absorbed_stall(int unsigned cycles, real load);
+      bit [31:0] first[CONTEXTS][4];
+      bit [31:0] last [CONTEXTS][4];
+      read_events(first);
+      stall(cycles, load);
+      read_events(last);
+      foreach (plan[i]) begin
+        int unsigned c;
+        c = plan[i].ctx;
+        for (int k = 0; k < 4; k++) begin
+          if (last[c][k] != first[c][k]) begin
+            env.scoreboard.error($sformatf(
+                                 "stall of %0d cycles: ctx %0d counter %0d moved from %0d to %0d",
+                                 cycles,
+                                 c,
+                                 k,
+                                 first[c][k],
+                                 last[c][k]
+                                 ));
+          end
+        end
+      end
+      $display("RESULT absorbed_stall_cycles %0d", cycles);
+    endtask
+
+    // Every context must lose words here, and each may then jump forward once on egress
+    task overflowing_stall(real load);
+      bit [31:0] first[CONTEXTS][4];
+      bit [31:0] last [CONTEXTS][4];
+      read_events(first);
+      foreach (plan[i]) env.scoreboard.resync_context(am_tb_scoreboard::EGRESS, plan[i].ctx);
+      measuring = 0;
+      band = 1;
+      note($sformatf("egress TREADY low for %0d cycles", LONG_STALL));
+      env.sink.stall_left = LONG_STALL;
+      env.wait_cycles(LONG_STALL);
+
+      // A recenter waits for the next LO frame start, about 84 ODU4 frames for an ODU0
+      env.wait_frames(200);
+      measuring = 1;
+      env.wait_frames(WINDOW_FRAMES);
+      read_events(last);
+      foreach (plan[i]) begin
+        int unsigned c;
+        int unsigned overflows;
+        int unsigned underflows;
+        c = plan[i].ctx;
+        overflows = last[c][COUNTER_EGRESS_OVERFLOW] - first[c][COUNTER_EGRESS_OVERFLOW];
+        underflows = last[c][COUNTER_EGRESS_UNDERFLOW] - first[c][COUNTER_EGRESS_UNDERFLOW];
+        $display("RESULT long_stall_ctx%0d egress_overflows %0d egress_underflows %0d", c,
+                 overflows, underflows);
+        if (overflows == 0 || underflows == 0) begin
+          env.scoreboard.error($sformatf(
+                               "stall of %0d cycles: ctx %0d counted %0d overflows, %0d underflows",
+                               LONG_STALL,
+                               c,
+                               overflows,
+                               underflows
+                               ));
+        end
+        if (last[c][0] != first[c][0]) begin
+          env.scoreboard.error($sformatf("ctx %0d overflowed on ingress", c));
+        end
+      end
+    endtask
+
+    task report_bands();
+      for (int b = 0; b < 2; b++) begin
+        foreach (plan[i]) begin
+          int unsigned c;
+          real half;
+          c = plan[i].ctx;
+          if (!dev_seen[b][c]) begin
+            env.scoreboard.error($sformatf("ctx %0d has no egress samples in band %0d", c, b));
+            continue;
+          end
+          half = (dev_max[b][c] - dev_min[b][c]) / 2.0;
+          $display("RESULT band%0d_ctx%0d_deviation_from_ideal_words %0.3f", b, c, half);
+          if (half > IDEAL_TOLERANCE) begin
+            env.scoreboard.error(
+                $sformatf("ctx %0d strays %0.3f words from its ideal clock in band %0d", c, half, b
+                ));
+          end
+        end
+      end
+      $display("RESULT ideal_clock_samples %0d", samples);
+    endtask
+
+    task run();
+      real load;
+      int unsigned lengths[$];
+      env.watchdog_cycles = 1_500_000;
+
+      // BRING-UP
+      env.wait_cycles(3);
+      env.reset_dut(20, REG_ID, ID_VALUE);
+      for (int i = 0; i < CONTEXT_COUNT; i++) void'(add_odu0(0));
+      bring_up();
+      foreach (plan[i]) start(plan[i]);
+      env.sink.stall_percent = 0;
+      env.sink.burst_percent_x10 = 0;
+      fork
+        sample_loop();
+      join_none
+      env.wait_frames(120);
+      set_ais_allowed(0);
+      env.wait_frames(SETTLE_FRAMES - 120);
+      measuring = 1;
+      env.wait_frames(WINDOW_FRAMES);
+
+      // LONGEST ABSORBED STALL, from the margin of an ODU0 with its pool cap
+      load = 0.0;
+      foreach (plan[i]) load += plan[i].client.words_per_cycle;
+      stall_max = int'(real'(MARGIN_WORDS) * (1.0 - load) / SLOT_RATE);
+      $display("RESULT egress_load_words_per_cycle %0.4f", load);
+      $display("RESULT longest_absorbed_stall_cycles %0d", stall_max);
+      lengths = '{SHORT_STALL, 450, 1500, 3000, 4500, stall_max};
+      foreach (lengths[i]) absorbed_stall(lengths[i], load);
+      check_defects("after the absorbed stalls");
+
+      // BEYOND IT
+      overflowing_stall(load);
+      report_bands();
+      check_defects("after the long stall");
+      finish();
+    endtask
+  endclass
+
+  function automatic bit owns();
+    string name;
+    if (!$value$plusargs("TEST=%s", name)) return 0;
+    return name.substr(0, 6) == "egress_";
+  endfunction
+
+  task automatic run(am_tb_env env);
+    string name;
+    am_top_egress_stall_test stall_test;
+    void'($value$plusargs("TEST=%s", name));
+    case (name)
+      "egress_stall": begin
+        stall_test = new(env);
+        stall_test.run();
+      end
+      default: $fatal(1, "unknown test %s", name);
+    endcase
+  endtask
+endpackage
