@@ -7,6 +7,9 @@ through the plan. The table gives the fix that the specification now carries and
 the test or run that covers it. A finding whose test does not exist yet says so,
 and it also stands in the known-issues list of the README.
 
+The egress pacer was also reviewed in its code, and those findings are in the
+last table.
+
 First review
 ------------
 
@@ -196,3 +199,35 @@ Second review
        bank. After recovery it delivers nothing until 3 good frames confirm the
        announced bank.
      - test-gdm-bank (a failed port follows the transmit bank)
+
+Code review of the egress pacer
+-------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - P1
+     - Egress TREADY stalls. Every context's fill rises with its arrivals, the
+       fill term raises its rate for as long as the stall and the catch-up
+       last, and the credit grows past the words the buffer holds. The context
+       underflows once it has caught up and restarts at its target fill.
+     - major
+     - The fill term counts only the words held beyond the whole words of
+       credit, which are owed already. The specification derives the longest
+       stall that the egress buffer absorbs.
+     - test-top-egress-stall (stalls from 100 ns to the longest absorbed, and
+       one beyond it)
+   * - P2
+     - The comparison with the NumPy model holds the fill at its target in
+       both, so a fill gain 8 times off passes every pacer test.
+     - minor
+     - A transient case that starts contexts above their target fill and steps
+       their rate, compared with the model's fill and phase error at every
+       frame.
+     - test-pace-transient, mutant M45

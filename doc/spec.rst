@@ -415,6 +415,12 @@ demapper and the AMP demux delineate a LO frame with the same logic
 each context takes to egress, and a change of that choice flushes only that
 context's egress buffer.
 
+Each unit is synthesized and timed on its own, so a path that runs through two
+units is timed by neither. A signal that leaves a unit therefore comes from a
+flop, and the interface document lists any path that does not, with its
+reason. The read handshake between am_pace and the egress am_tbuf is
+described under Egress pacer.
+
 Line receive
 ------------
 
@@ -748,14 +754,16 @@ largest lag that has a word. The selection is pipelined over a few stages, each
 candidate's lag and fill are corrected for the picks still in flight, and a
 cycle stays idle rather than send a word that is not there. A read that misses
 in the egress buffer (the context was flushed while the read was in flight)
-sends no word, and its place in the output queue is returned.
+sends no word, and its place in the output queue is returned. The head of the
+output queue is held in a register, so the egress stream leaves am_pace from
+flops.
 
 * The winners of the even and of the odd context groups both reach the last
-  stage. The second one is sent when the first one's read would be refused
-  because the egress buffer reports a staged write in the bank under its
-  head. At full ODU4 load both ports keep about 12% of the reads refused, and
-  a refused read that leaves the cycle unused would make the egress slower
-  than the load.
+  stage. The second one is sent when the egress buffer shows the first one's
+  context as busy, that is with a staged write in the bank under its head. At
+  full ODU4 load both ports keep each bank busy in about 12% of cycles, and a
+  read that is refused after it has used the cycle would make the egress
+  slower than the load (see the read handshake below).
 * TREADY low holds the output word. Credits keep growing and the pacer catches
   up afterwards. The fill term counts only the words held beyond those already
   owed (the whole words of credit), because the words that pile up during a
@@ -825,9 +833,10 @@ learns of the refusal after it has used the cycle loses about 12% of its read
 cycles and serves about 0.86 words per cycle against a load of 0.91, so every
 context falls behind its ideal clock without bound. An earlier attempt that
 took the refusal a cycle late missed the pacing target of the full-load test
-by 3,125 words for this reason. A pacer that ignores the flags and takes
-refused reads back, with no word of lag or credit lost, still misses it by
-the same mechanism (see the test plan).
+by 3,125 words for this reason. Keeping every word of lag and credit does not
+help: with the choice made blind to the flags and every refused read taken
+back, ``test-pace-full`` refused 12.9% of its reads after their commit, sent
+4,732 words fewer and strayed 1,592 words from the ideal clock.
 
 Egress stalls
 ~~~~~~~~~~~~~

@@ -241,7 +241,6 @@ module am_pace_sched
   out_entry_t [OUT_DEPTH-1:0] out_q;
   logic [OUT_W-1:0] out_wr_ptr_q;
   logic [OUT_W-1:0] out_rd_ptr_q;
-  logic [CREDIT_W-1:0] out_count_q;  // head and FIFO
   logic [CREDIT_W-1:0] fifo_count_q;
   logic head_valid_q;
   out_entry_t head_q;
@@ -271,7 +270,6 @@ module am_pace_sched
     if (!rst_n) begin
       out_wr_ptr_q <= '0;
       out_rd_ptr_q <= '0;
-      out_count_q  <= '0;
       fifo_count_q <= '0;
       head_valid_q <= 1'b0;
       out_credit_q <= CREDIT_W'(OUT_DEPTH);
@@ -285,7 +283,6 @@ module am_pace_sched
       if (head_load) begin
         head_valid_q <= fifo_pop || head_bypass;
       end
-      out_count_q <= out_count_q + CREDIT_W'(out_push) - CREDIT_W'(out_pop);
       fifo_count_q <= fifo_count_q + CREDIT_W'(fifo_push) - CREDIT_W'(fifo_pop);
       out_credit_q <= out_credit_q - CREDIT_W'(commit_valid) + CREDIT_W'(out_pop)
           + CREDIT_W'(out_drop);
