@@ -89,8 +89,8 @@ section Egress pacer, Egress stalls) costs no word: no context overflows,
 underflows or recenters, and every context returns within 2 words of its
 ideal clock. A longer stall overflows each context whose margin runs out.
 Such a context loses words up to its next frame start, where it restarts,
-and counts one egress overflow and one egress underflow in its own counters.
-Every word it delivers is still a word of its own stream, in order.
+and counts at least one egress overflow and one egress underflow in its own
+counters. Every word it delivers is still a word of its own stream, in order.
 
 Egress pacing
 ~~~~~~~~~~~~~

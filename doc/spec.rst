@@ -823,8 +823,8 @@ taken back two cycles after its commit: its word of lag returns to its
 context, it leaves the reads pending, and its output queue slot returns when
 its place in the flight line comes out empty. The context is then picked
 again like any other. No read is ever sent against a set flag, so only the
-second cause refuses one, and that needs both ports to stage writes in the
-same bank within two cycles.
+second cause refuses one, and that needs two writes to reach the same bank
+within two cycles.
 
 We keep the choice against the flags because refusals that come only after
 the commit cost throughput. Each bank is busy in about 12% of cycles at full
@@ -852,9 +852,9 @@ by at most n·R·T / (1 − ρ) words.
 
 The margin M of a context above its target fill is 12n − 2 words of its ring
 (20n words less the target of 8n, less 2 words of loop ripple). When the pool
-can give every context its cap of 64 words, which holds with seven contexts
-or fewer (448 / 64), M grows by 64. The longest stall that the egress buffer
-absorbs without loss is therefore
+can give every context its cap of 64 words, which holds with six contexts or
+fewer (each can hold 17 of the 112 pool pages), M grows by 64. The longest
+stall that the egress buffer absorbs without loss is therefore
 
    T_max = M·(1 − ρ) / (n·R) cycles
 

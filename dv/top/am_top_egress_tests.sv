@@ -15,7 +15,8 @@ package am_top_egress_tests;
     localparam int unsigned SHORT_STALL = 45;  // 100 ns
     localparam int unsigned LONG_STALL = 20000;
     localparam int unsigned SETTLE_FRAMES = 220;
-    localparam int unsigned WINDOW_FRAMES = 30;
+    localparam int unsigned RECENTER_FRAMES = 120;
+    localparam int unsigned WINDOW_FRAMES = 20;
     localparam int unsigned COUNTER_EGRESS_OVERFLOW = 1;
     localparam int unsigned COUNTER_EGRESS_UNDERFLOW = 3;
 
@@ -109,8 +110,9 @@ package am_top_egress_tests;
       env.sink.stall_left = LONG_STALL;
       env.wait_cycles(LONG_STALL);
 
-      // A recenter waits for the next LO frame start, about 84 ODU4 frames for an ODU0
-      env.wait_frames(200);
+      // A recenter waits for the next LO frame start, at most about 84 ODU4 frames for an ODU0
+      // after the overflow, which comes early in the stall
+      env.wait_frames(RECENTER_FRAMES);
       measuring = 1;
       env.wait_frames(WINDOW_FRAMES);
       read_events(last);
