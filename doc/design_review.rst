@@ -218,9 +218,9 @@ Code review of the egress pacer
        last, and the credit grows past the words the buffer holds. The context
        underflows once it has caught up and restarts at its target fill.
      - major
-     - The fill term counts only the words held beyond the whole words of
-       credit, which are owed already. The specification derives the longest
-       stall that the egress buffer absorbs.
+     - The fill term leaves out the whole words of credit beyond the 3 of
+       normal operation, which are owed already. The specification derives
+       the longest stall that the egress buffer absorbs.
      - test-top-egress-stall (stalls from 100 ns to the longest absorbed, and
        one beyond it)
    * - P2

@@ -106,7 +106,7 @@ buffer, and stays idle when none has. The rate is the sum of two terms:
   nominal Cm of the context table is used. For an AMP sub-tributary the Cm is
   the number of words the demux delivered in the port's last ODU4 multiframe.
 * A fill term of 2^-12 words per cycle for each word that the buffer holds
-  above its target and above the whole words of credit, which are owed
+  above its target, less the whole words of credit above 3, which are owed
   already. The target is 8 words per slot (SLOT_COUNT), and never less than 8
   words.
 

@@ -765,12 +765,15 @@ flops.
   read that is refused after it has used the cycle would make the egress
   slower than the load (see the read handshake below).
 * TREADY low holds the output word. Credits keep growing and the pacer catches
-  up afterwards. The fill term counts only the words held beyond those already
-  owed (the whole words of credit), because the words that pile up during a
-  stall are owed, not surplus. Were they counted, the rate would rise with the
-  fill for as long as the stall and the catch-up last, and the credit would
-  ask for more words than the buffer holds, so the context would underflow
-  once it caught up.
+  up afterwards. The words that pile up during a stall are owed, not surplus,
+  so the fill term leaves out every whole word of credit beyond 3. Were they
+  counted, the rate would rise with the fill for as long as the stall and the
+  catch-up last, and the credit would ask for more words than the buffer
+  holds, so the context would underflow once it caught up. Up to 3 words of
+  credit are the ripple of normal operation at full load and stay in, so the
+  loop is the same as before while egress flows. Leaving them out too made
+  the full-load case stray further from the ideal clock (2.06 words against
+  1.80 in ``test-pace-full``).
 * A context restarts at a flip when its table entry changes (enable, slot
   count, first slot or nominal Cm) or when the egress buffer reports it as
   moved, which covers a change of any of its slots. It also restarts when its

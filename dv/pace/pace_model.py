@@ -25,6 +25,7 @@ TARGET_PER_SLOT = 8
 MIN_TARGET = 8
 KP = 2.0 ** -12
 UNDERFLOW_WORDS = 4
+LAG_RIPPLE = 3  # whole words of credit that the fill term still counts
 PRELOAD_CYCLE = 100  # before the tables are in force, so no context has left its wait
 
 NOMINAL = {"odu0": 454.00, "odu1": 911.82, "odu2": 3662.65, "odu3": 14712.68}
@@ -405,7 +406,7 @@ def run_model(lines, cycles, ctxs):
                 pending[r] += 1
         for i in range(m):
             if running[i]:
-                owed = max(math.floor(lag[i]), 0)
+                owed = max(math.floor(lag[i]) - LAG_RIPPLE, 0)
                 new_rate = min(max(rate_ff[i] + (avail[i] - target[i] - owed) * KP, 0.0), 1.0)
                 lag[i] += rate[i] - (1 if commit == i else 0) + (1 if refund == i else 0)
                 if avail[i] == 0 and pending[i] == 0 and lag[i] >= UNDERFLOW_WORDS:

@@ -62,6 +62,7 @@ module am_pace
   localparam logic [RATE_W-1:0] RATE_MAX = RATE_W'(64'd1 << RATE_FRAC);
   localparam logic signed [LAG_INT_W-1:0] LAG_UNDERFLOW = LAG_INT_W'(UNDERFLOW_WORDS);
   localparam logic signed [LAG_INT_W-1:0] LAG_SATURATE = LAG_INT_W'(3);
+  localparam logic signed [LAG_INT_W-1:0] LAG_RIPPLE = LAG_INT_W'(3);  // credit of normal operation
 
   typedef enum logic [1:0] {
     CTX_OFF  = 2'd0,
@@ -384,9 +385,10 @@ module am_pace
     assign avail_keep = {1'b0, tbuf_pace_fill[c]} - (FILL_W + 1)'(reads_pending);
     assign avail_take = avail_keep - {{FILL_W{1'b0}}, 1'b1};
     assign avail_next = commit_hit && !commit_ais ? avail_take : avail_keep;
-    // Words already owed are not surplus. Counting them would raise the rate while egress
-    // stalls, and the catch-up would then ask for more words than the buffer holds.
-    assign owed = lag_int < 0 ? '0 : unsigned'(lag_int);
+    // Words owed beyond the ripple of normal operation are not surplus. Counting them would
+    // raise the rate while egress stalls, and the catch-up would then ask for more words than
+    // the buffer holds. The ripple itself stays in, so the loop is unchanged while egress flows.
+    assign owed = lag_int <= LAG_RIPPLE ? '0 : unsigned'(lag_int - LAG_RIPPLE);
     assign fill_error = $signed(
         {2'b00, avail_q[c]}
     ) - $signed(
