@@ -98,21 +98,29 @@ package am_top_egress_tests;
       $display("RESULT absorbed_stall_cycles %0d", cycles);
     endtask
 
-    // Every context must lose words here, and each may then jump forward once on egress
+    // Every context must lose words here. A context can overflow again while it refills during
+    // the stall, and each overflow lets its egress jump forward once, to a frame start.
     task overflowing_stall(real load);
       bit [31:0] first[CONTEXTS][4];
-      bit [31:0] last [CONTEXTS][4];
+      bit [31:0] last[CONTEXTS][4];
+      int unsigned jumps_first[CONTEXTS];
+      int unsigned unaligned_first[CONTEXTS];
       read_events(first);
-      foreach (plan[i]) env.scoreboard.resync_context(am_tb_scoreboard::EGRESS, plan[i].ctx);
+      foreach (plan[i]) begin
+        jumps_first[plan[i].ctx] = env.scoreboard.jumps[plan[i].ctx];
+        unaligned_first[plan[i].ctx] = env.scoreboard.unaligned_resumes[plan[i].ctx];
+      end
       measuring = 0;
       band = 1;
       note($sformatf("egress TREADY low for %0d cycles", LONG_STALL));
       env.sink.stall_left = LONG_STALL;
-      env.wait_cycles(LONG_STALL);
 
       // A recenter waits for the next LO frame start, at most about 84 ODU4 frames for an ODU0
-      // after the overflow, which comes early in the stall
-      env.wait_frames(RECENTER_FRAMES);
+      // after its overflow, and the last overflow comes before the stall ends
+      for (int f = 0; f < int'(RECENTER_FRAMES) + LONG_STALL / 525; f++) begin
+        foreach (plan[i]) env.scoreboard.resync_context(am_tb_scoreboard::EGRESS, plan[i].ctx);
+        env.wait_frames(1);
+      end
       measuring = 1;
       env.wait_frames(WINDOW_FRAMES);
       read_events(last);
@@ -120,11 +128,21 @@ package am_top_egress_tests;
         int unsigned c;
         int unsigned overflows;
         int unsigned underflows;
+        int unsigned jumps;
         c = plan[i].ctx;
         overflows = last[c][COUNTER_EGRESS_OVERFLOW] - first[c][COUNTER_EGRESS_OVERFLOW];
         underflows = last[c][COUNTER_EGRESS_UNDERFLOW] - first[c][COUNTER_EGRESS_UNDERFLOW];
-        $display("RESULT long_stall_ctx%0d egress_overflows %0d egress_underflows %0d", c,
-                 overflows, underflows);
+        jumps = env.scoreboard.jumps[c] - jumps_first[c];
+        $display("RESULT long_stall_ctx%0d egress_overflows %0d egress_underflows %0d jumps %0d",
+                 c, overflows, underflows, jumps);
+        if (jumps > overflows) begin
+          env.scoreboard.error(
+              $sformatf(
+              "ctx %0d jumped %0d times on egress after %0d overflows", c, jumps, overflows));
+        end
+        if (env.scoreboard.unaligned_resumes[c] != unaligned_first[c]) begin
+          env.scoreboard.error($sformatf("ctx %0d resumed on egress away from a frame start", c));
+        end
         if (overflows == 0 || underflows == 0) begin
           env.scoreboard.error($sformatf(
                                "stall of %0d cycles: ctx %0d counted %0d overflows, %0d underflows",
