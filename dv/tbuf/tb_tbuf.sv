@@ -453,6 +453,12 @@ module tb_tbuf;
   endfunction
 
   // Write exactly n words to context c
+  // A read of a directed case goes again until the buffer takes it. Its answer comes in the
+  // cycle after it, which is where drive() returns.
+  task automatic read_taken(int c);
+    do drive(0, -1, c); while (EGRESS && rd_refused);
+  endtask
+
   task automatic fill_to(int c, int n);
     for (int k = 0; k < n; k++) drive(EGRESS ? int'(sel[c]) : 0, c, -1);
   endtask
@@ -643,8 +649,8 @@ module tb_tbuf;
           step(4);
           fill_to(0, k);
           fill_to(8, k + 1);
-          for (int i = 0; i < k; i++) drive(0, -1, 0);
-          for (int i = 0; i < k; i++) drive(0, -1, 8);
+          for (int i = 0; i < k; i++) read_taken(0);
+          for (int i = 0; i < k; i++) read_taken(8);
           step(4);
           drive(0, 0, 8);
           flush_valid = 1'b1;
