@@ -88,9 +88,10 @@ A stall no longer than the egress buffer absorbs (T_max in the specification,
 section Egress pacer, Egress stalls) costs no word: no context overflows,
 underflows or recenters, and every context returns within 2 words of its
 ideal clock. A longer stall overflows each context whose margin runs out.
-Such a context loses words up to its next frame start, where it restarts,
-and counts at least one egress overflow and one egress underflow in its own
-counters. Every word it delivers is still a word of its own stream, in order.
+At each overflow such a context loses words up to its next frame start, where
+it restarts, and it counts its egress overflows and at least one egress
+underflow in its own counters. Every word it delivers is still a word of its
+own stream, in order, and it moves forward only to a frame start.
 
 Egress pacing
 ~~~~~~~~~~~~~
