@@ -26,7 +26,7 @@ LONG_TESTS += test-top-ohm test-top-looh-clean-mix test-top-prot-holdoff test-to
 LONG_TESTS += test-top-odu0-p1 test-top-prot-both test-top-prot-commands test-top-amp-carriers
 LONG_TESTS += test-top-amp-regs test-top-prot-switch test-top-prot-isolation test-top-amp-r5
 LONG_TESTS += test-top-looh-bip test-top-amp-r4 test-top-amp-protection test-top-prot-defect
-LONG_TESTS += test-pace-burst test-pace-odu3 test-fecd
+LONG_TESTS += test-pace-burst test-pace-odu3 test-fecd test-top-egress-stall
 LONG_BUILDS := sim-top sim-top-facing sim-amp-looh sim-amp sim-formal-sva sim-fecd
 
 # Line coverage and the cover points of dv/coverage in the unit benches. The top-level benches
