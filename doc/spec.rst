@@ -790,9 +790,11 @@ flops.
   fill.
 * A context whose selected copy has failed and that has no buffered word is sent
   as ODU-AIS frames at its last known rate, so that a tributary whose two ports
-  are both down still shows AIS downstream. Buffered words end the AIS at once,
+  are both down still shows AIS downstream. The AIS ends as soon as the buffer
+  holds the context's target fill, whether or not the copy is still failed,
   and the AIS frame in progress is cut short, because the egress buffer holds
-  far less than one LO frame.
+  far less than one LO frame. Words below the target fill wait in the buffer
+  under AIS until more arrive.
 * After 200 ODU4 frames of settling, the egress word count of every context
   stays within 2 words of an ideal clock at its true rate.
 
