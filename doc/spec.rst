@@ -433,6 +433,12 @@ demapper and the AMP demux delineate a LO frame with the same logic
 each context takes to egress, and a change of that choice flushes only that
 context's egress buffer.
 
+Each unit is synthesized and timed on its own, so a path that runs through two
+units is timed by neither. A signal that leaves a unit therefore comes from a
+flop, and the interface document lists any path that does not, with its
+reason. The read handshake between am_pace and the egress am_tbuf is
+described under Egress pacer.
+
 Line receive
 ------------
 
@@ -606,7 +612,7 @@ Bank conflicts are resolved by a staging queue per bank, with forwarding for
 reads of staged words. The side that cannot wait wins its bank: the mapper's
 reads on ingress, and the demapped writes of both ports on egress. The side that
 can wait yields: ingress writes see ``ing_tready`` low for a bounded number of
-cycles, and pacer reads are refused so that the scheduler picks again. Every
+cycles, and pacer reads are refused, taken back and picked again. Every
 staged write carries its context's generation number. Each flush, recenter or
 removal advances the generation, and a stale entry is dropped at retirement and
 never forwarded.
@@ -667,9 +673,10 @@ Staging queue bounds:
   and two retirements. The buffer checker asserts the depth and this stall limit
   (2 per context plus 4) in every test.
 * Egress writers are never held off, because the demapper cannot wait. A pacer
-  read is refused while the head bank of its context has a staged write, but a
-  read accepted in the two cycles before a write lands still takes the bank,
-  so a queue may retire nothing for two cycles.
+  read is refused when the bank under its context's head held a staged write in
+  the cycle before the pacer chose it, or holds two when the read arrives (see
+  the read handshake below), so a read seldom keeps a non-empty egress queue
+  from retiring.
 * Without a further rule the egress fill has no bound. Each port writes one
   word a cycle to whichever context the line brings, and the next cell of a
   context can lie in any bank. When the tails of enough contexts on each port
@@ -688,7 +695,8 @@ Staging queue bounds:
   (induction of depth 1) that no queue of the egress build with 4 contexts and
   64-bit words passes 4 entries, with both writers, the reader and the flushes
   free. The buffer checker asserts the depth of 4 in every egress test of the
-  buffer bench, and ``test-tbuf-egress-queue-full`` drives both ports into one
+  buffer bench and the top-level bench asserts it on the egress buffer in every
+  top-level test. ``test-tbuf-egress-queue-full`` drives both ports into one
   bank until words are refused, with and without reads of that bank.
 
 Mapper and demapper
@@ -846,16 +854,26 @@ largest lag that has a word. The selection is pipelined over a few stages, each
 candidate's lag and fill are corrected for the picks still in flight, and a
 cycle stays idle rather than send a word that is not there. A read that misses
 in the egress buffer (the context was flushed while the read was in flight)
-sends no word, and its place in the output queue is returned.
+sends no word, and its place in the output queue is returned. The head of the
+output queue is held in a register, so the egress stream leaves am_pace from
+flops.
 
 * The winners of the even and of the odd context groups both reach the last
-  stage. The second one is sent when the first one's read would be refused
-  because the egress buffer reports a staged write in the bank under its
-  head. At full ODU4 load both ports keep about 12% of the reads refused, and
-  a refused read that leaves the cycle unused would make the egress slower
-  than the load.
+  stage. The second one is sent when the egress buffer shows the first one's
+  context as busy, that is with a staged write in the bank under its head. At
+  full ODU4 load both ports keep each bank busy in about 12% of cycles, and a
+  read that is refused after it has used the cycle would make the egress
+  slower than the load (see the read handshake below).
 * TREADY low holds the output word. Credits keep growing and the pacer catches
-  up afterwards.
+  up afterwards. The words that pile up during a stall are owed, not surplus,
+  so the fill term leaves out every whole word of credit beyond 3. Were they
+  counted, the rate would rise with the fill for as long as the stall and the
+  catch-up last, and the credit would ask for more words than the buffer
+  holds, so the context would underflow once it caught up. Up to 3 words of
+  credit are the ripple of normal operation at full load and stay in, so the
+  loop is the same as before while egress flows. Leaving them out too made
+  the full-load case stray further from the ideal clock (2.06 words against
+  1.80 in ``test-pace-full``).
 * A context restarts at a flip when its table entry changes (enable, slot
   count, first slot or nominal Cm) or when the egress buffer reports it as
   moved, which covers a change of any of its slots. It also restarts when its
@@ -872,11 +890,88 @@ sends no word, and its place in the output queue is returned.
   fill.
 * A context whose selected copy has failed and that has no buffered word is sent
   as ODU-AIS frames at its last known rate, so that a tributary whose two ports
-  are both down still shows AIS downstream. Buffered words end the AIS at once,
+  are both down still shows AIS downstream. The AIS ends as soon as the buffer
+  holds the context's target fill, whether or not the copy is still failed,
   and the AIS frame in progress is cut short, because the egress buffer holds
-  far less than one LO frame.
+  far less than one LO frame. Words below the target fill wait in the buffer
+  under AIS until more arrive.
 * After 200 ODU4 frames of settling, the egress word count of every context
   stays within 2 words of an ideal clock at its true rate.
+
+Read handshake with the egress buffer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+No combinational path crosses from am_pace into the egress am_tbuf or back.
+Every signal between them leaves its unit from a flop:
+
+==========================  ====  ================================================
+signal (pacer side)         dir   meaning
+==========================  ====  ================================================
+``tbuf_pace_busy[c]``       in    the bank under the head of context c held a
+                                  staged write in the cycle before, so a read of
+                                  c chosen now will be refused
+``pace_tbuf_rd_valid``,     out   read request, one cycle after its choice
+``pace_tbuf_rd_ctx``
+``tbuf_pace_rd_refused``    in    the request of the cycle before was refused
+``tbuf_pace_rd_valid``,     in    the word, ``TBUF_RD_LATENCY`` cycles after an
+``tbuf_pace_rd_word``             accepted request
+``tbuf_pace_fill[c]``       in    words held by context c
+==========================  ====  ================================================
+
+The last scheduler stage checks its candidate and the alternative against the
+busy flags of the cycle, commits the pick (one word off the lag, one slot of
+the output queue, one read pending in the fill view) and registers the
+request. The buffer refuses a request when the flag it showed for that context
+in the cycle of the choice was set, or when the bank under the head holds two
+staged writes on arrival, and it answers in the next cycle. A refused read is
+taken back two cycles after its commit: its word of lag returns to its
+context, it leaves the reads pending, and its output queue slot returns when
+its place in the flight line comes out empty. The context is then picked
+again like any other. No read is ever sent against a set flag, so only the
+second cause refuses one, and that needs two writes to reach the same bank
+within two cycles.
+
+We keep the choice against the flags because refusals that come only after
+the commit cost throughput. Each bank is busy in about 12% of cycles at full
+ODU4 load, and its state in one cycle says little about the next. A pacer that
+learns of the refusal after it has used the cycle loses about 12% of its read
+cycles and serves about 0.86 words per cycle against a load of 0.91, so every
+context falls behind its ideal clock without bound. An earlier attempt that
+took the refusal a cycle late missed the pacing target of the full-load test
+by 3,125 words for this reason. Keeping every word of lag and credit does not
+help: with the choice made blind to the flags and every refused read taken
+back, ``test-pace-full`` refused 12.9% of its reads after their commit, sent
+4,732 words fewer and strayed 1,592 words from the ideal clock.
+
+Egress stalls
+~~~~~~~~~~~~~
+
+While ``egr_tready`` is low, the output queue fills and reads stop, and the
+fill of every context rises at its arrival rate r. Once TREADY is back, the
+pacer sends up to one word per cycle. With ρ the sum of the rates of all
+contexts in words per cycle, the backlog of every context is gone T / (1 − ρ)
+cycles after a stall of T cycles began, and no fill rises after that. A
+context of n slots arrives at no more than n·R, where R = 477 / 42,038 =
+0.01135 words per cycle is the rate of one slot at Cm = P, so its fill rises
+by at most n·R·T / (1 − ρ) words.
+
+The margin M of a context above its target fill is 12n − 2 words of its ring
+(20n words less the target of 8n, less 2 words of loop ripple). When the pool
+can give every context its cap of 64 words, which holds with six contexts or
+fewer (each can hold 17 of the 112 pool pages), M grows by 64. The longest
+stall that the egress buffer absorbs without loss is therefore
+
+   T_max = M·(1 − ρ) / (n·R) cycles
+
+taken over every context. For example, an ODU0 on its ring alone gives
+881·(1 − ρ) cycles, 81 cycles (180 ns) at a full ODU4 (ρ = 0.908), and five
+ODU0 with their pool caps give 6,520·(1 − ρ) cycles, about 6,170 cycles
+(13.7 us) at their load of ρ = 0.054. Within T_max a stall costs no word, no
+context underflows or recenters, and every context returns to its ideal clock.
+A longer stall fills the ring and pool cap of a context, which then drops its
+words, recenters at its next frame start and counts an egress overflow. The
+pacer finds it empty with credit left, counts an egress underflow and waits
+for the target fill again. Only contexts whose own margin ran out are touched.
 
 Monitoring
 ----------
