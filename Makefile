@@ -103,7 +103,5 @@ ci:
 elab:
 	@set -e; for b in $(filter am_top,$(BUILDS)) ; do scripts/elab $$b; done
 
-synth: syn-top
-
 clean:
 	rm -rf $(BUILD)

@@ -12,10 +12,10 @@ export SDC_FILE = $(PROJECT_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
-# The whole block is mapped one unit at a time, because ABC does not finish on the
-# flattened block. Units above the platform's minimum keep size stay separate modules.
+# am_top keeps only its own logic, and every unit is a black box that the whole-block
+# timing fills with the unit's own netlist.
 ifeq ($(DESIGN_NAME),am_top)
-export SYNTH_HIERARCHICAL = 1
+export SYNTH_BLACKBOXES = $(filter-out am_top,$(basename $(notdir $(wildcard $(PROJECT_ROOT)/rtl/am_*.f))))
 endif
 
 # MEMORY MACROS

@@ -1,5 +1,8 @@
 SYN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
-SYN_UNITS := $(patsubst $(SYN_ROOT)/rtl/am_%.f,%,$(wildcard $(SYN_ROOT)/rtl/am_*.f))
+SYN_UNITS := $(filter-out top,$(patsubst $(SYN_ROOT)/rtl/am_%.f,%,$(wildcard $(SYN_ROOT)/rtl/am_*.f)))
+
+# Units that am_top builds with a parameter other than its default get a build of their own
+SYN_VARIANTS := ohm-port1 ltx-port1 gdm-port1 tbuf-egress
 
 # The machine is shared, so the flow gets three cores unless told otherwise
 SYN_CORES ?= 3
@@ -8,25 +11,90 @@ SYN_CORES ?= 3
 syn_orfs = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile NUM_CORES=$(SYN_CORES) \
   DESIGN_CONFIG=$(SYN_ROOT)/syn/config.mk DESIGN_NAME=$(2) WORK_HOME=$(SYN_ROOT)/build/syn/$(1) $(3)
 
-# Synthesis, then slow-corner timing of the netlist and a summary
-define syn_run
-	@test -n "$(FLOW_HOME)" || { echo "syn-$(1): FLOW_HOME must point at the OpenROAD flow"; exit 1; }
+# Design and parameters of a build (ohm, ohm-port1, tbuf-egress)
+syn_design = am_$(firstword $(subst -, ,$(1)))
+syn_params = $(if $(filter %-port1,$(1)),VERILOG_TOP_PARAMS="PORT 1")$(if $(filter %-egress,$(1)),VERILOG_TOP_PARAMS="EGRESS 1")
+syn_netlist = $(SYN_ROOT)/build/syn/$(1)/results/asap7/$(2)/base/1_2_yosys.v
+
+syn_flow_check = @test -n "$(FLOW_HOME)" || { echo "$@: FLOW_HOME must point at the OpenROAD flow"; exit 1; }
+
+# syn_synth BUILD, TOP, [flow variables]
+define syn_synth
 	@mkdir -p $(SYN_ROOT)/build/syn/$(1)
-	@echo "synthesizing $(2) (log build/syn/$(1)/synth.log)"
+	@echo "synthesizing $(2) $(3) (log build/syn/$(1)/synth.log)"
 	@$(call syn_orfs,$(1),$(2),$(3)) synth >$(SYN_ROOT)/build/syn/$(1)/synth.log 2>&1 || \
 	  { tail -n 30 $(SYN_ROOT)/build/syn/$(1)/synth.log; exit 1; }
-	@SYN_LIBS="$$($(call syn_orfs,$(1),$(2),$(3)) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
-	  SYN_NETLIST=$(SYN_ROOT)/build/syn/$(1)/results/asap7/$(2)/base/1_2_yosys.v \
+endef
+
+syn_libs = $$($(call syn_orfs,$(1),$(2)) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')
+
+# Synthesis, then slow-corner timing of the netlist and a summary
+define syn_run
+	$(syn_flow_check)
+	$(call syn_synth,$(1),$(2),$(3))
+	@SYN_LIBS="$(call syn_libs,$(1),$(2))" SYN_NETLIST=$(call syn_netlist,$(1),$(2)) \
 	  SYN_SDC=$(SYN_ROOT)/syn/constraint.sdc DESIGN_NAME=$(2) \
 	  sta -no_init -no_splash -exit $(SYN_ROOT)/syn/timing.tcl >$(SYN_ROOT)/build/syn/$(1)/timing.rpt 2>&1
 	@$(SYN_ROOT)/scripts/syn_summary am_$(1) $(SYN_ROOT)/build/syn/$(1)/timing.rpt
 endef
 
-.PHONY: $(addprefix syn-,$(SYN_UNITS)) syn-tbuf-egress
+.PHONY: $(addprefix syn-,$(SYN_UNITS) $(SYN_VARIANTS))
 
-$(addprefix syn-,$(SYN_UNITS)): syn-%:
-	$(call syn_run,$*,am_$*)
+$(addprefix syn-,$(SYN_UNITS) $(SYN_VARIANTS)): syn-%:
+	$(call syn_run,$*,$(call syn_design,$*),$(call syn_params,$*))
 
-# The egress build of the buffer, with two writers and read ready from the bank state
-syn-tbuf-egress:
-	$(call syn_run,tbuf-egress,am_tbuf,VERILOG_TOP_PARAMS="EGRESS 1")
+# WHOLE BLOCK
+# Each unit instance of am_top is filled with the netlist of its own build, under the module
+# name of that build (am_ohm_port1 for ohm-port1), and am_top's own logic is synthesized with
+# the units as black boxes. One OpenSTA session then links the whole block.
+SYNTH_BUILDS := $(SYN_UNITS) $(SYN_VARIANTS)
+SYNTH_JOBS ?= 2
+SYNTH_DIR := $(SYN_ROOT)/build/synth
+
+.PHONY: synth synth-units synth-shell $(addprefix synth-unit-,$(SYNTH_BUILDS))
+
+synth: synth-units
+	@echo "timing the whole block (report build/synth/timing.rpt)"
+	@SYN_LIBS="$(call syn_libs,shell,am_top)" SYNTH_NETLISTS=$(SYNTH_DIR)/netlist \
+	  SYN_SDC=$(SYN_ROOT)/syn/constraint.sdc \
+	  sta -no_init -no_splash -exit $(SYN_ROOT)/syn/synth.tcl >$(SYNTH_DIR)/timing.rpt 2>&1 || \
+	  { tail -n 30 $(SYNTH_DIR)/timing.rpt; exit 1; }
+	@$(SYN_ROOT)/scripts/synth_summary $(SYNTH_DIR) $(SYNTH_BUILDS) >$(SYNTH_DIR)/summary.txt; \
+	  status=$$?; cat $(SYNTH_DIR)/summary.txt; exit $$status
+
+# The units run two at a time to stay inside the machine's memory
+synth-units:
+	@rm -rf $(SYNTH_DIR)/netlist
+	@$(MAKE) --no-print-directory -j $(SYNTH_JOBS) synth-shell $(addprefix synth-unit-,$(SYNTH_BUILDS))
+
+# syn_stamp BUILD, NETLIST: the last commit of rtl/ when the netlist was written
+define syn_stamp
+	@cd $(SYN_ROOT) && if [ ! -e build/syn/$(1)/commit ] || [ $(2) -nt build/syn/$(1)/commit ]; then \
+	  echo "$$(git log -1 --format=%h -- rtl)$$(git diff --quiet HEAD -- rtl || echo ' with local RTL changes')" \
+	    >build/syn/$(1)/commit; fi
+endef
+
+# Each unit netlist holds one module, which takes the name of its build
+$(addprefix synth-unit-,$(SYNTH_BUILDS)): synth-unit-%:
+	$(syn_flow_check)
+	$(call syn_synth,$*,$(call syn_design,$*),$(call syn_params,$*))
+	$(call syn_stamp,$*,$(call syn_netlist,$*,$(call syn_design,$*)))
+	@test "$$(grep -c '^module ' $(call syn_netlist,$*,$(call syn_design,$*)))" = 1 || \
+	  { echo "$@: the netlist of $* must hold exactly one module"; exit 1; }
+	@mkdir -p $(SYNTH_DIR)/netlist
+	@sed -e 's/^module $(call syn_design,$*)(/module am_$(subst -,_,$*)(/' \
+	  $(call syn_netlist,$*,$(call syn_design,$*)) >$(SYNTH_DIR)/netlist/am_$(subst -,_,$*).v
+	@cp $(SYN_ROOT)/build/syn/$*/commit $(SYNTH_DIR)/netlist/am_$(subst -,_,$*).commit
+
+# Units built with a parameter other than the default are renamed in the shell
+synth-shell:
+	$(syn_flow_check)
+	$(call syn_synth,shell,am_top)
+	$(call syn_stamp,shell,$(call syn_netlist,shell,am_top))
+	@mkdir -p $(SYNTH_DIR)/netlist
+	@SYNTH_SHELL_IN=$(call syn_netlist,shell,am_top) SYNTH_SHELL_OUT=$(SYNTH_DIR)/netlist/am_top.v \
+	  yosys -q -c $(SYN_ROOT)/syn/synth_shell.tcl >$(SYNTH_DIR)/shell.log 2>&1 || \
+	  { tail -n 30 $(SYNTH_DIR)/shell.log; exit 1; }
+	@! grep -n '#(' $(SYNTH_DIR)/netlist/am_top.v || \
+	  { echo "synth-shell: a unit instance of am_top still has parameters"; exit 1; }
+	@cp $(SYN_ROOT)/build/syn/shell/commit $(SYNTH_DIR)/netlist/am_top.commit
