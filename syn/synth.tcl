@@ -71,6 +71,9 @@ foreach unit [dict keys $sequential] {
 group_path -name block_ports -from [all_inputs -no_clocks]
 group_path -name block_ports -to [all_outputs]
 
+puts "== combinational loops"
+check_setup -loops -verbose
+
 puts "== totals"
 report_worst_slack -max -digits 1
 report_tns -digits 1
