@@ -74,17 +74,47 @@ define syn_stamp
 	    >build/syn/$(1)/commit; fi
 endef
 
-# Each unit netlist holds one module, which takes the name of its build
-$(addprefix synth-unit-,$(SYNTH_BUILDS)): synth-unit-%:
+.PHONY: $(addprefix syn-netlist-,$(SYNTH_BUILDS))
+
+$(addprefix syn-netlist-,$(SYNTH_BUILDS)): syn-netlist-%:
 	$(syn_flow_check)
 	$(call syn_synth,$*,$(call syn_design,$*),$(call syn_params,$*))
 	$(call syn_stamp,$*,$(call syn_netlist,$*,$(call syn_design,$*)))
-	@test "$$(grep -c '^module ' $(call syn_netlist,$*,$(call syn_design,$*)))" = 1 || \
-	  { echo "$@: the netlist of $* must hold exactly one module"; exit 1; }
-	@mkdir -p $(SYNTH_DIR)/netlist
-	@sed -e 's/^module $(call syn_design,$*)(/module am_$(subst -,_,$*)(/' \
-	  $(call syn_netlist,$*,$(call syn_design,$*)) >$(SYNTH_DIR)/netlist/am_$(subst -,_,$*).v
-	@cp $(SYN_ROOT)/build/syn/$*/commit $(SYNTH_DIR)/netlist/am_$(subst -,_,$*).commit
+
+# syn_unit_copy BUILD, SOURCE: the netlist of build SOURCE (a shell word) under the module name of BUILD
+define syn_unit_copy
+	netlist=$(SYN_ROOT)/build/syn/$(2)/results/asap7/$(call syn_design,$(1))/base/1_2_yosys.v; \
+	test "$$(grep -c '^module ' $$netlist)" = 1 || \
+	  { echo "synth-unit-$(1): the netlist of $(2) must hold exactly one module"; exit 1; }; \
+	mkdir -p $(SYNTH_DIR)/netlist && \
+	sed -e 's/^module $(call syn_design,$(1))(/module am_$(subst -,_,$(1))(/' $$netlist \
+	  >$(SYNTH_DIR)/netlist/am_$(subst -,_,$(1)).v && \
+	cp $(SYN_ROOT)/build/syn/$(2)/commit $(SYNTH_DIR)/netlist/am_$(subst -,_,$(1)).commit
+endef
+
+$(addprefix synth-unit-,$(SYN_UNITS)): synth-unit-%: syn-netlist-%
+	@$(call syn_unit_copy,$*,$*)
+
+# A variant that elaborates exactly as its base build takes the base netlist, which shows that
+# its parameter does not change the netlist (am_gdm's PORT only names the instance).
+syn_base = $(firstword $(subst -, ,$(1)))
+syn_rtlil = $(SYN_ROOT)/build/syn/$(1)/results/asap7/$(call syn_design,$(1))/base/1_1_yosys_canonicalize.rtlil
+
+$(foreach variant,$(SYN_VARIANTS),$(eval synth-unit-$(variant): syn-netlist-$(call syn_base,$(variant))))
+
+$(addprefix synth-unit-,$(SYN_VARIANTS)): synth-unit-%:
+	$(syn_flow_check)
+	@mkdir -p $(SYN_ROOT)/build/syn/$*
+	@$(call syn_orfs,$*,$(call syn_design,$*),$(call syn_params,$*)) $(call syn_rtlil,$*) \
+	  >$(SYN_ROOT)/build/syn/$*/elaborate.log 2>&1 || { tail -n 30 $(SYN_ROOT)/build/syn/$*/elaborate.log; exit 1; }
+	@if cmp -s $(call syn_rtlil,$(call syn_base,$*)) $(call syn_rtlil,$*); then \
+	  echo "$*: elaborates exactly as $(call syn_base,$*), so the netlist of $(call syn_base,$*) serves"; \
+	  source=$(call syn_base,$*); \
+	else \
+	  $(MAKE) --no-print-directory syn-netlist-$* || exit 1; \
+	  source=$*; \
+	fi; \
+	$(call syn_unit_copy,$*,$$source)
 
 # Units built with a parameter other than the default are renamed in the shell
 synth-shell:
