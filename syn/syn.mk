@@ -18,11 +18,11 @@ syn_netlist = $(SYN_ROOT)/build/syn/$(1)/results/asap7/$(2)/base/1_2_yosys.v
 
 syn_flow_check = @test -n "$(FLOW_HOME)" || { echo "$@: FLOW_HOME must point at the OpenROAD flow"; exit 1; }
 
-# syn_synth BUILD, TOP, [flow variables]
+# syn_synth BUILD, TOP, [flow variables], [flow target, synth unless given]
 define syn_synth
 	@mkdir -p $(SYN_ROOT)/build/syn/$(1)
 	@echo "synthesizing $(2) $(3) (log build/syn/$(1)/synth.log)"
-	@$(call syn_orfs,$(1),$(2),$(3)) synth >$(SYN_ROOT)/build/syn/$(1)/synth.log 2>&1 || \
+	@$(call syn_orfs,$(1),$(2),$(3)) $(or $(4),synth) >$(SYN_ROOT)/build/syn/$(1)/synth.log 2>&1 || \
 	  { tail -n 30 $(SYN_ROOT)/build/syn/$(1)/synth.log; exit 1; }
 endef
 
@@ -116,10 +116,11 @@ $(addprefix synth-unit-,$(SYN_VARIANTS)): synth-unit-%:
 	fi; \
 	$(call syn_unit_copy,$*,$$source)
 
-# Units built with a parameter other than the default are renamed in the shell
+# The flow's database step cannot read the parameters of the black boxes, so the shell stops at
+# the netlist. Units built with a parameter other than the default are renamed in it.
 synth-shell:
 	$(syn_flow_check)
-	$(call syn_synth,shell,am_top)
+	$(call syn_synth,shell,am_top,,$(call syn_netlist,shell,am_top))
 	$(call syn_stamp,shell,$(call syn_netlist,shell,am_top))
 	@mkdir -p $(SYNTH_DIR)/netlist
 	@SYNTH_SHELL_IN=$(call syn_netlist,shell,am_top) SYNTH_SHELL_OUT=$(SYNTH_DIR)/netlist/am_top.v \
