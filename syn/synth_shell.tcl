@@ -11,7 +11,15 @@ foreach {module parameter variant} {
   chtype -set $variant t:$module r:$parameter=1'1 %i
   select -assert-count 1 t:$variant
   select -assert-count 1 t:$module
-  setparam -unset $parameter t:$module t:$variant
+}
+
+# The unit netlists take no parameters, and OpenSTA reads no instance parameters
+set names {}
+foreach {match name} [regexp -all -inline {parameter \\(\S+)} [tee -q -s result.string dump t:am_*]] {
+  lappend names $name
+}
+foreach name [lsort -unique $names] {
+  setparam -unset $name t:am_*
 }
 
 write_verilog -noattr $::env(SYNTH_SHELL_OUT)
