@@ -48,11 +48,10 @@ read_sdc $::env(SYN_SDC)
 set units [get_cells -filter "is_hierarchical == 1" *]
 set top_cells [get_cells -filter "is_hierarchical == 0" *]
 set macros [get_cells -quiet -hierarchical -filter {ref_name =~ fakeram*} *]
-set registers [all_registers]
 
-# Registers and macros by unit, with am_top's own under the name am_top
+# Registers and macros (which OpenSTA counts as registers) by unit, with am_top's own under am_top
 set sequential [dict create am_top {}]
-foreach cell [concat $registers $macros] {
+foreach cell [all_registers] {
   set name [get_full_name $cell]
   set slash [string first / $name]
   set unit [expr {$slash < 0 ? "am_top" : [string range $name 0 [expr {$slash - 1}]]}]
@@ -78,7 +77,7 @@ puts "== totals"
 report_worst_slack -max -digits 1
 report_tns -digits 1
 puts "cells [expr {[llength [get_cells -hierarchical -filter "is_hierarchical == 0" *]]}]"
-puts "registers [llength $registers]"
+puts "registers [expr {[llength [all_registers]] - [llength $macros]}]"
 puts "macros [llength $macros]"
 
 puts "== units"
@@ -113,16 +112,30 @@ foreach unit [dict keys $sequential] {
   }
   set path_end [lindex $path_ends 0]
   set kind inside
+  set start [get_full_name [get_property $path_end startpoint]]
   foreach pin [[$path_end path] pins] {
-    if {[pin_unit [get_full_name $pin]] ne $unit} {
+    set name [get_full_name $pin]
+    if {[pin_unit $name] ne $unit} {
       set kind leaves
+    }
+    if {$name eq $start} {
+      break
     }
   }
   path_line "$kind $unit" $path_end
 }
 
+# The worst path from outside into each unit, and the ten worst endpoints of all
 puts "== worst paths across unit boundaries"
-foreach path_end [find_timing_paths -path_group clk -group_path_count 20 -endpoint_path_count 1 \
+foreach unit [dict keys $sequential] {
+  if {[llength [dict get $sequential $unit]] == 0} {
+    continue
+  }
+  foreach path_end [find_timing_paths -path_group clk -to [dict get $sequential $unit] -group_path_count 1] {
+    path_line "into $unit" $path_end
+  }
+}
+foreach path_end [find_timing_paths -path_group clk -group_path_count 10 -endpoint_path_count 1 \
                     -unique_paths_to_endpoint -sort_by_slack] {
   path_line crossing $path_end
 }
