@@ -67,10 +67,11 @@ synth-units:
 	@rm -rf $(SYNTH_DIR)/netlist
 	@$(MAKE) --no-print-directory -j $(SYNTH_JOBS) synth-shell $(addprefix synth-unit-,$(SYNTH_BUILDS))
 
-# syn_stamp BUILD, NETLIST: the last commit of rtl/ when the netlist was written
+# syn_stamp BUILD, NETLIST, TOP: the last commit of the top's file list when the netlist was written
 define syn_stamp
-	@cd $(SYN_ROOT) && if [ ! -e build/syn/$(1)/commit ] || [ $(2) -nt build/syn/$(1)/commit ]; then \
-	  echo "$$(git log -1 --format=%h -- rtl)$$(git diff --quiet HEAD -- rtl || echo ' with local RTL changes')" \
+	@cd $(SYN_ROOT) && files="rtl/$(3).f $$(sed -e 's|//.*||' rtl/$(3).f)" && \
+	if [ ! -e build/syn/$(1)/commit ] || [ $(2) -nt build/syn/$(1)/commit ]; then \
+	  echo "$$(git log -1 --format=%h -- $$files)$$(git diff --quiet HEAD -- $$files || echo ' with local changes')" \
 	    >build/syn/$(1)/commit; fi
 endef
 
@@ -79,7 +80,7 @@ endef
 $(addprefix syn-netlist-,$(SYNTH_BUILDS)): syn-netlist-%:
 	$(syn_flow_check)
 	$(call syn_synth,$*,$(call syn_design,$*),$(call syn_params,$*))
-	$(call syn_stamp,$*,$(call syn_netlist,$*,$(call syn_design,$*)))
+	$(call syn_stamp,$*,$(call syn_netlist,$*,$(call syn_design,$*)),$(call syn_design,$*))
 
 # syn_unit_copy BUILD, SOURCE: the netlist of build SOURCE (a shell word) under the module name of BUILD
 define syn_unit_copy
@@ -121,7 +122,7 @@ $(addprefix synth-unit-,$(SYN_VARIANTS)): synth-unit-%:
 synth-shell:
 	$(syn_flow_check)
 	$(call syn_synth,shell,am_top,,$(call syn_netlist,shell,am_top))
-	$(call syn_stamp,shell,$(call syn_netlist,shell,am_top))
+	$(call syn_stamp,shell,$(call syn_netlist,shell,am_top),am_top)
 	@mkdir -p $(SYNTH_DIR)/netlist
 	@SYNTH_SHELL_IN=$(call syn_netlist,shell,am_top) SYNTH_SHELL_OUT=$(SYNTH_DIR)/netlist/am_top.v \
 	  yosys -q -c $(SYN_ROOT)/syn/synth_shell.tcl >$(SYNTH_DIR)/shell.log 2>&1 || \
