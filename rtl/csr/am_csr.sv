@@ -264,7 +264,9 @@ module am_csr
   assign write_ready = aw_held_q && w_held_q
       && !(write_decode.region == REGION_LOOH && looh_read_busy_q)
       && !(write_decode.region == REGION_SNC && !snc_csr_wr_ready);
-  assign ctx_rmw_read = write_ready && write_full && write_decode.region == REGION_CTX
+  // The context region holds neither wait term, so write_ready is left out to keep
+  // snc_csr_wr_ready off the path to s_axil_arready.
+  assign ctx_rmw_read = aw_held_q && w_held_q && write_full && write_decode.region == REGION_CTX
       && !ctx_old_valid_q && !read_s1;
   assign write_exec = write_ready
       && !(write_full && write_decode.region == REGION_CTX && !ctx_old_valid_q);
