@@ -732,3 +732,32 @@ Requests that meet
   dropped.
 * A register read of CTX_STATUS in the cycle where the engine writes the same
   row returns either the old or the new state.
+
+Paths between units
+-------------------
+
+Every signal that leaves a unit is driven from a flop, or from logic whose
+inputs are all flops of that unit, except on the paths below. On these paths a
+unit output follows a unit input in the same cycle, so the path continues into
+the next unit. ``make synth`` times each of them across both units as part of
+the whole block.
+
+================  ====================================  ==============================  ===============================================
+Unit              Outputs                               Input                           Reason
+================  ====================================  ==============================  ===============================================
+am_ohm            ``ohm_csr_status``, ``ohm_csr_evt``,  ``csr_ohm_cfg``                 The level modes and TIM enables come from
+                  ``ohm_ltx_back``, ``ohm_port_sf``                                     registers in am_csr and mask the defects
+                                                                                        without a register, so a write applies at once.
+am_looh           ``looh_pace_tready``                  ``egr_tready``                  The egress output register takes a new word
+                                                                                        whenever it is empty or the port takes its
+                                                                                        word, as in a one-stage pipeline.
+am_amp            ``amp_tbuf_rd_valid``,                ``gmx_amp_rd_valid``,           The mapper's read goes to the ingress buffer in
+                  ``amp_tbuf_rd_ctx``                   ``gmx_amp_rd``                  the cycle it arrives, so carrier and direct
+                                                                                        words return after the same delay.
+am_amp            ``amp_gmx_rd_word``                   ``looh_amp_tap_valid``          The LO engine's rewritten overhead bytes of a
+                                                                                        sub-tributary are placed into the carrier word
+                                                                                        in the cycle they arrive.
+am_amp            ``amp_pace_cm_valid``                 ``gdm_amp_cm_busy``             The demux reports its Cm only in a cycle where
+                                                                                        the demapper reports none, because both share
+                                                                                        the pacer's Cm input.
+================  ====================================  ==============================  ===============================================
