@@ -39,6 +39,7 @@ foreach netlist $netlists {
 }
 
 # WHOLE BLOCK
+puts "== link"
 foreach netlist $netlists {
   read_verilog $netlist
 }
