@@ -748,6 +748,9 @@ Unit              Outputs                               Input                   
 am_ohm            ``ohm_csr_status``, ``ohm_csr_evt``,  ``csr_ohm_cfg``                 The level modes and TIM enables come from
                   ``ohm_ltx_back``, ``ohm_port_sf``                                     registers in am_csr and mask the defects
                                                                                         without a register, so a write applies at once.
+am_csr            ``csr_snc_wr_valid``                  ``snc_csr_wr_ready``            A selector write is held in the AXI4-Lite
+                                                                                        registers until am_snc has taken the previous
+                                                                                        one, and is sent in the cycle that it is free.
 am_looh           ``looh_pace_tready``                  ``egr_tready``                  The egress output register takes a new word
                                                                                         whenever it is empty or the port takes its
                                                                                         word, as in a one-stage pipeline.
