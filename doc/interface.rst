@@ -533,6 +533,39 @@ free state entry, and such a carrier is not carried.
 IRQ_STATUS bit 18 is set when a carrier enters or leaves failure on either
 port, when a received JC has three copies that differ, and when FULL rises.
 
+Faults inside a carrier frame
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A maintenance signal (AIS, OCI or LCK) or a line fault can start at any word of
+a carrier frame, and the AMP demux of a port sees it only some words later. On
+that port each sub-tributary of the carrier may then deliver, in this order:
+
+* at most one word whose first lanes are its own data and whose other lanes
+  carry the fault, because the fault starts at a carrier word boundary that
+  falls inside one sub-tributary word,
+* words that carry only the fault (the pattern, or the data as the line
+  corrupted it),
+* nothing more from that port once the demux declares the carrier failed,
+  until the carrier has recovered there.
+
+The demux declares the failure at row 4 of the first carrier frame whose PM
+STAT carries AIS, OCI or LCK. A signal that starts just after row 4 thus
+reaches at most 477 consecutive payload words. When the line breaks the
+carrier frame instead, the failure is the loss of the carrier's LO frame at
+its fifth missing FAS, at most 5 x 477 payload words after the onset. Of W
+consecutive payload words, a sub-tributary of n slots in a carrier of S slots
+takes at most n floor(W/S) + min(n, W mod S). The words that carry a fault,
+the mixed word included, are therefore bounded per sub-tributary and port as
+follows.
+
+=======  =======  ===============  ==================
+client   carrier  AIS, OCI, LCK    carrier frame lost
+=======  =======  ===============  ==================
+ODU1     ODU3     30               150
+ODU2     ODU3     120              597
+ODU1     ODU2     120              597
+=======  =======  ===============  ==================
+
 Counters
 ~~~~~~~~
 

@@ -1,5 +1,7 @@
 // AMP CARRIER GEOMETRY
 class am_tb_amp_geometry;
+  localparam int unsigned LO_LOSS_MISSES = 5;
+
   static function int unsigned slots_of(am_odu_kind_e carrier);
     return (carrier == ODU3) ? 16 : 4;
   endfunction
@@ -30,6 +32,26 @@ class am_tb_amp_geometry;
     carrier_words = real'(slots_of(carrier) * ODU_WORDS);
     return carrier_words * real'(am_tb_line_code::cm_nominal(client)) /
         real'(am_tb_line_code::cm_nominal(carrier)) * (1.0 + ppm * 1.0e-6);
+  endfunction
+
+  // Most words that a sub-tributary of n carrier slots takes from a run of
+  // consecutive payload words, because slot (477f + w) mod S repeats every S words
+  static function int unsigned run_share(int unsigned slot_count, am_odu_kind_e carrier,
+                                         int unsigned run_words);
+    int unsigned total;
+    int unsigned extra;
+    total = slots_of(carrier);
+    extra = run_words % total;
+    return slot_count * (run_words / total) + ((slot_count < extra) ? slot_count : extra);
+  endfunction
+
+  // Words of a fault that started inside a carrier frame, up to the failure
+  // that the demux declares. AIS, OCI or LCK shows in row 4 of the next frame
+  // whose row 4 carries it, within 477 payload words of the onset. A broken
+  // frame is lost at the fifth missing carrier FAS, within 5 x 477.
+  static function int unsigned fault_limit(int unsigned slot_count, am_odu_kind_e carrier,
+                                           bit frame_lost);
+    return run_share(slot_count, carrier, (frame_lost ? LO_LOSS_MISSES : 1) * PAYLOAD_WORDS);
   endfunction
 
   // Sub-tributary entry; it has no ODU4 slot
@@ -650,17 +672,42 @@ endclass
 // a stream of their own. Sub-tributaries and direct contexts under the LO
 // overhead engine get the overhead checks of the base class.
 class am_tb_amp_scoreboard extends am_tb_looh_scoreboard;
+  typedef enum int {
+    FAULT_NONE,
+    FAULT_PATTERN,  // AIS, OCI or LCK sent on the carrier
+    FAULT_FLIP  // every carrier byte XORed on one line
+  } fault_e;
+  typedef enum int {
+    ONSET_BEFORE,
+    ONSET_RUN,
+    ONSET_OVER
+  } onset_e;
+
   am_tb_env env;
   am_tb_amp_demux demux[PORTS][CONTEXTS];
-  bit pattern_allowed[CONTEXTS];  // LCK or OCI words of a carrier in maintenance
-  longint unsigned pattern_words[SINKS][CONTEXTS];
+
+  // FAULT ONSET INSIDE A CARRIER FRAME
+  fault_e fault_kind[CONTEXTS];
+  bit fault_armed[CONTEXTS];  // armed at least once, for the report
+  bit [7:0] fault_byte[CONTEXTS];  // the pattern byte, or the byte the line XORs
+  int unsigned fault_limit[CONTEXTS];
+  onset_e onset[SINKS][CONTEXTS];
+  longint unsigned fault_words[SINKS][CONTEXTS];
+  longint unsigned mixed_words[SINKS][CONTEXTS];
+  longint unsigned fault_errors[CONTEXTS];
 
   function new(am_tb_env env);
     super.new();
     this.env = env;
-    foreach (pattern_allowed[c]) begin
-      pattern_allowed[c] = 0;
-      for (int s = 0; s < SINKS; s++) pattern_words[s][c] = 0;
+    foreach (fault_kind[c]) begin
+      fault_kind[c] = FAULT_NONE;
+      fault_armed[c] = 0;
+      fault_errors[c] = 0;
+      for (int s = 0; s < SINKS; s++) begin
+        onset[s][c] = ONSET_BEFORE;
+        fault_words[s][c] = 0;
+        mixed_words[s][c] = 0;
+      end
     end
     for (int p = 0; p < PORTS; p++) begin
       for (int c = 0; c < CONTEXTS; c++) demux[p][c] = null;
@@ -676,22 +723,122 @@ class am_tb_amp_scoreboard extends am_tb_looh_scoreboard;
     return longint'(env.cycle_count) - longint'(real'(OTU_BEATS - beat) / LINE_RATE);
   endfunction
 
-  static function bit is_pattern(logic [WORD_BITS-1:0] data);
-    return data == {WORD_BYTES{LCK_BYTE}} || data == {WORD_BYTES{OCI_BYTE}};
+  // A fault on the carrier of ctx is about to start inside a carrier frame.
+  // On every sink the context may then carry at most one word whose first
+  // lanes are its data and whose other lanes carry the fault, then whole fault
+  // words, no more than limit of them in all, and none once another word has
+  // followed them. Whole AIS words stay with the base rules, because the
+  // pacer sends ODU-AIS of its own once the failure is declared.
+  function void arm_fault(int unsigned ctx, fault_e kind, bit [7:0] value, int unsigned limit);
+    fault_kind[ctx] = kind;
+    fault_armed[ctx] = 1;
+    fault_byte[ctx] = value;
+    fault_limit[ctx] = limit;
+    for (int s = 0; s < SINKS; s++) begin
+      onset[s][ctx] = ONSET_BEFORE;
+      fault_words[s][ctx] = 0;
+      mixed_words[s][ctx] = 0;
+    end
   endfunction
 
-  // A maintenance signal may start after row 4 of a carrier frame, so the
-  // rest of that frame carries the pattern where no receiver can know it yet
+  function void disarm_fault(int unsigned ctx);
+    fault_kind[ctx] = FAULT_NONE;
+  endfunction
+
+  function bit fault_lane(int unsigned ctx, logic [LANE_BITS-1:0] lane,
+                          logic [LANE_BITS-1:0] clean);
+    if (fault_kind[ctx] == FAULT_PATTERN) return lane == {8{fault_byte[ctx]}};
+    return lane == (clean ^ {8{fault_byte[ctx]}});
+  endfunction
+
+  // A word that carries the fault in every lane: the pattern, or a word that
+  // the client wrote with every byte XORed
+  function bit whole_fault(int unsigned ctx, logic [WORD_BITS-1:0] data);
+    logic [WORD_BITS-1:0] clean;
+    logic [LANE_BITS-1:0] id_lane;
+    int unsigned seq;
+    if (fault_kind[ctx] == FAULT_PATTERN) begin
+      return fault_byte[ctx] != AIS_BYTE && data == {WORD_BYTES{fault_byte[ctx]}};
+    end
+    clean = data ^ {WORD_BYTES{fault_byte[ctx]}};
+    id_lane = clean[WORD_BITS-1-:LANE_BITS];
+    seq = id_lane[55:24];
+    if (id_lane[63:56] != 8'(8'h80 | ctx) || seq >= streams[ctx].next_seq) return 0;
+    return clean === streams[ctx].word(seq);
+  endfunction
+
+  // A word whose lanes 0 to m-1 are the context's own data and whose lanes m
+  // to 3 carry the fault; clean returns the word the client wrote
+  function bit mixed_fault(int unsigned ctx, logic [WORD_BITS-1:0] data,
+                           output logic [WORD_BITS-1:0] clean);
+    logic [LANE_BITS-1:0] id_lane;
+    int unsigned seq;
+    int unsigned m;
+    id_lane = data[WORD_BITS-1-:LANE_BITS];
+    seq = id_lane[55:24];
+    clean = data;
+    if (id_lane[63:56] != 8'(8'h80 | ctx) || seq >= streams[ctx].next_seq) return 0;
+    clean = streams[ctx].word(seq);
+    if (data === clean) return 0;
+    m = 0;
+    while (m < LANES &&
+           data[WORD_BITS-1-LANE_BITS*m-:LANE_BITS] === clean[WORD_BITS-1-LANE_BITS*m-:LANE_BITS]) begin
+      m++;
+    end
+    if (m == 0 || m == LANES) return 0;
+    for (int lane = m; lane < LANES; lane++) begin
+      if (!fault_lane(ctx, data[WORD_BITS-1-LANE_BITS*lane-:LANE_BITS],
+                      clean[WORD_BITS-1-LANE_BITS*lane-:LANE_BITS])) begin
+        return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  function void count_fault(int sink, int unsigned ctx, bit mixed);
+    string where;
+    where = $sformatf("%s ctx %0d", sink_name(sink), ctx);
+    if (mixed && onset[sink][ctx] != ONSET_BEFORE) begin
+      fault_errors[ctx]++;
+      ctx_errors[ctx]++;
+      error($sformatf("%s: a word mixing data and fault after the fault had started", where));
+    end
+    if (onset[sink][ctx] == ONSET_OVER) begin
+      fault_errors[ctx]++;
+      ctx_errors[ctx]++;
+      error($sformatf("%s: a fault word after other words had followed the fault", where));
+    end
+    onset[sink][ctx] = ONSET_RUN;
+    fault_words[sink][ctx]++;
+    if (mixed) mixed_words[sink][ctx]++;
+    if (fault_words[sink][ctx] == fault_limit[ctx] + 1) begin
+      fault_errors[ctx]++;
+      ctx_errors[ctx]++;
+      error($sformatf("%s: more than %0d words carry the fault", where, fault_limit[ctx]));
+    end
+  endfunction
+
   virtual function void check_word(int sink, int unsigned ctx, logic [WORD_BITS-1:0] data,
                                    bit sof_known, bit sof, longint unsigned now);
+    logic [WORD_BITS-1:0] clean;
     if (sink != EGRESS && ctx < CONTEXTS && demux[sink][ctx] != null) begin
       demux[sink][ctx].push(data, tx_cycle(sink));
       return;
     end
-    if (ctx < CONTEXTS && pattern_allowed[ctx] && is_pattern(data)) begin
-      pattern_words[sink][ctx]++;
-      resync_context(sink, ctx);
-      return;
+    if (ctx < CONTEXTS && streams[ctx] != null && fault_kind[ctx] != FAULT_NONE) begin
+      if (whole_fault(ctx, data)) begin
+        count_fault(sink, ctx, 0);
+        resync_context(sink, ctx);
+        return;
+      end
+      if (mixed_fault(ctx, data, clean)) begin
+        count_fault(sink, ctx, 1);
+        $display("NOTE %0t: %s ctx %0d: seq %0d mixes data and fault", $time, sink_name(sink), ctx,
+                 clean[WORD_BITS-1-8-:32]);
+        super.check_word(sink, ctx, clean, sof_known, sof, now);
+        return;
+      end
+      if (onset[sink][ctx] == ONSET_RUN) onset[sink][ctx] = ONSET_OVER;
     end
     super.check_word(sink, ctx, data, sof_known, sof, now);
   endfunction
@@ -712,6 +859,7 @@ endclass
 // disarming take effect at an OTU4 frame start, so no carrier word is flipped
 // in part only.
 class am_tb_amp_channel extends am_tb_channel;
+  localparam bit [7:0] FLIP_BYTE = 8'h5A;
   am_tb_line_monitor monitor;
   bit armed;
   bit flipping;
@@ -746,7 +894,7 @@ class am_tb_amp_channel extends am_tb_channel;
         if (column < 8 || column >= ODU_COLS) continue;
         w = ((position / OTU_COLS) * (ODU_COLS - 8) + column - 8) / WORD_BYTES;
         if (!slot_hit[(PAYLOAD_WORDS*f+w)%SLOTS]) continue;
-        data[WORD_BITS-1-8*k-:8] ^= 8'h5A;
+        data[WORD_BITS-1-8*k-:8] ^= FLIP_BYTE;
         bytes_flipped++;
       end
     end

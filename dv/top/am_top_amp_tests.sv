@@ -610,10 +610,13 @@ package am_top_amp_tests;
       foreach (subs[i]) begin
         int c;
         c = subs[i].entry.ctx;
-        if (!amp_sb.pattern_allowed[c]) continue;
-        $display("RESULT ctx%0d_maintenance_pattern_words line0 %0d line1 %0d egress %0d", c,
-                 amp_sb.pattern_words[0][c], amp_sb.pattern_words[1][c],
-                 amp_sb.pattern_words[am_tb_scoreboard::EGRESS][c]);
+        if (!amp_sb.fault_armed[c]) continue;
+        $display("RESULT ctx%0d_fault_words line0 %0d line1 %0d egress %0d limit %0d", c,
+                 amp_sb.fault_words[0][c], amp_sb.fault_words[1][c],
+                 amp_sb.fault_words[am_tb_scoreboard::EGRESS][c], amp_sb.fault_limit[c]);
+        $display("RESULT ctx%0d_mixed_words line0 %0d line1 %0d egress %0d", c,
+                 amp_sb.mixed_words[0][c], amp_sb.mixed_words[1][c],
+                 amp_sb.mixed_words[am_tb_scoreboard::EGRESS][c]);
       end
       $display("RESULT untouched_contexts %0d", untouched_count);
       $display("RESULT untouched_byte_errors %0d", byte_errors);
@@ -630,6 +633,24 @@ package am_top_amp_tests;
       if (sb.errors == 0) $display("TEST PASSED");
       else $display("TEST FAILED");
     endtask
+
+    // The clients of a carrier about to send AIS, OCI or LCK (TX_MAINT code)
+    function void arm_maintenance(am_amp_carrier carrier, int unsigned code);
+      bit [7:0] pattern;
+      case (code)
+        1: pattern = AIS_BYTE;
+        2: pattern = OCI_BYTE;
+        default: pattern = LCK_BYTE;
+      endcase
+      foreach (subs[i]) begin
+        if (subs[i].carrier != carrier) continue;
+        touch(subs[i].entry.ctx);
+        amp_sb.arm_fault(subs[i].entry.ctx, am_tb_amp_scoreboard::FAULT_PATTERN, pattern,
+                         am_tb_amp_geometry::fault_limit(subs[i].carrier_slots.size(),
+                                                         carrier.kind, 0));
+      end
+      for (int p = 0; p < PORTS; p++) amp_sb.demux[p][carrier.ctx].maintenance = 1;
+    endfunction
 
     function void all_carrier_bip(bit enable);
       foreach (carriers[i]) begin
@@ -844,11 +865,9 @@ package am_top_amp_tests;
       longint unsigned ais_before[CONTEXTS];
       foreach (subs[i]) begin
         if (subs[i].carrier != carrier) continue;
-        touch(subs[i].entry.ctx);
-        amp_sb.pattern_allowed[subs[i].entry.ctx] = 1;
         ais_before[subs[i].entry.ctx] = env.scoreboard.ais_words[am_tb_scoreboard::EGRESS][subs[i].entry.ctx];
       end
-      for (int p = 0; p < PORTS; p++) amp_sb.demux[p][carrier.ctx].maintenance = 1;
+      arm_maintenance(carrier, code);
       set_looh(carrier, (carrier.looh_cfg & ~(32'h3 << LOOH_TX_MAINT)) | (32'(code) << LOOH_TX_MAINT));
       note($sformatf("carrier %0d sends %s", carrier.ctx, name));
       env.wait_frames(MAINT_FRAMES);
@@ -1064,7 +1083,10 @@ package am_top_amp_tests;
       foreach (subs[i]) begin
         if (subs[i].carrier != broken) continue;
         touch(subs[i].entry.ctx);
-        env.scoreboard.foreign_allowed[subs[i].entry.ctx] = 1;
+        amp_sb.arm_fault(subs[i].entry.ctx, am_tb_amp_scoreboard::FAULT_FLIP,
+                         am_tb_amp_channel::FLIP_BYTE,
+                         am_tb_amp_geometry::fault_limit(subs[i].carrier_slots.size(),
+                                                         broken.kind, 1));
       end
       breaker.armed = 1;
       armed_at = env.cycle_count;
@@ -1093,7 +1115,7 @@ package am_top_amp_tests;
       env.wait_frames(5);
       foreach (subs[i]) begin
         if (subs[i].carrier != broken) continue;
-        env.scoreboard.foreign_allowed[subs[i].entry.ctx] = 0;
+        amp_sb.disarm_fault(subs[i].entry.ctx);
         env.scoreboard.lenient[subs[i].entry.ctx] = 0;
         for (int s = 0; s < am_tb_scoreboard::SINKS; s++) env.scoreboard.resync_context(s, subs[i].entry.ctx);
         subs[i].entry.port = 1;
@@ -1110,8 +1132,9 @@ package am_top_amp_tests;
       env.wait_frames(50);
       foreach (subs[i]) begin
         if (subs[i].carrier != broken) continue;
-        $display("RESULT moved_ctx%0d foreign_words %0d jumps %0d", subs[i].entry.ctx,
-                 env.scoreboard.foreign_words[subs[i].entry.ctx], env.scoreboard.jumps[subs[i].entry.ctx]);
+        $display("RESULT moved_ctx%0d egress_fault_words %0d jumps %0d", subs[i].entry.ctx,
+                 amp_sb.fault_words[am_tb_scoreboard::EGRESS][subs[i].entry.ctx],
+                 env.scoreboard.jumps[subs[i].entry.ctx]);
       end
       finish_amp();
     endtask
@@ -1203,12 +1226,7 @@ package am_top_amp_tests;
       env.reg_write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
       env.wait_cycles(4);
       expect_irq(0, "clean");
-      foreach (subs[i]) begin
-        if (subs[i].carrier != compact) continue;
-        touch(subs[i].entry.ctx);
-        amp_sb.pattern_allowed[subs[i].entry.ctx] = 1;
-      end
-      for (int p = 0; p < PORTS; p++) amp_sb.demux[p][compact.ctx].maintenance = 1;
+      arm_maintenance(compact, 3);
       set_looh(compact, compact.looh_cfg | (32'h3 << LOOH_TX_MAINT));
       env.wait_frames(80);
       expect_irq(1, "carrier_lck");
