@@ -114,6 +114,7 @@ module tb_top;
     if (am_top_looh_amp_tests::owns()) am_top_looh_amp_tests::run(env);
     else if (am_top_prot_tests::owns()) am_top_prot_tests::run(env);
     else if (am_top_amp_tests::owns()) am_top_amp_tests::run(env);
+    else if (am_top_fault_tests::owns()) am_top_fault_tests::run(env);
     else am_top_line_tests::run(env);
     $finish;
   end

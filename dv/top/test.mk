@@ -5,7 +5,7 @@ TOP_TB := +incdir+dv/tb dv/tb/am_tb_if.sv dv/tb/am_tb_pkg.sv
 TOP_RTL := -f rtl/am_top.f $(wildcard rtl/sim/*.sv) +define+AM_TB_TBUF_PROBE +define+AM_TB_SNC_PROBE
 
 TOP_TESTS := dv/top/am_top_tests.sv dv/top/am_top_line_tests.sv dv/top/am_top_prot_tests.sv
-TOP_TESTS += dv/top/am_top_amp_tests.sv dv/top/am_top_looh_amp_tests.sv
+TOP_TESTS += dv/top/am_top_amp_tests.sv dv/top/am_top_looh_amp_tests.sv dv/top/am_top_fault_tests.sv
 TOP_BENCH := $(TOP_RTL) $(TOP_TB) $(TOP_TESTS) dv/tb/tb_top.sv
 TOP_SIM := tb_top $(TOP_BENCH)
 
@@ -170,6 +170,19 @@ test-top-looh-amp-ais:
 	@SEED=137 scripts/vsim top-looh-amp-ais $(TOP_SIM) -- +TEST=looh_amp_ais
 
 .PHONY: $(LOOH_AMP_TESTS)
+
+# Frame overhead errors and short failures of the selected port
+FAULT_TESTS := test-top-oh-errors test-top-short-fail
+
+TESTS += $(FAULT_TESTS)
+
+test-top-oh-errors:
+	@SEED=139 scripts/vsim top-oh-errors $(TOP_SIM) -- +TEST=oh_errors
+
+test-top-short-fail:
+	@SEED=149 scripts/vsim top-short-fail $(TOP_SIM) -- +TEST=short_fail
+
+.PHONY: $(FAULT_TESTS)
 
 # Every other top-level test runs the one top build, so the pool starts it only once that is built
 $(filter-out test-top-tb-selftest test-top-facing,$(filter test-top-%,$(TESTS))): sim-top
