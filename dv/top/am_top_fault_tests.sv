@@ -213,8 +213,11 @@ package am_top_fault_tests;
       while (!faults.idle()) env.wait_frames(1);
     endtask
 
-    // Every context of port 0 back in frame and delivering, then held strict
+    // Every context of port 0 back in frame and delivering, then held strict.
+    // The last disturbed frame is still in the channel and the receive path
+    // when the channel goes idle, so the polls start a few frames later.
     task recover(string when);
+      env.wait_frames(4);
       wait_port_bank(0);
       wait_relock(when);
       env.wait_frames(150);
@@ -373,7 +376,8 @@ package am_top_fault_tests;
   // SHORT FAILURES OF THE SELECTED PORT
   // A few frames of LOF at the old frame phase, then a short LOS after which
   // the framer passes random frames at that phase, two of them with index 79.
-  // The contexts stay on port 0 throughout.
+  // The first keeps the MFAS that the receiver expects, so that it is not a
+  // missed frame and its index is trusted. The contexts stay on port 0.
   class am_short_fail_test extends am_fault_test;
     localparam int unsigned LOF_FRAMES = 2;
     localparam int unsigned LOS_HOLD_CYCLES = 600;
@@ -406,8 +410,8 @@ package am_top_fault_tests;
       note("short LOS on port 0, then random frames");
       permille = env.rx_gearbox[0].valid_permille;
       env.rx_gearbox[0].valid_permille = 0;
-      faults.plan.push_back(FRAME_RANDOM_79);
       faults.plan.push_back(FRAME_RANDOM_79_MFAS);
+      faults.plan.push_back(FRAME_RANDOM_79);
       faults.plan.push_back(FRAME_RANDOM);
       env.wait_cycles(LOS_HOLD_CYCLES);
       env.reg_read(env.port_reg(0, REG_LRX_STATUS), status);
