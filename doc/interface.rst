@@ -533,26 +533,27 @@ free state entry, and such a carrier is not carried.
 IRQ_STATUS bit 18 is set when a carrier enters or leaves failure on either
 port, when a received JC has three copies that differ, and when FULL rises.
 
-Faults inside a carrier frame
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Faults on a carrier
+~~~~~~~~~~~~~~~~~~~
 
-A maintenance signal (AIS, OCI or LCK) or a line fault can start at any word of
-a carrier frame, and the AMP demux of a port sees it only some words later. On
-that port each sub-tributary of the carrier may then deliver, in this order:
+The AMP demux of a port sees a fault on a carrier only some words after it
+starts. On that port each sub-tributary of the carrier may then deliver, in
+this order:
 
 * at most one word whose first lanes are its own data and whose other lanes
-  carry the fault, because the fault starts at a carrier word boundary that
-  falls inside one sub-tributary word,
+  carry the fault, when the fault starts at a carrier word boundary inside
+  one sub-tributary word,
 * words that carry only the fault (the pattern, or the data as the line
   corrupted it),
 * nothing more from that port once the demux declares the carrier failed,
   until the carrier has recovered there.
 
-The demux declares the failure at row 4 of the first carrier frame whose PM
-STAT carries AIS, OCI or LCK. A signal that starts just after row 4 thus
-reaches at most 477 consecutive payload words. When the line breaks the
-carrier frame instead, the failure is the loss of the carrier's LO frame at
-its fifth missing FAS, at most 5 x 477 payload words after the onset. Of W
+AIS, OCI and LCK sent on a carrier replace whole carrier frames, so they give
+no mixed word. The demux declares the failure at row 4 of the first pattern
+frame, so only payload words 0 to 357 of that frame can reach the
+sub-tributaries. A line fault can start at any word, and when it breaks the
+carrier frame the failure is the loss of the carrier's LO frame at its fifth
+missing FAS, less than 5 x 477 payload words after the onset. Of W
 consecutive payload words, a sub-tributary of n slots in a carrier of S slots
 takes at most n floor(W/S) + min(n, W mod S). The words that carry a fault,
 the mixed word included, are therefore bounded per sub-tributary and port as
@@ -561,9 +562,9 @@ follows.
 =======  =======  ===============  ==================
 client   carrier  AIS, OCI, LCK    carrier frame lost
 =======  =======  ===============  ==================
-ODU1     ODU3     30               150
-ODU2     ODU3     120              597
-ODU1     ODU2     120              597
+ODU1     ODU3     23               150
+ODU2     ODU3     92               597
+ODU1     ODU2     90               597
 =======  =======  ===============  ==================
 
 Counters

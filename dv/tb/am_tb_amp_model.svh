@@ -45,13 +45,14 @@ class am_tb_amp_geometry;
     return slot_count * (run_words / total) + ((slot_count < extra) ? slot_count : extra);
   endfunction
 
-  // Words of a fault that started inside a carrier frame, up to the failure
-  // that the demux declares. AIS, OCI or LCK shows in row 4 of the next frame
-  // whose row 4 carries it, within 477 payload words of the onset. A broken
-  // frame is lost at the fifth missing carrier FAS, within 5 x 477.
+  // Words of a fault up to the failure that the demux declares. AIS, OCI or
+  // LCK covers whole carrier frames and shows at row 4, after payload words 0
+  // to 357 of its first frame. A line fault that breaks the frame can start at
+  // any word and is declared at the fifth missing carrier FAS, within 5 x 477.
   static function int unsigned fault_limit(int unsigned slot_count, am_odu_kind_e carrier,
                                            bit frame_lost);
-    return run_share(slot_count, carrier, (frame_lost ? LO_LOSS_MISSES : 1) * PAYLOAD_WORDS);
+    if (frame_lost) return run_share(slot_count, carrier, LO_LOSS_MISSES * PAYLOAD_WORDS);
+    return run_share(slot_count, carrier, ODU_ROW_WORD[3]);
   endfunction
 
   // Sub-tributary entry; it has no ODU4 slot
@@ -690,10 +691,13 @@ class am_tb_amp_scoreboard extends am_tb_looh_scoreboard;
   fault_e fault_kind[CONTEXTS];
   bit fault_armed[CONTEXTS];  // armed at least once, for the report
   bit [7:0] fault_byte[CONTEXTS];  // the pattern byte, or the byte the line XORs
+  bit fault_mixed_allowed[CONTEXTS];  // the fault can start inside a sub-tributary word
   int unsigned fault_limit[CONTEXTS];
   onset_e onset[SINKS][CONTEXTS];
   longint unsigned fault_words[SINKS][CONTEXTS];
   longint unsigned mixed_words[SINKS][CONTEXTS];
+  longint unsigned late_words[SINKS][CONTEXTS];  // fault words sent after ODU-AIS
+  bit after_ais[SINKS][CONTEXTS];
   longint unsigned fault_errors[CONTEXTS];
 
   function new(am_tb_env env);
@@ -707,6 +711,8 @@ class am_tb_amp_scoreboard extends am_tb_looh_scoreboard;
         onset[s][c] = ONSET_BEFORE;
         fault_words[s][c] = 0;
         mixed_words[s][c] = 0;
+        late_words[s][c] = 0;
+        after_ais[s][c] = 0;
       end
     end
     for (int p = 0; p < PORTS; p++) begin
@@ -723,14 +729,19 @@ class am_tb_amp_scoreboard extends am_tb_looh_scoreboard;
     return longint'(env.cycle_count) - longint'(real'(OTU_BEATS - beat) / LINE_RATE);
   endfunction
 
-  // A fault on the carrier of ctx is about to start inside a carrier frame.
-  // On every sink the context may then carry at most one word whose first
-  // lanes are its data and whose other lanes carry the fault, then whole fault
-  // words, no more than limit of them in all, and none once another word has
+  // A fault on the carrier of ctx is about to start. On every sink the
+  // context may then carry at most one word whose first lanes are its data and
+  // whose other lanes carry the fault (none for a maintenance signal, which
+  // starts at a carrier frame start), then whole fault
+  // words, no more than limit of them in all, and none once a data word has
   // followed them. Whole AIS words stay with the base rules, because the
-  // pacer sends ODU-AIS of its own once the failure is declared.
-  function void arm_fault(int unsigned ctx, fault_e kind, bit [7:0] value, int unsigned limit);
+  // pacer sends ODU-AIS of its own once the failure is declared. The pacer
+  // can start that AIS before the last fault words reach the egress buffer,
+  // and it sends them when the port recovers, so ODU-AIS does not end the run.
+  function void arm_fault(int unsigned ctx, fault_e kind, bit [7:0] value, int unsigned limit,
+                          bit mixed_allowed);
     fault_kind[ctx] = kind;
+    fault_mixed_allowed[ctx] = mixed_allowed;
     fault_armed[ctx] = 1;
     fault_byte[ctx] = value;
     fault_limit[ctx] = limit;
@@ -738,6 +749,8 @@ class am_tb_amp_scoreboard extends am_tb_looh_scoreboard;
       onset[s][ctx] = ONSET_BEFORE;
       fault_words[s][ctx] = 0;
       mixed_words[s][ctx] = 0;
+      late_words[s][ctx] = 0;
+      after_ais[s][ctx] = 0;
     end
   endfunction
 
@@ -798,6 +811,11 @@ class am_tb_amp_scoreboard extends am_tb_looh_scoreboard;
   function void count_fault(int sink, int unsigned ctx, bit mixed);
     string where;
     where = $sformatf("%s ctx %0d", sink_name(sink), ctx);
+    if (mixed && !fault_mixed_allowed[ctx]) begin
+      fault_errors[ctx]++;
+      ctx_errors[ctx]++;
+      error($sformatf("%s: a word mixing data and a fault that starts at a frame start", where));
+    end
     if (mixed && onset[sink][ctx] != ONSET_BEFORE) begin
       fault_errors[ctx]++;
       ctx_errors[ctx]++;
@@ -806,8 +824,9 @@ class am_tb_amp_scoreboard extends am_tb_looh_scoreboard;
     if (onset[sink][ctx] == ONSET_OVER) begin
       fault_errors[ctx]++;
       ctx_errors[ctx]++;
-      error($sformatf("%s: a fault word after other words had followed the fault", where));
+      error($sformatf("%s: a fault word after data had followed the fault", where));
     end
+    if (onset[sink][ctx] == ONSET_RUN && after_ais[sink][ctx]) late_words[sink][ctx]++;
     onset[sink][ctx] = ONSET_RUN;
     fault_words[sink][ctx]++;
     if (mixed) mixed_words[sink][ctx]++;
@@ -838,7 +857,8 @@ class am_tb_amp_scoreboard extends am_tb_looh_scoreboard;
         super.check_word(sink, ctx, clean, sof_known, sof, now);
         return;
       end
-      if (onset[sink][ctx] == ONSET_RUN) onset[sink][ctx] = ONSET_OVER;
+      if (onset[sink][ctx] == ONSET_RUN && is_ais(data)) after_ais[sink][ctx] = 1;
+      else if (onset[sink][ctx] == ONSET_RUN) onset[sink][ctx] = ONSET_OVER;
     end
     super.check_word(sink, ctx, data, sof_known, sof, now);
   endfunction

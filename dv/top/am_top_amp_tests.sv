@@ -617,6 +617,8 @@ package am_top_amp_tests;
         $display("RESULT ctx%0d_mixed_words line0 %0d line1 %0d egress %0d", c,
                  amp_sb.mixed_words[0][c], amp_sb.mixed_words[1][c],
                  amp_sb.mixed_words[am_tb_scoreboard::EGRESS][c]);
+        $display("RESULT ctx%0d_fault_words_after_ais egress %0d", c,
+                 amp_sb.late_words[am_tb_scoreboard::EGRESS][c]);
       end
       $display("RESULT untouched_contexts %0d", untouched_count);
       $display("RESULT untouched_byte_errors %0d", byte_errors);
@@ -647,7 +649,7 @@ package am_top_amp_tests;
         touch(subs[i].entry.ctx);
         amp_sb.arm_fault(subs[i].entry.ctx, am_tb_amp_scoreboard::FAULT_PATTERN, pattern,
                          am_tb_amp_geometry::fault_limit(subs[i].carrier_slots.size(),
-                                                         carrier.kind, 0));
+                                                         carrier.kind, 0), 0);
       end
       for (int p = 0; p < PORTS; p++) amp_sb.demux[p][carrier.ctx].maintenance = 1;
     endfunction
@@ -1086,7 +1088,7 @@ package am_top_amp_tests;
         amp_sb.arm_fault(subs[i].entry.ctx, am_tb_amp_scoreboard::FAULT_FLIP,
                          am_tb_amp_channel::FLIP_BYTE,
                          am_tb_amp_geometry::fault_limit(subs[i].carrier_slots.size(),
-                                                         broken.kind, 1));
+                                                         broken.kind, 1), 1);
       end
       breaker.armed = 1;
       armed_at = env.cycle_count;
