@@ -765,7 +765,8 @@ class am_tb_amp_scoreboard extends am_tb_looh_scoreboard;
   endfunction
 
   // A word that carries the fault in every lane: the pattern, or a word that
-  // the client wrote with every byte XORed
+  // the client wrote with every byte XORed. Lane 1 names the word, because
+  // lane 0 of LO frame words 0 and 239 is overhead.
   function bit whole_fault(int unsigned ctx, logic [WORD_BITS-1:0] data);
     logic [WORD_BITS-1:0] clean;
     logic [LANE_BITS-1:0] id_lane;
@@ -774,24 +775,16 @@ class am_tb_amp_scoreboard extends am_tb_looh_scoreboard;
       return fault_byte[ctx] != AIS_BYTE && data == {WORD_BYTES{fault_byte[ctx]}};
     end
     clean = data ^ {WORD_BYTES{fault_byte[ctx]}};
-    id_lane = clean[WORD_BITS-1-:LANE_BITS];
+    id_lane = clean[WORD_BITS-1-LANE_BITS-:LANE_BITS];
     seq = id_lane[55:24];
     if (id_lane[63:56] != 8'(8'h80 | ctx) || seq >= streams[ctx].next_seq) return 0;
     return clean === streams[ctx].word(seq);
   endfunction
 
-  // A word whose lanes 0 to m-1 are the context's own data and whose lanes m
-  // to 3 carry the fault; clean returns the word the client wrote
-  function bit mixed_fault(int unsigned ctx, logic [WORD_BITS-1:0] data,
-                           output logic [WORD_BITS-1:0] clean);
-    logic [LANE_BITS-1:0] id_lane;
-    int unsigned seq;
+  // Lanes 0 to m-1 of data equal those of clean and lanes m to 3 carry the fault
+  function bit mixed_with(int unsigned ctx, logic [WORD_BITS-1:0] data,
+                          logic [WORD_BITS-1:0] clean);
     int unsigned m;
-    id_lane = data[WORD_BITS-1-:LANE_BITS];
-    seq = id_lane[55:24];
-    clean = data;
-    if (id_lane[63:56] != 8'(8'h80 | ctx) || seq >= streams[ctx].next_seq) return 0;
-    clean = streams[ctx].word(seq);
     if (data === clean) return 0;
     m = 0;
     while (m < LANES &&
@@ -806,6 +799,31 @@ class am_tb_amp_scoreboard extends am_tb_looh_scoreboard;
       end
     end
     return 1;
+  endfunction
+
+  // A word whose first lanes are the context's own data and whose other
+  // lanes carry the fault; clean returns the word the client wrote. The word
+  // is named by the sequence number due or by lane 0 or 1, clean or XORed.
+  function bit mixed_fault(int sink, int unsigned ctx, logic [WORD_BITS-1:0] data,
+                           output logic [WORD_BITS-1:0] clean);
+    int unsigned candidates[$];
+    candidates.push_back(next_seq[sink][ctx]);
+    for (int lane = 0; lane < 2; lane++) begin
+      logic [LANE_BITS-1:0] id_lane;
+      id_lane = data[WORD_BITS-1-LANE_BITS*lane-:LANE_BITS];
+      if (id_lane[63:56] == 8'(8'h80 | ctx)) candidates.push_back(id_lane[55:24]);
+      if (fault_kind[ctx] == FAULT_FLIP) begin
+        id_lane ^= {8{fault_byte[ctx]}};
+        if (id_lane[63:56] == 8'(8'h80 | ctx)) candidates.push_back(id_lane[55:24]);
+      end
+    end
+    foreach (candidates[i]) begin
+      if (candidates[i] >= streams[ctx].next_seq) continue;
+      clean = streams[ctx].word(candidates[i]);
+      if (mixed_with(ctx, data, clean)) return 1;
+    end
+    clean = data;
+    return 0;
   endfunction
 
   function void count_fault(int sink, int unsigned ctx, bit mixed);
@@ -850,10 +868,10 @@ class am_tb_amp_scoreboard extends am_tb_looh_scoreboard;
         resync_context(sink, ctx);
         return;
       end
-      if (mixed_fault(ctx, data, clean)) begin
+      if (mixed_fault(sink, ctx, data, clean)) begin
         count_fault(sink, ctx, 1);
         $display("NOTE %0t: %s ctx %0d: seq %0d mixes data and fault", $time, sink_name(sink), ctx,
-                 clean[WORD_BITS-1-8-:32]);
+                 clean[WORD_BITS-1-LANE_BITS-8-:32]);
         super.check_word(sink, ctx, clean, sof_known, sof, now);
         return;
       end
