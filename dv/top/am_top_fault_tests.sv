@@ -345,8 +345,14 @@ package am_top_fault_tests;
       bring_up_faults();
       single_errors();
       for (int r = 0; r < BOTH_ROUNDS; r++) both_errors(r);
+      // Every overhead byte hit is a single byte error in its codeword
       read_counter(0, COUNTER_FEC_CORRECTED, corrected);
-      $display("RESULT port0_fec_corrected_bytes %0d", corrected - port_base[0][COUNTER_FEC_CORRECTED]);
+      corrected -= port_base[0][COUNTER_FEC_CORRECTED];
+      $display("RESULT port0_fec_corrected_bytes %0d of %0d", corrected, faults.bytes_hit);
+      if (corrected != faults.bytes_hit) begin
+        env.scoreboard.error($sformatf("port 0 corrected %0d bytes, %0d were hit", corrected,
+                                       faults.bytes_hit));
+      end
       check_port(COUNTER_SM_BIP, "sm_bip_errors");
       check_port(COUNTER_PM_BIP, "pm_bip_errors");
       check_port(COUNTER_FEC_UNCORRECTABLE, "fec_uncorrectable");
