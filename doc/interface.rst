@@ -484,9 +484,11 @@ and no other context sees anything:
   the old port.
 * It then resumes once, within F + D + 24 words. The resume is at most F + D
   words ahead of the word due, or at most D words behind it (a repeat). F is
-  the egress capacity of the context (20 words per slot plus the pool cap of
-  64), and D is slots x (k/80 + 2) words, where k is the difference of the two
-  receive delays in cycles plus 64 cycles of receive-path skew.
+  the egress capacity of the context, 20 words per slot plus 67 pool words
+  (the cap of 64 is checked when a pool page is taken, and the other 3 words
+  of that page follow), and D is slots x (k/80 + 2) words, where k is the
+  difference of the two receive delays in cycles plus 64 cycles of
+  receive-path skew.
 * From the resume on, every word is in order and unchanged, and carries the
   frame-start flag of the new port's frames.
 

@@ -251,7 +251,7 @@ class am_tb_env;
 
   // Bounds of the egress resume after a switch of context c to new_port. The
   // flush loses at most what the egress buffer can hold (20 words per slot and
-  // 64 pool words), and the two copies differ by the words sent in the skew
+  // 67 pool words), and the two copies differ by the words sent in the skew
   // of the two receive paths. GMP places a context's words in its slots,
   // one in every 80 payload words per slot, so a span of k cycles carries at
   // most slots * (k / 80 + 2) of them.
@@ -273,7 +273,7 @@ class am_tb_env;
     skew_cycles += (channel[0].delay > channel[1].delay) ? channel[0].delay - channel[1].delay :
         channel[1].delay - channel[0].delay;
     skew_words = slots * (skew_cycles / SLOTS + 2);
-    flushed = 20 * slots + 64 + 4;
+    flushed = 20 * slots + 67;
 
     // The first word of a context that had none yet is the new port's next
     // word, which lies a receive path behind what the line monitor has seen
