@@ -368,14 +368,25 @@ module am_tbuf
 
   // WRITE STEPS
   // A write to the context read in the same cycle starts from the state after the read.
+  // Port 0 is placed first, so a bank that it writes in this cycle has one entry less for port 1.
+  // The ingress writer is held off before its words are taken and always finds room.
   am_tbuf_ctx_t [WRITERS-1:0] write_start;
   am_tbuf_ctx_t [WRITERS-1:0] write_state;
   am_tbuf_write_t [WRITERS-1:0] write_result;
   logic [WRITERS-1:0] write_with_read;
+  logic [TBUF_BANKS-1:0][COUNT_W-1:0] queue_space;
+  logic [TBUF_BANKS-1:0] first_enq;
 
   for (genvar w = 0; w < WRITERS; w++) begin : g_tail
+    am_tbuf_write_t result;
+    logic [TBUF_BANKS-1:0] room;
+
     assign write_with_read[w] = ra_valid_q && ra_in_range_q && ra_ctx_q == wa_ctx_q[w];
     assign write_start[w] = write_with_read[w] ? read_state : write_base[w];
+
+    for (genvar b = 0; b < TBUF_BANKS; b++) begin : g_room
+      assign room[b] = !EGRESS || queue_space[b] > COUNT_W'(w != 0 && first_enq[b]);
+    end
 
     am_tbuf_tail #(
         .SLOT_COUNT(SLOT_COUNT),
@@ -389,9 +400,27 @@ module am_tbuf
         .write_sof      (wa_sof_q[w]),
         .pool_free_valid(free_valid[w]),
         .pool_free_page (free_page[w]),
+        .bank_room      (room),
         .tail_state     (write_state[w]),
-        .tail_write     (write_result[w])
+        .tail_write     (result)
     );
+
+    assign write_result[w] = result;
+  end
+
+  // Port 0's write is taken from its own step, not from the shared result arrays, which also
+  // carry port 1's write and would close a false loop through the room check.
+  logic [TBUF_PAGE_W-1:0] first_page;
+  logic [BANK_W-1:0] first_bank;
+
+  always_comb begin
+    first_page = g_tail[0].result.pool ? pool_page(POOL_W'(g_tail[0].result.page)) :
+        g_tail[0].result.page;
+    first_bank = locate(first_page, g_tail[0].result.word).bank;
+    for (int unsigned b = 0; b < TBUF_BANKS; b++) begin
+      first_enq[b] = wa_valid_q[0] && !flush_mask[wa_ctx_q[0]] && g_tail[0].result.valid &&
+          first_bank == BANK_W'(b);
+    end
   end
 
   // STATE UPDATE
@@ -571,7 +600,8 @@ module am_tbuf
         .fwd_sof    (bank_fwd_sof[b]),
         .ram_data   (bank_ram_data[b]),
         .ram_sof    (bank_ram_sof[b]),
-        .queue_count(queue_count[b])
+        .queue_count(queue_count[b]),
+        .queue_space(queue_space[b])
     );
   end
 
