@@ -538,9 +538,11 @@ and no other context sees anything:
   the old port.
 * It then resumes once, within F + D + 24 words. The resume is at most F + D
   words ahead of the word due, or at most D words behind it (a repeat). F is
-  the egress capacity of the context (20 words per slot plus the pool cap of
-  64), and D is slots x (k/80 + 2) words, where k is the difference of the two
-  receive delays in cycles plus 64 cycles of receive-path skew.
+  the egress capacity of the context, 20 words per slot plus 67 pool words
+  (the cap of 64 is checked when a pool page is taken, and the other 3 words
+  of that page follow), and D is slots x (k/80 + 2) words, where k is the
+  difference of the two receive delays in cycles plus 64 cycles of
+  receive-path skew.
 * From the resume on, every word is in order and unchanged, and carries the
   frame-start flag of the new port's frames.
 
@@ -586,6 +588,40 @@ free state entry, and such a carrier is not carried.
 
 IRQ_STATUS bit 18 is set when a carrier enters or leaves failure on either
 port, when a received JC has three copies that differ, and when FULL rises.
+
+Faults on a carrier
+~~~~~~~~~~~~~~~~~~~
+
+The AMP demux of a port sees a fault on a carrier only some words after it
+starts. On that port each sub-tributary of the carrier may then deliver, in
+this order:
+
+* at most one word whose first lanes are its own data and whose other lanes
+  carry the fault, when the fault starts at a carrier word boundary inside
+  one sub-tributary word,
+* words that carry only the fault (the pattern, or the data as the line
+  corrupted it),
+* nothing more from that port once the demux declares the carrier failed,
+  until the carrier has recovered there.
+
+AIS, OCI and LCK sent on a carrier replace whole carrier frames, so they give
+no mixed word. The demux declares the failure at row 4 of the first pattern
+frame, so only payload words 0 to 357 of that frame can reach the
+sub-tributaries. A line fault can start at any word, and when it breaks the
+carrier frame the failure is the loss of the carrier's LO frame at its fifth
+missing FAS, less than 5 x 477 payload words after the onset. Of W
+consecutive payload words, a sub-tributary of n slots in a carrier of S slots
+takes at most n floor(W/S) + min(n, W mod S). The words that carry a fault,
+the mixed word included, are therefore bounded per sub-tributary and port as
+follows.
+
+=======  =======  ===============  ==================
+client   carrier  AIS, OCI, LCK    carrier frame lost
+=======  =======  ===============  ==================
+ODU1     ODU3     23               150
+ODU2     ODU3     92               597
+ODU1     ODU2     90               597
+=======  =======  ===============  ==================
 
 Counters
 ~~~~~~~~

@@ -123,6 +123,7 @@ module tb_top;
     else if (am_top_egress_tests::owns()) am_top_egress_tests::run(env);
     else if (am_top_prot_tests::owns()) am_top_prot_tests::run(env);
     else if (am_top_amp_tests::owns()) am_top_amp_tests::run(env);
+    else if (am_top_fault_tests::owns()) am_top_fault_tests::run(env);
     else am_top_line_tests::run(env);
     $finish;
   end

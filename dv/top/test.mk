@@ -6,6 +6,7 @@ TOP_RTL := -f rtl/am_top.f $(wildcard rtl/sim/*.sv) +define+AM_TB_TBUF_PROBE +de
 
 TOP_TESTS := dv/top/am_top_tests.sv dv/top/am_top_line_tests.sv dv/top/am_top_prot_tests.sv
 TOP_TESTS += dv/top/am_top_amp_tests.sv dv/top/am_top_looh_amp_tests.sv dv/top/am_top_egress_tests.sv
+TOP_TESTS += dv/top/am_top_fault_tests.sv
 TOP_BENCH := $(TOP_RTL) $(TOP_TB) $(TOP_TESTS) dv/tb/tb_top.sv
 TOP_SIM := tb_top $(TOP_BENCH)
 
@@ -186,6 +187,19 @@ TESTS += test-top-egress-stall
 .PHONY: test-top-egress-stall
 test-top-egress-stall:
 	@SEED=11 scripts/vsim top-egress-stall $(TOP_SIM) -- +TEST=egress_stall
+
+# Frame overhead errors and short failures of the selected port
+FAULT_TESTS := test-top-oh-errors test-top-short-fail
+
+TESTS += $(FAULT_TESTS)
+
+test-top-oh-errors:
+	@SEED=139 scripts/vsim top-oh-errors $(TOP_SIM) -- +TEST=oh_errors
+
+test-top-short-fail:
+	@SEED=149 scripts/vsim top-short-fail $(TOP_SIM) -- +TEST=short_fail
+
+.PHONY: $(FAULT_TESTS)
 
 # Every other top-level test runs the one top build, so the pool starts it only once that is built
 $(filter-out test-top-tb-selftest test-top-facing%,$(filter test-top-%,$(TESTS))): sim-top
