@@ -248,15 +248,20 @@ Bit    Name            Access  Description
 4      WBANK           RW      Bank that the table windows write and read (reset 0)
 8      TX_BANK         RO      Transmit bank in force
 9      SWITCH_PENDING  RO      A switch is requested and not yet done
-10     P0_BANK         RO      Bank in force on receive port 0
+10     P0_BANK         RO      Bank of the words that receive port 0 demaps
 11     P0_LOCKED       RO      Port 0 has accepted an announced bank
-12     P1_BANK         RO      Bank in force on receive port 1
+12     P1_BANK         RO      Bank of the words that receive port 1 demaps
 13     P1_LOCKED       RO      Port 1 has accepted an announced bank
 =====  ==============  ======  ====================================================
 
 The transmit side flips to the other bank at its next multiframe boundary after
 SWITCH. Each receive port follows the bank announced in band. Software must
 not rewrite a bank that a receive port still uses.
+
+P0_BANK and P1_BANK change when the first word of the new multiframe leaves the
+demapper of the port, about one frame after the received boundary. The old bank
+can be rewritten once both ports show the new bank and are locked. A port in
+server failure shows the transmit bank and is not locked.
 
 Slot and context tables
 ~~~~~~~~~~~~~~~~~~~~~~~

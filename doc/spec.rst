@@ -371,6 +371,10 @@ Management rules:
   the live table into the idle bank. Two chips that face each other then agree
   on both banks, so a far end that is reset and announces the other bank still
   selects the current table.
+* A change has taken effect at a receive port when the port reports the new
+  bank and is locked. The port reports the bank of the word leaving its
+  demapper, not the bank taken at the boundary, because the payload delay line
+  still holds the end of the old multiframe for about one frame.
 * The transmit bank in force is never written. Writes to it, and any table write
   while a switch is pending, are refused by the register block.
 

@@ -1040,6 +1040,31 @@ module tb_gmx;
     check_running(0);
   endtask
 
+  // Two contexts trade slots, and the old bank is rewritten with the new table in the first
+  // cycle in which both ports show the new bank, as software does after a switch
+  task automatic run_bank_rewrite();
+    map_context(0, 0, '{0}, 454.0);
+    map_context(0, 1, '{5}, 454.0);
+    set_rate(0, ppm(454.0, 100.0));
+    set_rate(1, ppm(454.0, -100.0));
+    wait_multiframes(4);
+    check_running(0);
+    check_running(1);
+
+    map_context(1, 0, '{5}, 454.0);
+    map_context(1, 1, '{0}, 454.0);
+    request_switch();
+    while (!(gdm_csr_status[0].bank && gdm_csr_status[0].bank_locked
+             && gdm_csr_status[1].bank && gdm_csr_status[1].bank_locked)) begin
+      @(posedge clk);
+    end
+    map_context(0, 0, '{5}, 454.0);
+    map_context(0, 1, '{0}, 454.0);
+    wait_multiframes(4);
+    check_running(0);
+    check_running(1);
+  endtask
+
   // Bank acceptance: 3 agreeing frames, rejection while failed, following the transmit bank
   task automatic run_bank();
     map_context(0, 0, '{0}, 454.0);
@@ -1663,6 +1688,7 @@ module tb_gmx;
       "flex80": run_flex80();
       "cmrange": run_cm_range();
       "bank": run_bank();
+      "bank_rewrite": run_bank_rewrite();
       "gdm_reset": run_gdm_reset();
       "bank_ais": run_bank_ais();
       "gdm_realign": run_gdm_realign();

@@ -1,14 +1,14 @@
 TESTS += test-gmx-mixed test-gmx-flex80 test-gmx-cmrange test-gdm-bank
 TESTS += test-gdm-reset test-gdm-bank-ais test-gdm-realign test-gmx-carrier test-gdm-recover
 TESTS += test-gdm-slip test-gdm-relock test-gmx-start test-gdm-jckeep
-TESTS += test-gdm-failgate test-gdm-los79 test-gdm-restart
+TESTS += test-gdm-failgate test-gdm-los79 test-gdm-restart test-gdm-bank-rewrite
 SIM_BUILDS += sim-gmx
 
 GMX_SIM := tb_gmx -f dv/gmx/tb_gmx.f
 
 .PHONY: sim-gmx test-gmx-mixed test-gmx-flex80 test-gmx-cmrange test-gdm-bank test-gdm-reset test-gdm-bank-ais
 .PHONY: test-gdm-realign test-gmx-carrier test-gdm-recover test-gdm-slip test-gdm-relock test-gmx-start
-.PHONY: test-gdm-jckeep test-gdm-failgate test-gdm-los79 test-gdm-restart
+.PHONY: test-gdm-jckeep test-gdm-failgate test-gdm-los79 test-gdm-restart test-gdm-bank-rewrite
 sim-gmx:
 	@VSIM_BUILD_ONLY=1 scripts/vsim sim-gmx $(GMX_SIM)
 
@@ -22,6 +22,8 @@ test-gdm-bank: sim-gmx
 	@scripts/vsim gdm-bank $(GMX_SIM) -- +test=bank
 test-gdm-reset: sim-gmx
 	@scripts/vsim gdm-reset $(GMX_SIM) -- +test=gdm_reset
+test-gdm-bank-rewrite: sim-gmx
+	@scripts/vsim gdm-bank-rewrite $(GMX_SIM) -- +test=bank_rewrite
 test-gdm-bank-ais: sim-gmx
 	@scripts/vsim gdm-bank-ais $(GMX_SIM) -- +test=bank_ais
 test-gdm-realign: sim-gmx

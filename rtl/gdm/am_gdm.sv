@@ -499,6 +499,32 @@ module am_gdm
       .dec_lo_locked (lo_locked)
   );
 
+  // BANK IN USE
+  // The status follows the words leaving the decoder rather than the multiframe byte, because
+  // the delay line still holds the end of the old multiframe after the flip and software may
+  // rewrite that bank as soon as both ports show the new one.
+  localparam int unsigned DEC_STAGES = 3;  // decoder stages ahead of its output register
+
+  logic [DEC_STAGES-1:0] dec_valid_q;
+  logic [DEC_STAGES-1:0] dec_bank_q;
+  logic bank_used_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_valid_q <= '0;
+      dec_bank_q  <= '0;
+      bank_used_q <= 1'b0;
+    end else begin
+      dec_valid_q <= {dec_valid_q[DEC_STAGES-2:0], delay_dec_valid_q};
+      dec_bank_q  <= {dec_bank_q[DEC_STAGES-2:0], pay_bank};
+      if (fail) begin
+        bank_used_q <= gmx_gdm_bank;
+      end else if (dec_valid_q[DEC_STAGES-1]) begin
+        bank_used_q <= dec_bank_q[DEC_STAGES-1];
+      end
+    end
+  end
+
   // CONTEXT SERVER FAILURE
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_sf
     always_ff @(posedge clk or negedge rst_n) begin
@@ -511,7 +537,7 @@ module am_gdm
     end
   end
 
-  assign gdm_csr_status.bank = bank_rx_q;
+  assign gdm_csr_status.bank = bank_used_q;
   assign gdm_csr_status.bank_locked = locked_q;
   assign gdm_csr_status.mf_index = mf_q;
 
