@@ -23,6 +23,8 @@ at its own rate. The block runs on one 450 MHz clock and targets ASAP7.
 The design is specified in `doc/spec.rst`, the ports and registers in
 `doc/interface.rst`, and the review findings with their tests in
 `doc/design_review.rst`. Software sees the block through `sw/am_regs.h`.
+This is not a release. Layout and the gate-level checks have not been run, and
+the known issues below include two failing top-level tests.
 
 ## Features
 
@@ -43,17 +45,25 @@ Every unit is built, wired into `am_top` and tested in its own testbench:
   fill for AMP carriers), JC with CRC-8, ODU-AIS for a stopped ingress and
   double-buffered tables switched at a multiframe boundary (`am_gmx`), and the
   matching demapper, which decodes each frame with its own received multiframe
-  index, with in-band bank tracking and LO frame delineation per port
+  index, with in-band bank tracking and LO frame delineation per port. A frame
+  whose FAS and MFAS both fail under the current alignment is not demapped,
+  and each word carries its frame's failure status through the delay line
   (`am_gdm`).
 - The AMP second stage: transmit mux for ODU1 in ODU3, ODU2 in ODU3 and ODU1 in
   ODU2 with justification from buffer fill, and one demux per port with JC
-  majority vote and carrier bank acceptance (`am_amp`).
+  majority vote, carrier bank acceptance and each JC read in the bank its own
+  frame announces (`am_amp`).
+- Maintenance signals inserted by command (LCK, OCI, AIS) start and end at a
+  frame boundary of the ODU they replace, on the ODU4, a direct tributary, a
+  carrier or a sub-tributary (`am_ltx`, `am_looh`).
 - The shared tributary buffer with rings of 20n words, a capped pool, per-bank
-  staging queues with generation numbers, overflow recentering and the
-  sub-tributary page split (`am_tbuf`).
+  staging queues with generation numbers, overflow recentering, the
+  sub-tributary page split, and in the egress build a write refused and counted
+  as an overflow of its own context when its bank queue is full (`am_tbuf`).
 - The egress pacer with a per-context rate loop, a pipelined largest-lag
-  scheduler, a restart on every slot change and AIS for failed contexts
-  (`am_pace`).
+  scheduler, a restart on every slot change and AIS for failed contexts. It
+  reads the egress buffer through registered busy flags and a registered
+  refusal, so no combinational path crosses the two units (`am_pace`).
 - The LO overhead engine: BIP-8, overhead capture and source rewrite taps on
   the transmit, receive and egress streams of direct tributaries and, inside
   the AMP mux and demux, of AMP sub-tributaries, and one time-shared engine with
@@ -86,6 +96,29 @@ coverage unless `COVERAGE=0` is given, and the top-level benches always without
 it (see known issues). Checks that fail for a reason listed in
 `dv/known_failures.txt` are reported but do not fail `make ci`.
 
+## Use
+
+```
+make ci                       # what CI runs: lint, elab, proofs, every test and the mutants in one pool, then coverage
+make lint test elab mutants   # the checks one after another
+make coverage                 # merged line and branch coverage of the unit benches, and the cover points
+make test-<name>              # one test, for example test-fecd
+make formal                   # every SymbiYosys proof, one line each
+make formal-<job>             # one proof
+make mutants-equiv            # equivalence proofs of the mutants that no test can see
+make syn-<unit>               # ORFS synthesis and slow-corner timing of one unit
+make synth                    # every unit netlist, am_top's own logic, one OpenSTA session over the block
+```
+
+`.ci/run` installs ccache and python3-venv with apt where they are missing, the
+Python packages into `build/venv`, and runs `make ci`. Tests need Verilator
+5.052, slang, Yosys, SymbiYosys with yices and bitwuzla, ccache, and the Python
+packages `reedsolo` and `numpy` from PyPI. Simulator builds compile through
+ccache in `build/ccache`, which the mutant copies share. Unit benches are built
+with line coverage unless `COVERAGE=0` is given, and the top-level benches
+always without it (see known issues). Checks that fail for a reason listed in
+`dv/known_failures.txt` are reported but do not fail `make ci`.
+
 ## Measured results
 
 Figures measured in this tree, each with the make target that produced it.
@@ -97,60 +130,67 @@ Timing figures come from synthesis and OpenSTA at the slow (WC) corner with a
 | FEC: every pattern of up to 8 byte errors is corrected | 2,879 codewords with 0 to 8 errors (row edges, split beats and parity bytes included), 0 mismatching | `make test-fecd` |
 | FEC: 9 to 16 errors match the reference decoder | 1,473 codewords with 9 to 16 errors, every byte and the uncorrectable count equal to reedsolo's. After index jumps, 4,842 half-rows decoded and 1,288 passed unchanged, as the bench model predicts | `make test-fecd` |
 | Frame alignment at every bit offset | all 256 offsets acquired and descrambled | `make test-lrx` |
-| Pacing: within 2 words of an ideal clock after 200 frames | ODU0 at +100 and -100 ppm: 0.557 words; one 80-slot ODUflex: 1.404 words; an ODU3 among 49 ODU0: 1.291 words; all 80 slots with the top-level mix and 12% of reads refused per buffer bank: 1.866 words. A context whose buffer empties while its copy stays good underflows once, as the model predicts (cycle 127,326 against 127,323), and restarts at its target fill | `make test-pace-ppm`, `test-pace-flex`, `test-pace-odu3`, `test-pace-full`, `test-pace-underflow` |
+| Pacing: within 2 words of an ideal clock after 200 frames | ODU0 at +100 and -100 ppm: 0.557 words; one 80-slot ODUflex: 1.808 words; an ODU3 among 49 ODU0: 1.444 words; all 80 slots with the top-level mix and 12% of cycles busy per buffer bank: 1.908 words (2.0 words from the NumPy model); a context started 64 words above target and stepped between +100 and -100 ppm: fill and phase error within 1.0 and 1.037 words of the model at every frame (tolerance 2 words), and a copy with the fill gain multiplied by 8 fails it (mutant M45) | `make test-pace-ppm`, `test-pace-flex`, `test-pace-odu3`, `test-pace-full`, `test-pace-transient` |
+| Egress TREADY stalls up to the specification's bound | five ODU0 at a load of 0.054 words per cycle, bound 6,169 cycles: stalls of 45 to 6,169 cycles move no counter and leave every context within 0.586 words of its ideal clock; a stall of 20,000 cycles costs each context 1 or 2 overflows, 1 underflow and a jump to a frame start per overflow, each counted on its own context, with 0 byte errors | `make test-top-egress-stall` |
 | Cm at both ends of its range in a full ODU4 | Cm = P = 19,080 and Cm = 0 carried and demapped | `make test-gmx-cmrange`, `test-top-cm-range` |
 | One ODU0 end to end through each port | bytes in order and unchanged, 0 BIP-8 or FEC errors on the clean line | `make test-top-odu0-p0`, `test-top-odu0-p1` |
 | Transmit stall of 100 us on one port | 0 errors on the other line, 0 ingress overflows | `make test-top-tx-stall` |
-| Isolation over 2,000 frames with 80 ODU0 | 80 ODU0 on 80 slots over 2,004 frames, with the selectors settled before traffic: 64 untouched contexts with 0 byte errors, 0 BIP-8 errors and 0 counter changes, during 4 adds, 5 removes, 10 re-slots, 5 client stops, 5 AIS rounds and 5 overflow rounds (20 overflows, each counted only on its own context) | `make test-top-isolation-odu0` |
-| Isolation over 2,000 frames with a mix of every direct type | ODU0, ODU1, ODU2, ODU2e, ODU3 and ODUflex on all 80 slots at up to +-100 ppm over 2,001 frames with adds, removes, re-slots, a failed tributary, one with AIS and one overflowing: 14 untouched contexts with 0 byte errors, 0 BIP-8 errors and 0 counter events. The ODU3's egress fill peaks at 254 words against the pacer's target fill of 248 | `make test-top-isolation-mix` |
-| Isolation with AMP carriers | two ODU3 and one ODU2 carrier with their sub-tributaries among direct contexts: 33 untouched contexts with 0 byte and 0 BIP-8 errors, carrier Cm 14,712 to 14,713 (ODU3, nominal 14,712.68) and 3,662 to 3,663 (ODU2, nominal 3,662.65) on both lines; the R4, R5 and sub-tributary AIS cases pass. **Not met** in five other AMP tests (re-slot, carrier LOF, maintenance signals, AMP registers, carrier protection), each with 0 errors on untouched contexts but one or more bad words on a touched one (known issues) | `make test-top-amp-carriers`, `-r4`, `-r5`, `-sub-ais`, `test-top-amp-*` |
-| ODU4 overhead through the loop | 916 injected bit errors over 150 frames: for SM, PM and every TCM the BIP-8 count, the BEI sent back and the far-end BEI counter all equal the model's 446; AIS, OCI and LCK by command, TIM, LTC and IAE declared and cleared within their persistence; BDI returned on the same port; the ODU0 carried byte-exact from word 0 once its selector has settled before traffic | `make test-top-ohm` |
-| Protection moves within 3 frames of the defect | port failure moving all 80 contexts (fibre cut and random data): 163 cycles (0.310 ODU4 frames) from the port failure to the last selector move; at most 1.74 frames from the last clean status read to the move read back over AXI4-Lite; PM LCK 159 and PM AIS 29 cycles (1+1), TCM3 AIS 99 and TCM5 LTC 179 cycles (SNC/P), worst 0.34 frames, from the defect declaration read back to the selector move; a LO frame loss on one context 0.12 frames; in the selector's own bench all 80 contexts failing in one cycle move within 163 cycles, or 217 cycles (0.413 frames) under register traffic at the highest rate | `make test-top-protection`, `test-top-prot-switch`, `test-top-prot-isolation`, `test-top-prot-defect`, `test-snc-timing`, `test-snc-all-fail` |
-| Hold-off, WTR and commands | WTR of 40 frames returns to working 20,790 to 20,810 cycles after the signal fail clears (bounds 20,415 to 21,260); a hold-off of 30 frames declares after 15,790 to 15,810 cycles; a port defect that clears inside a hold-off of 120 frames holds the context's failure for 64.7 frames and does not move the selector; lockout, forced and manual switches against SF and both ports failing agree with the selector model, with command writes ranked against the last visit. The WTR case of `test-top-protection` **fails** (known issue) | `make test-top-prot-wtr`, `test-top-prot-holdoff`, `test-top-prot-commands`, `test-top-prot-both`, `test-top-protection` |
-| LO overhead at the top level | 80 ODU0 with every level in mode both: 1,432 LO frames and 33,432 overhead bytes checked on a clean loop with 0 errors and every BIP-8 and BEI counter 0; a mix of 30 contexts of every direct type: 1,471 frames, 0 errors; 30 injected payload bits give 30 BIP-8 errors on every level (50 on TCM2 with 5 corrupted TCM2 bytes) and the matching BEI on both lines, with 0 elsewhere and 0 in the next interval; 90 of 90 injected bits counted across 4,002 PM intervals; every LO defect declared and cleared with its consequent action | `make test-top-looh-clean`, `-bip`, `-defects`, `-counters` |
-| LO overhead on AMP carriers | every level of two carriers and their sub-tributaries in mode both: 786 LO frames and 19,250 overhead bytes with 0 errors and all 266 counters 0; 12 bits injected into one ODU1 of an ODU3 count 12 on every sink level of that ODU1 and of its carrier on the port with the errors, 0 on the other port, with BEI of 12 back on both; one ODU1 of sixteen in AIS declared and cleared after 3 frames on all seven levels, 1,306 consequent AIS words on its egress, nothing on the others | `make test-top-looh-amp-clean`, `-bip`, `-ais` |
-| LO overhead engine, unit bench | exact BIP-8 and BEI counts per level and port, every defect declared and cleared with its consequent action, counters zero from random RAM, 80 aligned contexts served every frame with a largest queue fill of 80 of 256; AMP sub-tributaries through the inner taps with carried BIP-8 equal to the recomputed value and injected-error counts equal to the model's | `make test-looh-*`, `test-amp-looh-clean`, `test-amp-looh-errors` |
-| AMP, unit bench | 16 ODU1 in an ODU3 at +-100 ppm and 4 ODU1 in an ODU2, an ODU2 and 12 ODU1 in an ODU3, remove, re-slot and add inside a busy carrier, a new ODU3 carrier added in the idle bank: 0 errors on the other sub-tributaries; carrier Cm held at 14,712 to 14,713 | `make test-amp-*`, `test-gmx-carrier` |
-| Counters and tables from random RAM contents | every per-context counter and context table entry reads zero after power-up and after a reset in traffic, with all RAM words non-zero at power-up | `make test-csr` |
-| Coverage of the RTL, 90% of lines and branches | lines 97.8% and branches 97.5% over the unit benches, every unit at 90% or more, with exclusions and reasons in `dv/coverage/exclusions.txt`; every cover point of the test plan hit. The top-level benches are not instrumented | `make coverage` |
-| Timing at 450 MHz, per unit | see the table below | `make syn-<unit>` |
-| Timing at 450 MHz, whole block | **not finished** in two attempts: the hierarchical run was killed for lack of memory after 84 minutes, with ABC done on 4 of 126 modules | `make synth` |
-| Formal: buffer isolation and ordering at 4 contexts, 64-bit word | isolation of the pointer state proved unbounded (k-induction, 25 s), an ingress staging queue never above 4 entries unbounded (abc pdr), order and no loss or duplication to depth 9 (520 s), isolation of pool pages to depth 10 (664 s) | `make formal` |
-| Formal: table-switch atomicity | proved unbounded (abc pdr) at 4 contexts and 4 slots, 107 s | `make formal-gmx_switch` |
-| Mutants | 43 rows (30 over the first nine units, 13 over am_snc, am_looh and am_amp; M31 left the table when its line left am_snc): 34 killed by the test named in `dv/mutants.tsv`, 6 proved equivalent (M02, M16, M20 and M28 with eqy, not rerun this time; M40 and M43 with a SymbiYosys miter and k-induction), 2 waived, 1 survivor (M26) | `make mutants`, `make mutants-equiv` |
-| CI run time (aim: ten minutes, half an hour with coverage, proofs and mutants) | **missed**: 2,089 s (35 minutes, 254 CPU minutes) on this 8-core machine, from a fresh clone with an empty HOME, on the tree before the last bench and README changes; 130 checks passed and 3 failed there (`test-top-protection`, listed since, and `test-top-isolation` and `test-top-isolation-odu0`, whose selector settling was fixed after it and which were rerun alone). The top-level simulations are most of the time | `.ci/run` |
+| Isolation over 2,000 frames with 80 ODU0 | 80 ODU0 on 80 slots over 2,004 frames: 64 untouched contexts with 0 byte errors, 0 BIP-8 errors and 0 counter changes, during adds, removes, re-slots, client stops, AIS rounds and overflow rounds, each overflow counted only on its own context | `make test-top-isolation-odu0` |
+| Isolation over 2,000 frames with a mix of every direct type | ODU0, ODU1, ODU2, ODU2e, ODU3 and ODUflex on all 80 slots at up to +-100 ppm over 2,001 frames with adds, removes, re-slots, a failed tributary, one with AIS and one overflowing: 14 untouched contexts with 0 byte errors, 0 BIP-8 errors and 0 counter events, and 0 byte errors on the 7 touched contexts | `make test-top-isolation-mix` |
+| Isolation with AMP carriers | two ODU3 and one ODU2 carrier with their sub-tributaries among direct contexts: 33 untouched contexts with 0 byte and 0 BIP-8 errors, carrier Cm 14,712 to 14,713 (ODU3, nominal 14,712.68) and 3,662 to 3,663 (ODU2, nominal 3,662.65) on both lines. Every top-level AMP test passes: re-slots, carrier LOF, maintenance signals, AMP registers, carrier protection and one of sixteen ODU1 in AIS, each with 0 errors on untouched contexts | `make test-top-amp-carriers`, `test-top-amp-*` |
+| Fault onset inside a carrier frame | at most one mixed word per sub-tributary, then fault words within the interface's bound: a broken carrier put 433 fault words on each client (bound 597), a carrier LCK 89 (bound 90) | `make test-top-amp-protection`, `test-top-amp-regs` |
+| FAS or MFAS errors alone cost no data | 10 FAS-only and 14 MFAS-only frames: 0 byte, order and LO BIP-8 errors, no OOF, 41 FEC corrections for 41 bytes hit; each frame with both wrong is not demapped, and its contexts miss words with no foreign word | `make test-top-oh-errors` |
+| Short failures of the selected port | LOF for 9 frames and a 600-cycle LOS followed by random frames with index 79: no word that no client wrote reaches egress, and every context resumes | `make test-top-short-fail`, `test-gdm-restart`, `test-gdm-los79`, `test-gdm-failgate` |
+| Far-end restart (two chips facing each other) | seed 37: 0 foreign words, 2 gaps after ODU-AIS. Seeds 53 and 71 **fail** on an ODU2 egress overflow (known issues), with 0 foreign words | `make test-top-facing`, `-s2`, `-s3` |
+| ODU4 overhead through the loop | 916 injected bit errors over 150 frames: for SM, PM and every TCM the BIP-8 count, the BEI sent back and the far-end BEI counter all equal the model's 446; AIS, OCI and LCK by command, TIM, LTC and IAE declared and cleared within their persistence; BDI returned on the same port | `make test-top-ohm` |
+| Protection moves within 3 frames of the defect | port failure moving all 80 contexts: fibre cut and random data 162 cycles each (0.308 ODU4 frames); PM LCK 189 and PM AIS 49 cycles (1+1), TCM3 AIS 109 and TCM5 LTC 199 cycles (SNC/P) from the defect declaration read back to the selector move, worst 0.38 frames; in the selector's own bench all 80 contexts failing in one cycle move within 163 cycles, or 217 under register traffic at the highest rate | `make test-top-protection`, `test-top-prot-defect`, `test-snc-timing`, `test-snc-all-fail` |
+| Hold-off, WTR and commands | WTR of 30 frames returns to working 14,645 to 16,003 cycles (27.9 to 30.5 frames) after the reads around the last SF clear; a hold-off of 40 frames declares after 20,904 cycles (39.8 frames); a port defect that clears inside a hold-off does not move the selector; lockout, forced and manual switches against SF and both ports failing agree with the selector model | `make test-top-protection`, `test-top-prot-wtr`, `test-top-prot-holdoff`, `test-top-prot-commands`, `test-top-prot-both` |
+| LO overhead at the top level | 80 ODU0 with every level in mode both: 1,432 LO frames and 33,432 overhead bytes checked on a clean loop with 0 errors; a mix of 30 contexts of every direct type: 1,471 frames, 0 errors; 30 injected payload bits give 30 BIP-8 errors on every level and the matching BEI on both lines; 90 of 90 injected bits counted across 4,002 PM intervals; every LO defect declared and cleared with its consequent action | `make test-top-looh-clean`, `-clean-mix`, `-bip`, `-defects`, `-counters` |
+| LO overhead on AMP carriers | every level of two carriers and their sub-tributaries in mode both with 0 errors; 12 bits injected into one ODU1 of an ODU3 count 12 on every sink level of that ODU1 and of its carrier on the port with the errors, 0 on the other; one ODU1 of sixteen in AIS declared and cleared after 3 frames on all seven levels, nothing on the others | `make test-top-looh-amp-clean`, `-bip`, `-ais` |
+| Counters and tables from random RAM contents | every per-context counter and context table entry reads zero after power-up and after a reset in traffic | `make test-csr` |
+| Coverage of the RTL, 90% of lines and branches | lines 97.8% (2,566 of 2,624) and branches 97.6% (1,734 of 1,776) over the unit benches, every unit at 90% or more, with exclusions and reasons in `dv/coverage/exclusions.txt`; every cover point of the test plan hit. The top-level benches are not instrumented | `make coverage` |
+| Formal: buffer isolation and ordering at 4 contexts, 64-bit word | isolation of the pointer state proved unbounded (k-induction), an ingress staging queue and an egress staging queue never above 4 entries unbounded, order and no loss or duplication to depth 9, isolation of pool pages to depth 10 | `make formal` |
+| Formal: table-switch atomicity | proved unbounded (abc pdr) at 4 contexts and 4 slots | `make formal-gmx_switch` |
+| Mutants | 44 rows (M31 left the table when its line left am_snc): 35 killed by the test named in `dv/mutants.tsv`, 8 marked equivalent and 1 waived (M21). Of the 8, M16 and M20 were proved on this tree (miters that start both copies from reset), M28, M40 and M43 earlier on files that have not changed since, and M02, M26 and M30 earlier on files that have changed since (known issues) | `make mutants`, `make mutants-equiv` |
+| Timing at 450 MHz, whole block | **Not finished** on this tree. The bottom-up run timed every unit but am_pace, whose synthesis got no slot and which was linked as a black box, so `make synth` exits 1: worst slack +486.2 ps (TNS 0) over 2,388,696 cells, 322,686 flops and 50 macros, on unit netlists of earlier trees (table below). am_pace alone meets 450 MHz by +179.4 ps (`make syn-pace`) | `make synth` |
+| CI run time (aims: 60 minutes on two cores, 30 on eight) | eight cores: 1,449 s (24 minutes, 189 CPU minutes) on this tree from a fresh clone with an empty HOME, 154 passed, 0 failed, 2 listed. Two cores: **missed**, 4,444 s (74 minutes) with `taskset -c 0,1` and the rest of the machine kept off those cores, on the tree before the last six merges (138 passed, 0 failed, 5 listed then). Those merges added about 15 tests, and this tree's 189 CPU minutes suggest about 95 minutes on two cores, inside CI's 120-minute limit but not the aim | `.ci/run` |
 
-Slow-corner timing after synthesis (`make syn-<unit>`), with input and output
-delays from `syn/constraint.sdc` (a path from an input to an output has 839 ps).
-The rows of am_lrx to am_gdm, the ingress am_tbuf, am_csr and am_amp were
-measured on earlier trees and have not been rerun since their units changed.
-am_gmx, am_looh and am_snc were measured on their own branches of this tree,
-and am_pace and the egress am_tbuf on the tree before its last merges.
+Slow-corner timing after synthesis. The whole-block figures come from the one
+OpenSTA session of `make synth` (am_top linked from every unit netlist but
+am_pace's, constraints on am_top's ports only). The unit-alone figures come from
+`make syn-<unit>`, with input and output delays from `syn/constraint.sdc` (a
+path from an input to an output has 839 ps). The commit column gives the last
+change to the unit's own files before its netlist was written. Every unit
+except am_snc and am_csr has changed since (demapper miss flag through am_lrx,
+am_fecd, am_ohm and am_gmx, the AMP and LO tap fixes, the pacer read path and
+the staging-queue refusal), so none of these rows is of the final tree.
 
-| build | worst slack (ps) | register to register (ps) | cells | flops | macros | make target |
-|---|---|---|---|---|---|---|
-| am_lrx | 846 | 1,347 | 18,737 | 2,323 | 0 | `make syn-lrx` |
-| am_fecd | 1,203 | 1,288 | 184,814 | 20,311 | 4 | `make syn-fecd` |
-| am_ohm | 622 | 1,471 | 24,150 | 4,096 | 0 | `make syn-ohm` |
-| am_ltx | 949 | 1,380 | 113,211 | 19,423 | 0 | `make syn-ltx` |
-| am_gmx | 273 | 844 | 178,983 | 24,666 | 0 | `make syn-gmx` |
-| am_gdm | 1,102 | 1,102 | 85,921 | 15,447 | 0 | `make syn-gdm` |
-| am_tbuf (ingress) | 706 | 706 | 301,585 | 36,195 | 8 | `make syn-tbuf` |
-| am_tbuf (egress) | 96 | 546 | 369,843 | 39,718 | 8 | `make syn-tbuf-egress` |
-| am_pace | **-14** | 556 | 173,107 | 26,205 | 0 | `make syn-pace` |
-| am_csr | 619 | 619 | 70,646 | 9,593 | 2 | `make syn-csr` |
-| am_snc | 1,175 | 1,608 | 8,808 | 1,208 | 1 | `make syn-snc` |
-| am_amp | 84 | 990 | 341,754 | 44,754 | 0 | `make syn-amp` |
-| am_looh | 341 | 903 | 240,489 | 35,234 | 19 | `make syn-looh` |
+| build | slack inside the block (ps) | slack alone (ps) | cells | flops | macros | netlist from | make target |
+|---|---|---|---|---|---|---|---|
+| am_top own logic | 2,042.8 | | 4,761 | 2,666 | 0 | ed0ff1d | `make synth` |
+| am_lrx (x2) | 1,395.3 | 916.4 | 18,671 | 2,326 | 0 | 01daba4 | `make syn-lrx` |
+| am_fecd (x2) | 1,338.3 | 1,180.7 | 184,865 | 20,532 | 4 | 01daba4 | `make syn-fecd` |
+| am_ohm (x2) | 1,451.6 | 543.7 | 24,410 | 4,096 | 0 | 01daba4 | `make syn-ohm` |
+| am_ltx (x2) | 1,310.6 | 856.9 | 112,820 | 19,425 | 0 | 01daba4 | `make syn-ltx` |
+| am_gdm (x2) | 1,152.5 | | 89,976 | 16,427 | 2 | d8972eb | `make synth` |
+| am_gmx | 926.6 | 373.7 | 180,270 | 24,666 | 0 | 01daba4 | `make syn-gmx` |
+| am_amp | 789.8 | | 345,943 | 44,916 | 0 | 457a4b4 | `make synth` |
+| am_tbuf (ingress) | 700.0 | | 307,568 | 39,073 | 8 | 20dd900 | `make synth` |
+| am_tbuf (egress) | 543.1 (old read path) | 611.4 | 375,251 | 39,877 | 8 | 457a4b4 inside, the new read path alone | `make synth`, `make syn-tbuf-egress` |
+| am_pace | not linked | 179.4 | 190,570 | 26,497 | 0 | pace read path | `make syn-pace` |
+| am_looh | 902.6 | 341.3 | 240,489 | 35,215 | 19 | 01daba4 | `make syn-looh` |
+| am_csr | 666.4 | 634.4 | 71,011 | 9,623 | 2 | ed0ff1d | `make syn-csr` |
+| am_snc | 1,563.2 or more | 1,174.8 | 8,808 | 1,207 | 1 | 01daba4 | `make syn-snc` |
 
-The transmit outer tap of am_looh now returns its word from a register, and
-am_gmx builds the line word from it, so the word reaches the mapper 7 cycles
-after its read request. The worst paths of am_looh are its BEI accumulators
-(+341 ps). am_pace fails by 14 ps on the path from the egress buffer's refusal
-flag to the read context it returns (an input-to-output path through the
-scheduler). The worst path of the egress am_tbuf is the read context to its
-read ready. No synthesis log shows a latch, a combinational loop or a dropped
-initial value.
+In the whole block the worst path (+486.2 ps) runs from the mapper's read
+context in am_gmx through am_amp to the ingress am_tbuf. The egress am_tbuf inside
+the block is the netlist of 457a4b4, before the pacer read path changed, and
+its figures alone are of the new read path before the staging-queue refusal.
+The pacer and the egress buffer now meet with registered busy flags, a
+registered read and a registered refusal, so no combinational path crosses
+them. The unit outputs that still follow a unit input in the same cycle are
+listed with their reasons in `doc/interface.rst` (Paths between units). No
+synthesis log shows a latch, a combinational loop or a dropped initial value.
 
 ## Known issues
 
@@ -161,85 +201,76 @@ failing.
 
 Data faults found by the top-level tests:
 
-- `test-top-facing` fails. After the far chip is reset under traffic, the near
-  chip's egress carries words that no client wrote on the contexts it takes
-  from the far chip. A probe showed that the egress buffer and pacer pass on
-  exactly what the port 1 demapper wrote. The near chip's ports keep their old
-  alignment on the flywheel for about 3 frames after the far chip restarts at a
-  new frame phase, and the demapper writes the restarted stream as data under
-  the last Cm until the port declares server failure. A second fault in the
-  same test, all-zero words from about 83 frames after the reset until each
-  context resumes, was not reproduced in the probed run. The causes are known
-  only in part, and whether the receiver should fail the port sooner or the
-  bench should accept data words until the port fails is not decided.
-- Five of the nine top-level AMP tests fail, each with 0 errors on every
-  untouched context:
-  - `test-top-amp-reconfig` and `test-top-amp-r6-lof`: one all-zero word
-    reaches egress on a sub-tributary at a re-slot. The buffers no longer
-    return a read miss as a word, so the word most likely enters the egress
-    buffer from the demux. In `-r6-lof` the 12 ODU1 of the ODU3 also never
-    show the forced switch to protection written for them. The write may have
-    been refused by the stale-request rule while SF-P was in force, as the
-    isolation benches found at start-up, but this was not checked.
-  - `test-top-amp-regs` and `test-top-amp-protection`: when LCK or a channel
-    fault starts inside a carrier frame, one sub-tributary word is half data
-    and half pattern. The bench accepts only whole pattern words, and the
-    specification does not yet say which is right.
-  - `test-top-amp-r6-maint`: when the LCK of carrier 69 ends, both lines show
-    JC bytes 55 in carrier frame 0, and after its AIS ends a data word of
-    ctx 66 sits at its PJO where stuff is due.
-- `test-top-protection` fails at its WTR case: the 76 contexts without
-  traffic read SF on working as clear within 1 to 2 frames of port 0
-  recovering, but their selectors return to working about 41.5 frames after
-  the recovery, beyond the interface's bound of W frames plus 432 cycles from
-  the clear. Either the status hides the demapper's hold of server failure
-  until a fresh Cm, or WTR starts late. The cause is not found.
+- `test-top-facing-s2` and `test-top-facing-s3` fail. After the far chip is
+  reset under traffic, no egress word is foreign any more, but one ODU2 context
+  taken from the far chip skips about one LO frame three or four times, between
+  about 180 and 235 ODU4 frames after the reset, with no ODU-AIS before the
+  gap. Its egress buffer overflows meanwhile (3 and 4 overflows). The pacer
+  drains that context too slowly after the restart. The cause is not found,
+  and the shared period estimate of the pacer is the first suspect. Seed 37
+  (`test-top-facing`) passes.
 
-Features and behaviour to note:
+Behaviour to note:
 
+- After a far-end restart, a random frame whose MFAS matches the expected
+  value by chance (1 in 256) is demapped under the last Cm, so the tail of the
+  restart frame can reach egress. The specification states this case. Closing
+  it needs a delay line of two frames.
+- While a port sees five or more frames with FAS errors alone (OOF without
+  LOF), no JC is taken, so a context without a stored JC at the scan decodes
+  one multiframe with its previous Cm.
 - The egress stage of the LO engine ignores frame-start flags for 24 egress
-  words after a context's switch. The figure is twice the pacer's output queue
-  plus its read latency and must follow any change of that queue.
+  words after a context's switch. The pacer's read now takes 5 cycles from its
+  commit, and 24 still covers the output queue and that latency.
 - Client OCI and LCK frames still have their sink TCM bytes cleared on egress.
-- During the first carrier frame in LCK, OCI or AIS on one port, 23 to 40
-  pattern words per sub-tributary reach egress before row 4 shows the failure.
-- The pacer's lag can grow past a context's fill when egress is short of
-  cycles, and that context then underflows when it catches up.
-- The AMP mux shares the mapper's placement, and a new sub-tributary whose
-  first words arrive as one burst before a fixed stuff or justification
-  position can still lose word 0 there. The mapper no longer does this for
-  direct contexts (`test-gmx-start`); the AMP mux keeps the old rule.
+- Egress maintenance (EGR_MAINT) still switches on any word. The frame-boundary
+  rule covers the transmit maintenance registers only.
+- A maintenance signal written on a direct context in the middle of a frame is
+  checked only in the AMP and LO engine benches, not at the top level.
+- Sub-tributaries on carrier slots 0 and 1 lose their first LO frame on egress
+  at start-up (seen in `test-amp-reslot`, where egress trails the line by 956
+  words against 478). No checker reports it as an error.
+- A context can hold 20n + 67 words, because the pool cap is checked only when
+  a new page is taken. The interface and the switch rule of the bench use this
+  figure.
+- `csr_snc_wr_valid` depends on `snc_csr_wr_ready`, against the usual valid and
+  ready rule. The interface lists it with the other unit outputs that follow a
+  unit input in the same cycle (Paths between units).
 
 Unmet targets and open checks:
 
-- am_pace misses 450 MHz by 14 ps on its path from the egress buffer's
-  per-context refusal flag to the read context it returns (`make syn-pace`),
-  and the read-ready loop through am_pace and the egress am_tbuf is not timed
-  across both units. Taking the refusal flag a cycle late was tried and
-  dropped, because the pacer then missed the pacing target by over 3,000 words
-  in `test-pace-full`.
-- `make synth` did not finish in two attempts: ABC on the flattened block ran
-  over two hours and was stopped, and the hierarchical run was killed for lack
-  of memory after 84 minutes with 4 of 126 modules mapped. The unit figures
-  above are the only timing.
+- CI time on two cores misses its aim of 60 minutes: 74 minutes measured on
+  the tree before the last merges, about 95 minutes expected on this one. The
+  top-level simulations and their builds are about 80% of the CPU time, and the
+  top-level model runs at about 4,000 cycles per CPU second. Reaching the aim
+  needs about half the simulated top-level cycles, for example one bring-up
+  shared by each family of top-level tests.
+- `make synth` has not run to the end on this tree. Its one whole-block run
+  linked am_pace as a black box and used unit netlists of earlier trees, so the
+  paths of am_pace and every path into or out of it are untimed in the block,
+  and the demapper, AMP, LO tap, pacer and buffer changes merged since are not
+  in it. Its best figure is +486.2 ps with no failing path. The units run about
+  two hours two at a time on this machine, and the block's one OpenSTA session
+  needs 10 GB.
+- No layout has been run (`make pnr` is not built), and the synthesized
+  netlist has not been simulated (`make gls` is not built).
 - Coverage is measured on the unit benches only. The top-level benches are
-  built without it, because the instrumented top-level build did not finish in
-  70 minutes (before the run-once code was compiled at `-O0`), so
-  `rtl/am_top.sv` is excluded and the two top-level cover points (a table
-  switch during LOF on one port, both ports in LOF) remain directed top-level
-  tests.
+  built without it, so `rtl/am_top.sv` is excluded and the two top-level cover
+  points (a table switch during LOF on one port, both ports in LOF) remain
+  directed top-level tests.
 - `make formal`: the flip half of the table-switch proof has no mutation
   check, because a copy without the rule that no write meets a pending switch
-  was not disproved within 900 s (its counterexample is about two multiframes
-  deep). The bank tracking of `am_gdm` and the SRAM counter bank have no proof.
-- Mutant M26 survives (no test sees it and its eqy proof was stopped after a few
-  of 1,834 partitions). M21 and M30 are waived with the reasons given in
-  `dv/mutants.tsv`. The eqy proofs of M16 and M20, which change reset values,
-  start both copies from any state and may not be sound. M20's proof file
-  gained one unmatched net when its line moved, and it has not been run again.
-  M31 left the table because its line left am_snc with the selector RAM.
-- No layout has been run (`make pnr` is not built).
-- `.ci/run` takes longer than the aims (figure above).
+  was not disproved within 900 s. The bank tracking of `am_gdm` and the SRAM
+  counter bank have no proof.
+- The equivalence proofs of M26 (am_tbuf, a Yosys equivalence check) and M30
+  (am_gdm, the same) were run before the pacer read path and the demapper
+  changes reached those files, and their reruns on this tree were stopped
+  unfinished. The eqy proof of M02 predates the miss flag added to
+  am_ohm_strip. These three rows stand on proofs of earlier trees.
+- `test-pace-full` stays within its 2-word target (1.908 words) but sits at its
+  2-word tolerance against the NumPy model, as before.
+- `test-top-protection` accepts any foreign word during its random-data case,
+  which is looser than the far-end restart rule.
 
 Weaknesses:
 
@@ -249,21 +280,7 @@ Weaknesses:
 - A client that holds back more words than half its reservation empties its
   ingress buffer, and the mapper fills the hole with all-ones words inside the
   LO frame until the idle timeout turns the context to ODU-AIS.
-- For a few frames after a port's loss of signal clears, the line path passes
-  random words without a failure flag, and the demapper realigns its frame
-  count on their indexes. A random frame that carries index 79 starts a JC
-  scan that empties the JC store (about 1 in 128 per such frame). The
-  demapper's output gate also uses the current port failure on words leaving
-  its delay line, so words that entered it during a failure can be written
-  once the failure clears.
-- When a bank staging queue of the egress buffer is full, the word is dropped
-  but the queue count still rises. The depth proof covers the single-writer
-  ingress build only. No test has reached it.
-- `am_pace`: the comparison with the NumPy model would not notice a fill gain
-  off by a factor of 8, because both hold the fill at target.
 - One FEC index jump can cost at most one whole row of correction.
-- `am_csr.sv` (about 1,040 lines) and `am_amp_mux.sv` are longer than the
-  team's split size for one module file, and `am_amp_dmx.sv` is close to it.
 - Some protection benches still check hold-off and WTR against the earlier
   bounds (H-1 frames less 80 cycles to H frames plus 240), tighter than the
   interface's present H frames plus 432 cycles. Every figure measured here
