@@ -435,15 +435,17 @@ module am_tbuf
     assign write_result[w] = result;
   end
 
+  function automatic cell_t cell_of(input logic pool, input logic [TBUF_PAGE_W-1:0] page,
+                                    input logic [1:0] word);
+    return locate(pool ? pool_page(POOL_W'(page)) : page, word);
+  endfunction
+
   // Port 0's write is taken from its own step, not from the shared result arrays, which also
   // carry port 1's write and would close a false loop through the room check.
-  logic [TBUF_PAGE_W-1:0] first_page;
   logic [BANK_W-1:0] first_bank;
 
   always_comb begin
-    first_page = g_tail[0].result.pool ? pool_page(POOL_W'(g_tail[0].result.page)) :
-        g_tail[0].result.page;
-    first_bank = locate(first_page, g_tail[0].result.word).bank;
+    first_bank = cell_of(g_tail[0].result.pool, g_tail[0].result.page, g_tail[0].result.word).bank;
     for (int unsigned b = 0; b < TBUF_BANKS; b++) begin
       first_enq[b] = wa_valid_q[0] && !flush_mask[wa_ctx_q[0]] && g_tail[0].result.valid &&
           first_bank == BANK_W'(b);
@@ -542,16 +544,13 @@ module am_tbuf
   // BANKS
   logic [TBUF_BANKS-1:0][WRITERS-1:0] enq_valid;
   am_tbuf_tag_t [WRITERS-1:0] enq_tag;
-  logic [WRITERS-1:0][TBUF_PAGE_W-1:0] enq_page;
   cell_t [WRITERS-1:0] enq_cell;
 
   always_comb begin
     enq_valid = '0;
     for (int unsigned w = 0; w < WRITERS; w++) begin
-      enq_page[w] = write_result[w].pool ? pool_page(POOL_W'(write_result[w].page)) :
-          write_result[w].page;
-      enq_cell[w] = locate(enq_page[w], write_result[w].word);
-      enq_tag[w] = '{addr: enq_cell[w].addr, ctx: wa_ctx_q[w], gen: write_result[w].gen};
+      enq_cell[w] = cell_of(write_result[w].pool, write_result[w].page, write_result[w].word);
+      enq_tag[w]  = '{addr: enq_cell[w].addr, ctx: wa_ctx_q[w], gen: write_result[w].gen};
       if (write_commit[w] && write_result[w].valid) begin
         enq_valid[enq_cell[w].bank][w] = 1'b1;
       end
@@ -561,7 +560,6 @@ module am_tbuf
   // READ PIPELINE
   // Stage 1 reads the bank and looks up its staging queue, stage 2 selects between the RAM and
   // the forwarded word, and the output register follows.
-  logic [TBUF_PAGE_W-1:0] read_cell_page;
   logic s1_hit_q;
   logic [BANK_W-1:0] s1_bank_q;
   am_tbuf_tag_t s1_tag_q;
@@ -581,8 +579,7 @@ module am_tbuf
   cell_t read_cell;
 
   always_comb begin
-    read_cell_page = read_result.pool ? pool_page(POOL_W'(read_result.page)) : read_result.page;
-    read_cell = locate(read_cell_page, read_result.word);
+    read_cell = cell_of(read_result.pool, read_result.page, read_result.word);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
