@@ -85,7 +85,12 @@ package am_pkg;
 
   // MULTIPLEXING
   localparam int unsigned SLOTS = 80;
+  // A layout or netlist build at reduced size sets AM_CONTEXTS (8 contexts on the full 80 slots)
+`ifdef AM_CONTEXTS
+  localparam int unsigned CONTEXTS = `AM_CONTEXTS;
+`else
   localparam int unsigned CONTEXTS = 80;
+`endif
   localparam int unsigned SLOT_W = 7;
   localparam int unsigned CTX_W = 7;
   localparam int unsigned MF_FRAMES = 80;
