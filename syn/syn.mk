@@ -7,23 +7,29 @@ SYN_VARIANTS := ohm-port1 ltx-port1 gdm-port1 tbuf-egress
 # The machine is shared, so the flow gets three cores unless told otherwise
 SYN_CORES ?= 3
 
+# A reduced build (SYN_CONTEXTS=8) sets the package's context count and keeps its own folders
+SYN_CONTEXTS ?=
+SYN_SUFFIX := $(if $(SYN_CONTEXTS),-c$(SYN_CONTEXTS))
+SYN_BUILD := $(SYN_ROOT)/build/syn$(SYN_SUFFIX)
+SYN_DEFINES := $(if $(SYN_CONTEXTS),VERILOG_DEFINES=-DAM_CONTEXTS=$(SYN_CONTEXTS))
+
 # syn_orfs WORK, TOP, [flow variables]
 syn_orfs = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile NUM_CORES=$(SYN_CORES) \
-  DESIGN_CONFIG=$(SYN_ROOT)/syn/config.mk DESIGN_NAME=$(2) WORK_HOME=$(SYN_ROOT)/build/syn/$(1) $(3)
+  DESIGN_CONFIG=$(SYN_ROOT)/syn/config.mk DESIGN_NAME=$(2) WORK_HOME=$(SYN_BUILD)/$(1) $(SYN_DEFINES) $(3)
 
 # Design and parameters of a build (ohm, ohm-port1, tbuf-egress)
 syn_design = am_$(firstword $(subst -, ,$(1)))
 syn_params = $(if $(filter %-port1,$(1)),VERILOG_TOP_PARAMS="PORT 1")$(if $(filter %-egress,$(1)),VERILOG_TOP_PARAMS="EGRESS 1")
-syn_netlist = $(SYN_ROOT)/build/syn/$(1)/results/asap7/$(2)/base/1_2_yosys.v
+syn_netlist = $(SYN_BUILD)/$(1)/results/asap7/$(2)/base/1_2_yosys.v
 
 syn_flow_check = @test -n "$(FLOW_HOME)" || { echo "$@: FLOW_HOME must point at the OpenROAD flow"; exit 1; }
 
 # syn_synth BUILD, TOP, [flow variables], [flow target, synth unless given]
 define syn_synth
-	@mkdir -p $(SYN_ROOT)/build/syn/$(1)
-	@echo "synthesizing $(2) $(3) (log build/syn/$(1)/synth.log)"
-	@$(call syn_orfs,$(1),$(2),$(3)) $(or $(4),synth) >$(SYN_ROOT)/build/syn/$(1)/synth.log 2>&1 || \
-	  { tail -n 30 $(SYN_ROOT)/build/syn/$(1)/synth.log; exit 1; }
+	@mkdir -p $(SYN_BUILD)/$(1)
+	@echo "synthesizing $(2) $(3) (log $(SYN_BUILD)/$(1)/synth.log)"
+	@$(call syn_orfs,$(1),$(2),$(3)) $(or $(4),synth) >$(SYN_BUILD)/$(1)/synth.log 2>&1 || \
+	  { tail -n 30 $(SYN_BUILD)/$(1)/synth.log; exit 1; }
 endef
 
 syn_libs = $$($(call syn_orfs,$(1),$(2)) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')
@@ -34,8 +40,8 @@ define syn_run
 	$(call syn_synth,$(1),$(2),$(3))
 	@SYN_LIBS="$(call syn_libs,$(1),$(2))" SYN_NETLIST=$(call syn_netlist,$(1),$(2)) \
 	  SYN_SDC=$(SYN_ROOT)/syn/constraint.sdc DESIGN_NAME=$(2) \
-	  sta -no_init -no_splash -exit $(SYN_ROOT)/syn/timing.tcl >$(SYN_ROOT)/build/syn/$(1)/timing.rpt 2>&1
-	@$(SYN_ROOT)/scripts/syn_summary am_$(1) $(SYN_ROOT)/build/syn/$(1)/timing.rpt
+	  sta -no_init -no_splash -exit $(SYN_ROOT)/syn/timing.tcl >$(SYN_BUILD)/$(1)/timing.rpt 2>&1
+	@$(SYN_ROOT)/scripts/syn_summary am_$(1) $(SYN_BUILD)/$(1)/timing.rpt
 endef
 
 .PHONY: $(addprefix syn-,$(SYN_UNITS) $(SYN_VARIANTS))
@@ -49,12 +55,12 @@ $(addprefix syn-,$(SYN_UNITS) $(SYN_VARIANTS)): syn-%:
 # the units as black boxes. One OpenSTA session then links the whole block.
 SYNTH_BUILDS := $(SYN_UNITS) $(SYN_VARIANTS)
 SYNTH_JOBS ?= 2
-SYNTH_DIR := $(SYN_ROOT)/build/synth
+SYNTH_DIR := $(SYN_ROOT)/build/synth$(SYN_SUFFIX)
 
 .PHONY: synth synth-units synth-shell $(addprefix synth-unit-,$(SYNTH_BUILDS))
 
 synth: synth-units
-	@echo "timing the whole block (report build/synth/timing.rpt)"
+	@echo "timing the whole block (report $(SYNTH_DIR)/timing.rpt)"
 	@SYN_LIBS="$(call syn_libs,shell,am_top)" SYNTH_NETLISTS=$(SYNTH_DIR)/netlist \
 	  SYN_SDC=$(SYN_ROOT)/syn/constraint.sdc \
 	  sta -no_init -no_splash -exit $(SYN_ROOT)/syn/synth.tcl >$(SYNTH_DIR)/timing.rpt 2>&1 || \
@@ -70,9 +76,9 @@ synth-units:
 # syn_stamp BUILD, NETLIST, TOP: the last commit of the top's file list when the netlist was written
 define syn_stamp
 	@cd $(SYN_ROOT) && files="rtl/$(3).f $$(sed -e 's|//.*||' rtl/$(3).f)" && \
-	if [ ! -e build/syn/$(1)/commit ] || [ $(2) -nt build/syn/$(1)/commit ]; then \
+	if [ ! -e $(SYN_BUILD)/$(1)/commit ] || [ $(2) -nt $(SYN_BUILD)/$(1)/commit ]; then \
 	  echo "$$(git log -1 --format=%h -- $$files)$$(git diff --quiet HEAD -- $$files || echo ' with local changes')" \
-	    >build/syn/$(1)/commit; fi
+	    >$(SYN_BUILD)/$(1)/commit; fi
 endef
 
 .PHONY: $(addprefix syn-netlist-,$(SYNTH_BUILDS))
@@ -84,13 +90,13 @@ $(addprefix syn-netlist-,$(SYNTH_BUILDS)): syn-netlist-%:
 
 # syn_unit_copy BUILD, SOURCE: the netlist of build SOURCE (a shell word) under the module name of BUILD
 define syn_unit_copy
-	netlist=$(SYN_ROOT)/build/syn/$(2)/results/asap7/$(call syn_design,$(1))/base/1_2_yosys.v; \
+	netlist=$(SYN_BUILD)/$(2)/results/asap7/$(call syn_design,$(1))/base/1_2_yosys.v; \
 	test "$$(grep -c '^module ' $$netlist)" = 1 || \
 	  { echo "synth-unit-$(1): the netlist of $(2) must hold exactly one module"; exit 1; }; \
 	mkdir -p $(SYNTH_DIR)/netlist && \
 	sed -e 's/^module $(call syn_design,$(1))(/module am_$(subst -,_,$(1))(/' $$netlist \
 	  >$(SYNTH_DIR)/netlist/am_$(subst -,_,$(1)).v && \
-	cp $(SYN_ROOT)/build/syn/$(2)/commit $(SYNTH_DIR)/netlist/am_$(subst -,_,$(1)).commit
+	cp $(SYN_BUILD)/$(2)/commit $(SYNTH_DIR)/netlist/am_$(subst -,_,$(1)).commit
 endef
 
 $(addprefix synth-unit-,$(SYN_UNITS)): synth-unit-%: syn-netlist-%
@@ -99,15 +105,15 @@ $(addprefix synth-unit-,$(SYN_UNITS)): synth-unit-%: syn-netlist-%
 # A variant that elaborates exactly as its base build takes the base netlist, which shows that
 # its parameter does not change the netlist (am_gdm's PORT only names the instance).
 syn_base = $(firstword $(subst -, ,$(1)))
-syn_rtlil = $(SYN_ROOT)/build/syn/$(1)/results/asap7/$(call syn_design,$(1))/base/1_1_yosys_canonicalize.rtlil
+syn_rtlil = $(SYN_BUILD)/$(1)/results/asap7/$(call syn_design,$(1))/base/1_1_yosys_canonicalize.rtlil
 
 $(foreach variant,$(SYN_VARIANTS),$(eval synth-unit-$(variant): syn-netlist-$(call syn_base,$(variant))))
 
 $(addprefix synth-unit-,$(SYN_VARIANTS)): synth-unit-%:
 	$(syn_flow_check)
-	@mkdir -p $(SYN_ROOT)/build/syn/$*
+	@mkdir -p $(SYN_BUILD)/$*
 	@$(call syn_orfs,$*,$(call syn_design,$*),$(call syn_params,$*)) $(call syn_rtlil,$*) \
-	  >$(SYN_ROOT)/build/syn/$*/elaborate.log 2>&1 || { tail -n 30 $(SYN_ROOT)/build/syn/$*/elaborate.log; exit 1; }
+	  >$(SYN_BUILD)/$*/elaborate.log 2>&1 || { tail -n 30 $(SYN_BUILD)/$*/elaborate.log; exit 1; }
 	@if cmp -s $(call syn_rtlil,$(call syn_base,$*)) $(call syn_rtlil,$*); then \
 	  echo "$*: elaborates exactly as $(call syn_base,$*), so the netlist of $(call syn_base,$*) serves"; \
 	  source=$(call syn_base,$*); \
@@ -129,4 +135,4 @@ synth-shell:
 	  { tail -n 30 $(SYNTH_DIR)/shell.log; exit 1; }
 	@! grep -n '#(' $(SYNTH_DIR)/netlist/am_top.v || \
 	  { echo "synth-shell: a unit instance of am_top still has parameters"; exit 1; }
-	@cp $(SYN_ROOT)/build/syn/shell/commit $(SYNTH_DIR)/netlist/am_top.commit
+	@cp $(SYN_BUILD)/shell/commit $(SYNTH_DIR)/netlist/am_top.commit
