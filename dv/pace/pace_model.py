@@ -62,7 +62,7 @@ def scenario(name, rng):
     """Contexts, frames, settling frames and disturbances of one test case."""
     ctxs = []
     opts = {"frames": 450, "settle": 200, "refuse": 0.03, "drop": 0.02,
-            "stalls": [], "sf": [], "reset": None, "reslot": [], "measure": True,
+            "stalls": [], "sf": [], "outage": [], "reset": None, "reslot": [], "measure": True,
             "burst": False, "skip": 0.0, "banks": False, "gaps": [], "late": 0.005,
             "trace": False}
     if name == "ppm":
@@ -131,6 +131,18 @@ def scenario(name, rng):
         ctxs.append(Context(30, "odu1", 2, 2, NOMINAL["odu1"], +25, 0))
         ctxs.append(Context(45, "odu2", 4, 8, NOMINAL["odu2"], -15, 1))
         opts["gaps"] = [(11, 220, 221), (11, 240, 270)]
+    elif name == "restart":
+        # The far end of port 0 restarts. Every context of that port fails together and gets no
+        # word and no Cm for 90 frames, so its first Cm after the outage comes three periods
+        # after the last one before. The ODU2 comes last in the Cm order, and the ODU0 on port 1
+        # is not touched.
+        for i in range(6):
+            ctxs.append(Context(41 + i, "odu0", i, 1, NOMINAL["odu0"], rng.uniform(-100, 100), 0))
+        ctxs.append(Context(40, "odu1", 6, 2, NOMINAL["odu1"], -35, 0))
+        ctxs.append(Context(36, "odu2", 8, 8, NOMINAL["odu2"], +60, 0))
+        ctxs.append(Context(3, "odu0", 40, 1, NOMINAL["odu0"], -80, 1))
+        opts.update(frames=600, measure=False)
+        opts["outage"] = [([41, 42, 43, 44, 45, 46, 40, 36], 240, 330)]
     elif name == "reslot":
         # A 40-slot ODUflex whose other slots move while its first slot and slot count stay,
         # with the bank flip coming 40 or 2 cycles before the buffer's table walk ends
@@ -178,6 +190,14 @@ def write_stimulus(path, ctxs, opts, rng):
         rank.append({ctx: k for k, ctx in enumerate(order)})
     for c in ctxs:
         events, words = arrivals(c, opts["frames"])
+        # A failed far end sends neither words nor Cm
+        for failed, start, end in opts["outage"]:
+            if c.ctx in failed:
+                lo, hi = int(start * FRAME_CYCLES), int(end * FRAME_CYCLES)
+                words = [w for w in words if w < lo or w >= hi]
+                events = [e for e in events if e[0] < lo or e[0] >= hi]
+                lines.append((lo, 0, "F %d 1" % c.ctx))
+                lines.append((hi, 0, "F %d 0" % c.ctx))
         for at, port, ctx, cm in events:
             if opts["burst"]:
                 mf = int(at // MF_CYCLES)

@@ -9,6 +9,8 @@ module tb_pace;
   localparam real IDEAL_TOLERANCE = 2.0;
   localparam real TRACE_TOLERANCE = 2.0;  // fill and phase error against the model, in words
   localparam int UNDERFLOW_SLACK = 200;  // cycles between the model's underflow and the event
+  localparam int unsigned RING_PER_SLOT = 20;
+  localparam int unsigned POOL_CAP = 64;
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -106,6 +108,8 @@ module tb_pace;
   logic drop_now;
   logic [TBUF_BANKS-1:0] refuse_banks;
   int unsigned read_count[CONTEXTS];
+  int unsigned peak_fill[CONTEXTS];
+  int unsigned overflows = 0;
 
   // BUFFER READ ANSWERS
   // A read arrives a cycle after the pacer chose it against the busy flags of that cycle, and
@@ -176,6 +180,7 @@ module tb_pace;
           void'($sscanf(next_text, "%d %s %d", at, kind, a));
           queue_seq[a].push_back(push_seq[a]);
           push_seq[a]++;
+          note_fill(a);
         end
         "C": begin
           void'($sscanf(next_text, "%d %s %d %d %d", at, kind, a, b, c));
@@ -241,6 +246,25 @@ module tb_pace;
       tbuf_pace_rd_valid = 1'b1;
       tbuf_pace_rd_word  = due_word.pop_front();
       void'(due_cycle.pop_front());
+    end
+  endtask
+
+  // The buffer model has no limit, so a word beyond the ring and pool cap of its context is an
+  // overflow that the egress buffer would have recentered
+  function automatic int unsigned capacity(int ctx);
+    for (int i = 0; i < ctx_count; i++) begin
+      if (ctx_id[i] == ctx) return RING_PER_SLOT * ctx_slots[i] + POOL_CAP;
+    end
+    return RING_PER_SLOT + POOL_CAP;
+  endfunction
+
+  task automatic note_fill(int ctx);
+    int unsigned held;
+    held = queue_seq[ctx].size();
+    if (held > peak_fill[ctx]) peak_fill[ctx] = held;
+    if (held == capacity(ctx) + 1) begin
+      overflows++;
+      fail($sformatf("context %0d holds %0d words, above its ring and pool cap", ctx, held));
     end
   endtask
 
@@ -557,6 +581,7 @@ module tb_pace;
       ais_mfas[c] = '0;
       egress_count[c] = 0;
       read_count[c] = 0;
+      peak_fill[c] = 0;
       refill_wait[c] = 1'b0;
       copy_failed[c] = 1'b0;
       ais_starts[c] = 0;
@@ -616,6 +641,11 @@ module tb_pace;
     $display("RESULT reads_refused_late %0d", reads_refused);
     $display("RESULT underflow_events %0d", underflows);
     $display("RESULT reslots_with_a_late_walk %0d", reslots);
+    $display("RESULT buffer_overflows %0d", overflows);
+    for (int i = 0; i < ctx_count; i++) begin
+      $display("RESULT context %0d peak_fill %0d capacity %0d", ctx_id[i], peak_fill[ctx_id[i]],
+               capacity(ctx_id[i]));
+    end
     check_underflows();
     for (int i = 0; i < ctx_count; i++) begin
       if (egress_count[ctx_id[i]] == 0) fail($sformatf("context %0d sent nothing", ctx_id[i]));
