@@ -134,9 +134,10 @@ largest credit that has at least one word of credit and one word in the
 buffer, and stays idle when none has. The rate is the sum of two terms:
 
 * Cm divided by the multiframe period, which the pacer measures from the
-  spacing of each context's Cm arrivals. The first Cm after a restart of the
-  context is not a measure of the spacing. Until the first Cm arrives, the
-  nominal Cm of the context table is used. For an AMP sub-tributary the Cm is
+  spacing of each context's Cm arrivals. A Cm that arrives while the selected
+  copy of the context has failed, and the first Cm after a restart of the
+  context or after such a failure, are not a measure of the spacing. Until
+  the first Cm arrives, the nominal Cm of the context table is used. For an AMP sub-tributary the Cm is
   the number of words the demux delivered in the port's last ODU4 multiframe.
 * A fill term of 2^-12 words per cycle for each word that the buffer holds
   above its target, less the whole words of credit above 3, which are owed

@@ -885,9 +885,22 @@ flops.
 * The Cm reports of a port come as a burst of one per cycle, and the rate
   engine takes one every 35 cycles. Each context therefore holds its latest Cm
   and its arrival time until the engine takes them, and no report is lost.
-* The multiframe period is one estimate shared by every context. The first Cm
-  after a context restarts only sets its arrival time, because the spacing
-  across the restart is not a period and could move the estimate for all.
+* The multiframe period is one estimate shared by every context. Each Cm
+  gives a sample, the time since the last Cm of the same context. A sample
+  within 1/8 of the estimate moves it by 1/32 of the difference. Other samples
+  are ignored, but the fourth of them in a row replaces the estimate.
+* The first Cm after a context restarts only sets its arrival time. So does
+  every Cm that arrives while the selected copy of the context has failed, and
+  the first one after the failure, because the spacing across a restart or a
+  failure is not a period. This matters most when a far end restarts. Every
+  context of that port then fails together, and without the rule their first
+  Cm after the outage would give the estimate one long sample after another.
+  The fourth would replace it (with three periods, for example), and every
+  context whose Cm came next, on either port, would run at a fraction of its
+  rate for a multiframe. Before this rule an ODU2 overflowed its egress buffer
+  three or four times in that multiframe while the fill term made up the rate
+  (``test-top-facing-s2`` and ``test-top-facing-s3``), and in
+  ``test-pace-restart`` it reached 303 words against its 224.
 * No context leaves the wait for its target fill until the egress buffer
   reports the bank in force as applied, and not in the 6 cycles after a flip, a
   port change or that report, because a flush takes that long to reach the

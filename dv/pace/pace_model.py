@@ -267,6 +267,9 @@ class PeriodEstimate:
         self.reject = 0
         self.last = {}
 
+    def restart(self, ctx, now):
+        self.last[ctx] = now
+
     def update(self, ctx, now):
         if ctx in self.last:
             delta = now - self.last[ctx]
@@ -293,6 +296,8 @@ def run_model(lines, cycles, ctxs):
     index = {ctx: i for i, ctx in enumerate(ids)}
     sel = {c.ctx: c.port for c in ctxs}
     est = PeriodEstimate()
+    failed = {}
+    restart = {}
     rate_ff = [c.cm_nominal / est.period for c in ctxs]
     running = [False] * m
     lag = [0.0] * m
@@ -333,8 +338,17 @@ def run_model(lines, cycles, ctxs):
             elif f[0] == "C":
                 port, ctx, cm = int(f[1]), int(f[2]), int(f[3])
                 if sel.get(ctx) == port:
-                    est.update(ctx, t)
+                    # Across a failure of the copy the spacing is no period
+                    if restart.get(ctx):
+                        est.restart(ctx, t)
+                        restart[ctx] = failed[ctx]
+                    else:
+                        est.update(ctx, t)
                     rate_ff[index[ctx]] = cm / est.period
+            elif f[0] == "F":
+                failed[int(f[1])] = f[2] == "1"
+                if f[2] == "1":
+                    restart[int(f[1])] = True
             elif f[0] == "R":
                 ready = f[1] == "1"
             elif f[0] == "D":

@@ -238,10 +238,10 @@ module am_pace
           cm_time_q[gdm_pace_cm[p].ctx] <= time_q;
         end
       end
-      // The Cm spacing of a context across its own restart would upset the shared period
-      // estimate, so its next Cm only restarts its arrival time.
+      // The Cm spacing of a context across its own restart or a failure of its copy would upset
+      // the shared period estimate, so its next Cm only restarts its arrival time.
       for (int unsigned c = 0; c < CONTEXTS; c++) begin
-        if (reconfig[c] || sel_change[c]) begin
+        if (reconfig[c] || sel_change[c] || sf_pace_ctx[c]) begin
           cm_restart_q[c] <= 1'b1;
         end
         if (reconfig[c] && table_q[gmx_pace_bank][c].enable) begin
