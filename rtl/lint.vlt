@@ -61,3 +61,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/looh/am_looh_mem.sv" -match "*rst_n*"
 lint_off -rule UNUSEDSIGNAL -file "*/csr/am_csr_tables.sv" -match "*ctx_ram_rdata*"
 // am_snc: a selector row fills the low bits of the 256-bit macro word
 lint_off -rule UNUSEDSIGNAL -file "*/snc/am_snc.sv" -match "*ram_rdata*"
+// A context number is cut to its array index only after its range check, so its upper bits go
+// unread in a build with fewer contexts.
+lint_off -rule UNUSEDSIGNAL -file "*/common/am_pkg.sv" -match "*'checked_ctx'*"
+lint_off -rule UNUSEDSIGNAL -file "*/tbuf/am_tbuf.sv" -match "*'checked_ctx'*"

@@ -91,6 +91,7 @@ package am_pkg;
 `else
   localparam int unsigned CONTEXTS = 80;
 `endif
+  localparam int unsigned CTX_INDEX_W = $clog2(CONTEXTS);  // index into a per-context array
   localparam int unsigned SLOT_W = 7;
   localparam int unsigned CTX_W = 7;
   localparam int unsigned MF_FRAMES = 80;
@@ -608,6 +609,16 @@ package am_pkg;
   // Byte k (0 = first on the line) of a word
   function automatic logic [7:0] word_byte(input logic [WORD_BITS-1:0] word, input int unsigned k);
     return word[WORD_BITS-1-8*k-:8];
+  endfunction
+
+  // Context numbers 0 to 127 travel in CTX_W bits, and only those below CONTEXTS have state. The
+  // check is a compare against a constant, and the index drops no bit in the full build.
+  function automatic logic ctx_valid(input logic [CTX_W-1:0] ctx);
+    return 32'(ctx) < CONTEXTS;
+  endfunction
+
+  function automatic logic [CTX_INDEX_W-1:0] ctx_index(input logic [CTX_W-1:0] checked_ctx);
+    return checked_ctx[CTX_INDEX_W-1:0];
   endfunction
 
   // Lane k (0 = bits 255:192) of a word

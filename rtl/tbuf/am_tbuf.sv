@@ -48,6 +48,7 @@ module am_tbuf
   localparam int unsigned BANK_DEPTH = (PAGES + TBUF_BANKS - 1) / TBUF_BANKS * TBUF_PAGE_WORDS;
   localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned BANK_W = $clog2(TBUF_BANKS);
+  localparam int unsigned CTX_COUNT_W = $clog2(CTX_COUNT);
 
   // BANK AND ADDRESS OF A CELL
   // Word w of page p sits in bank (p + w) mod 8, so consecutive words and neighbouring slots at
@@ -182,6 +183,11 @@ module am_tbuf
     end
   end
 
+  // Every context number that reaches a per-context array here has passed a range check
+  function automatic logic [CTX_COUNT_W-1:0] index_of(input logic [CTX_W-1:0] checked_ctx);
+    return checked_ctx[CTX_COUNT_W-1:0];
+  endfunction
+
   // REQUEST STAGE
   // Requests are registered together with the state of their context, so the wide context
   // multiplexer and the pointer update sit in different cycles.
@@ -199,7 +205,7 @@ module am_tbuf
       write_take[w] = src_tbuf_wr_valid[w] && tbuf_src_wr_ready[w] &&
           32'(src_tbuf_wr_word[w].ctx) < CTX_COUNT;
       if (EGRESS && write_take[w]) begin
-        write_take[w] = sel_tbuf_port[src_tbuf_wr_word[w].ctx] == w[0];
+        write_take[w] = sel_tbuf_port[index_of(src_tbuf_wr_word[w].ctx)] == w[0];
       end
     end
     read_in_range = 32'(dst_tbuf_rd_ctx) < CTX_COUNT;
@@ -217,8 +223,9 @@ module am_tbuf
   logic [CTX_COUNT-1:0] busy_seen_q;
 
   always_comb begin
-    read_refuse = EGRESS && read_in_range && (busy_seen_q[read_ctx] ||
-        32'(queue_count[head_bank[read_ctx]]) >= REFUSE_COUNT);
+    read_refuse = EGRESS && read_in_range &&
+        (busy_seen_q[index_of(read_ctx)] ||
+         32'(queue_count[head_bank[index_of(read_ctx)]]) >= REFUSE_COUNT);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -267,17 +274,17 @@ module am_tbuf
         wa_ctx_q[w]   <= src_tbuf_wr_word[w].ctx;
         wa_sof_q[w]   <= src_tbuf_wr_word[w].sof;
         wa_data_q[w]  <= src_tbuf_wr_word[w].data[DATA_BITS-1:0];
-        wa_state_q[w] <= ctx_q[src_tbuf_wr_word[w].ctx];
-        wa_ring_q[w]  <= ctx_ring[src_tbuf_wr_word[w].ctx];
-        wa_ready_q[w] <= ctx_ready[src_tbuf_wr_word[w].ctx];
+        wa_state_q[w] <= ctx_q[index_of(src_tbuf_wr_word[w].ctx)];
+        wa_ring_q[w]  <= ctx_ring[index_of(src_tbuf_wr_word[w].ctx)];
+        wa_ready_q[w] <= ctx_ready[index_of(src_tbuf_wr_word[w].ctx)];
       end
     end
     if (dst_tbuf_rd_valid) begin
       ra_in_range_q <= read_in_range;
       ra_ctx_q <= read_ctx;
-      ra_state_q <= ctx_q[read_ctx];
-      ra_ring_q <= ctx_ring[read_ctx];
-      ra_ready_q <= ctx_ready[read_ctx] && read_in_range;
+      ra_state_q <= ctx_q[index_of(read_ctx)];
+      ra_ring_q <= ctx_ring[index_of(read_ctx)];
+      ra_ready_q <= ctx_ready[index_of(read_ctx)] && read_in_range;
     end
   end
 
@@ -297,7 +304,7 @@ module am_tbuf
         flush_q <= sel_tbuf_port ^ sel_q;
       end
       if (flush_tbuf_valid && 32'(flush_tbuf_ctx) < CTX_COUNT) begin
-        flush_q[flush_tbuf_ctx] <= 1'b1;
+        flush_q[index_of(flush_tbuf_ctx)] <= 1'b1;
       end
     end
   end
@@ -331,7 +338,7 @@ module am_tbuf
         result = write_last_state[w];
       end
     end
-    if (flush_last[ctx]) begin
+    if (flush_last[index_of(ctx)]) begin
       result = flushed(state.gen, start);
     end
     return result;
@@ -447,8 +454,8 @@ module am_tbuf
   always_comb begin
     first_bank = cell_of(g_tail[0].result.pool, g_tail[0].result.page, g_tail[0].result.word).bank;
     for (int unsigned b = 0; b < TBUF_BANKS; b++) begin
-      first_enq[b] = wa_valid_q[0] && !flush_mask[wa_ctx_q[0]] && g_tail[0].result.valid &&
-          first_bank == BANK_W'(b);
+      first_enq[b] = wa_valid_q[0] && !flush_mask[index_of(wa_ctx_q[0])] &&
+          g_tail[0].result.valid && first_bank == BANK_W'(b);
     end
   end
 
@@ -458,12 +465,12 @@ module am_tbuf
   logic [CTX_COUNT-1:0] release_mask;
 
   always_comb begin
-    read_commit  = ra_valid_q && ra_in_range_q && !flush_mask[ra_ctx_q];
+    read_commit  = ra_valid_q && ra_in_range_q && !flush_mask[index_of(ra_ctx_q)];
     release_mask = flush_mask;
     for (int unsigned w = 0; w < WRITERS; w++) begin
-      write_commit[w] = wa_valid_q[w] && !flush_mask[wa_ctx_q[w]];
+      write_commit[w] = wa_valid_q[w] && !flush_mask[index_of(wa_ctx_q[w])];
       if (wa_valid_q[w] && write_result[w].recenter) begin
-        release_mask[wa_ctx_q[w]] = 1'b1;
+        release_mask[index_of(wa_ctx_q[w])] = 1'b1;
       end
     end
   end
@@ -513,7 +520,7 @@ module am_tbuf
       chain_q      <= '0;
     end else begin
       for (int unsigned p = 0; p < POOL_PAGES; p++) begin
-        if (pool_used_q[p] && release_mask[pool_owner_q[p]]) begin
+        if (pool_used_q[p] && release_mask[index_of(pool_owner_q[p])]) begin
           pool_used_q[p] <= 1'b0;
         end
       end
@@ -702,22 +709,22 @@ module am_tbuf
     end else begin
       tbuf_csr_evt_valid <= event_valid;
       tbuf_csr_evt <= '{
-          overflow: overflow_q[event_ctx],
-          underflow: underflow_q[event_ctx],
+          overflow: overflow_q[index_of(event_ctx)],
+          underflow: underflow_q[index_of(event_ctx)],
           ctx: event_ctx
       };
       if (event_valid) begin
-        overflow_q[event_ctx] <= 1'b0;
-        underflow_q[event_ctx] <= 1'b0;
+        overflow_q[index_of(event_ctx)] <= 1'b0;
+        underflow_q[index_of(event_ctx)] <= 1'b0;
         event_next_q <= event_ctx + 1'b1;
       end
       for (int unsigned w = 0; w < WRITERS; w++) begin
         if (write_commit[w] && write_result[w].overflow) begin
-          overflow_q[wa_ctx_q[w]] <= 1'b1;
+          overflow_q[index_of(wa_ctx_q[w])] <= 1'b1;
         end
       end
       if (ra_valid_q && ra_in_range_q && read_result.underflow) begin
-        underflow_q[ra_ctx_q] <= 1'b1;
+        underflow_q[index_of(ra_ctx_q)] <= 1'b1;
       end
     end
   end

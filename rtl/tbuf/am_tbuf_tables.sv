@@ -21,6 +21,7 @@ module am_tbuf_tables
 );
 
   localparam int unsigned CARRIER_W = $clog2(CARRIER_SLOTS_MAX);
+  localparam int unsigned CTX_COUNT_W = $clog2(CTX_COUNT);
 
   typedef struct packed {
     logic enable;
@@ -122,14 +123,21 @@ module am_tbuf_tables
   // the next slot of its owner, then contexts are compared with the bank in force.
   logic [CTX_W-1:0] walk_ctx;
   logic [CTX_W-1:0] old_ctx;
+  logic [CTX_COUNT_W-1:0] walk_at;  // walk_ctx, or the walked context in the context passes
+  logic [CTX_COUNT_W-1:0] old_at;
   ctx_entry_t walk_entry;
   ctx_entry_t old_entry;
+  logic [CTX_COUNT_W-1:0] parent_at;
 
   always_comb begin
     walk_ctx = slot_ctx_q[walk_bank_q][walk_index_q];
     old_ctx = force_ctx_q[walk_index_q];
+    walk_at = walk_q == WALK_LINK || walk_q == WALK_WRAP ? walk_ctx[CTX_COUNT_W-1:0] :
+        walk_index_q[CTX_COUNT_W-1:0];
+    old_at = old_ctx[CTX_COUNT_W-1:0];
     walk_entry = entry_q[walk_bank_q][walk_index_q];
     old_entry = force_entry_q[walk_index_q];
+    parent_at = walk_entry.parent[CTX_COUNT_W-1:0];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -179,46 +187,45 @@ module am_tbuf_tables
         unique case (walk_q)
           WALK_LINK: begin
             if (slot_valid_q[walk_bank_q][walk_index_q] && 32'(walk_ctx) < CTX_COUNT) begin
-              if (seen_q[walk_ctx]) begin
-                link_q[walk_bank_q][walk_index_q] <= low_q[walk_ctx];
+              if (seen_q[walk_at]) begin
+                link_q[walk_bank_q][walk_index_q] <= low_q[walk_at];
               end else begin
                 top_q[walk_index_q] <= 1'b1;
               end
-              seen_q[walk_ctx] <= 1'b1;
-              low_q[walk_ctx]  <= walk_index_q;
+              seen_q[walk_at] <= 1'b1;
+              low_q[walk_at]  <= walk_index_q;
             end
             if (slot_valid_q[walk_bank_q][walk_index_q] != force_valid_q[walk_index_q] ||
                 walk_ctx != old_ctx) begin
               if (slot_valid_q[walk_bank_q][walk_index_q] && 32'(walk_ctx) < CTX_COUNT) begin
-                changed_q[walk_ctx] <= 1'b1;
+                changed_q[walk_at] <= 1'b1;
               end
               if (force_valid_q[walk_index_q] && 32'(old_ctx) < CTX_COUNT) begin
-                changed_q[old_ctx] <= 1'b1;
+                changed_q[old_at] <= 1'b1;
               end
             end
           end
           WALK_WRAP: begin
             if (top_q[walk_index_q]) begin
-              link_q[walk_bank_q][walk_index_q] <= low_q[walk_ctx];
+              link_q[walk_bank_q][walk_index_q] <= low_q[walk_at];
             end
           end
           WALK_CTX: begin
             if (walk_entry.enable && walk_entry.sub && 32'(walk_entry.parent) < CTX_COUNT) begin
-              carrier_q[walk_bank_q][walk_entry.parent] <= 1'b1;
+              carrier_q[walk_bank_q][parent_at] <= 1'b1;
             end
             if (walk_entry != old_entry) begin
-              changed_q[walk_index_q] <= 1'b1;
+              changed_q[walk_at] <= 1'b1;
             end
           end
           WALK_CARRIER: begin
-            if (carrier_q[0][walk_index_q] != carrier_q[1][walk_index_q]) begin
-              changed_q[walk_index_q] <= 1'b1;
+            if (carrier_q[0][walk_at] != carrier_q[1][walk_at]) begin
+              changed_q[walk_at] <= 1'b1;
             end
           end
           WALK_SUB, WALK_IDLE: begin
-            if (walk_entry.sub && 32'(walk_entry.parent) < CTX_COUNT &&
-                changed_q[walk_entry.parent]) begin
-              changed_q[walk_index_q] <= 1'b1;
+            if (walk_entry.sub && 32'(walk_entry.parent) < CTX_COUNT && changed_q[parent_at]) begin
+              changed_q[walk_at] <= 1'b1;
             end
           end
         endcase
@@ -266,13 +273,13 @@ module am_tbuf_tables
 
   // Relink walk of one sub-tributary along its carrier's slots
   logic relink_busy_q;
-  logic [CTX_W-1:0] relink_ctx_q;
+  logic [CTX_COUNT_W-1:0] relink_ctx_q;
   logic [SLOT_W-1:0] relink_slot_q;
   logic [SLOT_W-1:0] relink_steps_q;
   logic [PART_W-1:0] relink_part_q;
   logic [TBUF_PAGE_W-1:0] relink_last_q;
   logic relink_pick_valid;
-  logic [CTX_W-1:0] relink_pick;
+  logic [CTX_COUNT_W-1:0] relink_pick;
   logic [CTX_W-1:0] pick_parent;
   am_odu_kind_e pick_kind;
   logic [SLOT_W-1:0] pick_first;
@@ -286,7 +293,7 @@ module am_tbuf_tables
     for (int unsigned c = 0; c < CTX_COUNT; c++) begin
       if (relink_q[c] && !relink_pick_valid) begin
         relink_pick_valid = 1'b1;
-        relink_pick = CTX_W'(c);
+        relink_pick = CTX_COUNT_W'(c);
       end
     end
     pick_parent = force_entry_q[relink_pick].parent;
@@ -295,8 +302,8 @@ module am_tbuf_tables
     parent_kind = ODU0;
     parent_first = '0;
     if (32'(pick_parent) < CTX_COUNT) begin
-      parent_kind  = force_entry_q[pick_parent].kind;
-      parent_first = force_entry_q[pick_parent].first_slot;
+      parent_kind  = force_entry_q[pick_parent[CTX_COUNT_W-1:0]].kind;
+      parent_first = force_entry_q[pick_parent[CTX_COUNT_W-1:0]].first_slot;
     end
     if (parent_kind == ODU3) begin
       pick_start = odu3_start(pick_first[CARRIER_W-1:0]);
