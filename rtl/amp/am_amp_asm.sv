@@ -31,14 +31,16 @@ module am_amp_asm
 
   // DATA RETURN AND TAP
   logic probe_hit;
+  logic [CTX_INDEX_W-1:0] back_at;
   logic sub_data;
   logic word_missing;
   logic [WORD_BITS-1:0] ais_word;
   logic [WORD_BITS-1:0] payload;
 
   // A probe turns into data at the first frame start read back
+  assign back_at = ctx_index(back.sub);
   assign probe_hit = back.carrier && back.read && (back.kind == KIND_PROBE) && tbuf_amp_rd_valid
-      && (tbuf_amp_rd_word.sof || found[back.sub]);
+      && (tbuf_amp_rd_word.sof || found[back_at]);
   assign found_set = back.valid && probe_hit;
   assign found_set_ctx = back.sub;
 

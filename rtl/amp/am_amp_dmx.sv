@@ -99,11 +99,11 @@ module am_amp_dmx
       x1_entry_q <= '0;
       x1_fail_q <= 1'b0;
     end else begin
-      x1_valid_q <= gdm_amp_valid;
+      x1_valid_q <= gdm_amp_valid && ctx_valid(gdm_amp_word.ctx);
       if (gdm_amp_valid) begin
         x1_q <= gdm_amp_word;
-        x1_entry_q <= ctx_entry[gdm_amp_word.ctx];
-        x1_fail_q <= gdm_amp_sf[gdm_amp_word.ctx];
+        x1_entry_q <= ctx_entry[ctx_index(gdm_amp_word.ctx)];
+        x1_fail_q <= gdm_amp_sf[ctx_index(gdm_amp_word.ctx)];
       end
     end
   end
@@ -291,7 +291,7 @@ module am_amp_dmx
   for (genvar e = 0; e < AMP_CARRIERS; e++) begin : g_carrier
     localparam logic [AMP_CAR_W-1:0] ENTRY = AMP_CAR_W'(e);
 
-    assign car_fail[e] = entry_used[e] && gdm_amp_sf[entry_ctx[e]];
+    assign car_fail[e] = entry_used[e] && gdm_amp_sf[ctx_index(entry_ctx[e])];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -406,13 +406,13 @@ module am_amp_dmx
   always_comb begin
     if (forward) begin
       pos_op = pos_new;
-    end else if (x4_mf_same || stale_q[x3_sub]) begin
+    end else if (x4_mf_same || stale_q[ctx_index(x3_sub)]) begin
       pos_op = '0;
     end else begin
-      pos_op = pos_q[x3_sub];
+      pos_op = pos_q[ctx_index(x3_sub)];
     end
-    jc_op = x4_mf_same ? jc_next_q[x3_sub] : jc_cur_q[x3_sub];
-    lo_op = forward ? lo_new : lo_q[x3_sub];
+    jc_op = x4_mf_same ? jc_next_q[ctx_index(x3_sub)] : jc_cur_q[ctx_index(x3_sub)];
+    lo_op = forward ? lo_new : lo_q[ctx_index(x3_sub)];
   end
 
   // STAGE X4 POSITION AND LO FRAME
@@ -444,7 +444,7 @@ module am_amp_dmx
         x4_pos_q <= pos_op;
         x4_jc_q <= jc_op;
         x4_lo_q <= lo_op;
-        x4_fixed_q <= sub_fixed(x3_q.odu3, tbl_ctx[x3_q.bank][x3_sub].kind);
+        x4_fixed_q <= sub_fixed(x3_q.odu3, tbl_ctx[x3_q.bank][ctx_index(x3_sub)].kind);
         x4_jc_any_q <= x3_jc_any;
         x4_jc_sub_q <= x3_jc_sub;
       end
@@ -582,13 +582,15 @@ module am_amp_dmx
   logic [CONTEXTS-1:0][CM_W-1:0] count_q;
   logic sweep_q;
   logic [CTX_W-1:0] sweep_ctx_q;
+  logic [CTX_INDEX_W-1:0] sweep_at;
   logic sweep_step;
   logic sweep_report;
 
   assign sweep_step = sweep_q && !gdm_amp_cm_busy;
-  assign sweep_report = sweep_step && live_q[sweep_ctx_q]
-      && ((tbl_ctx[0][sweep_ctx_q].enable && tbl_ctx[0][sweep_ctx_q].sub)
-      || (tbl_ctx[1][sweep_ctx_q].enable && tbl_ctx[1][sweep_ctx_q].sub));
+  assign sweep_at = ctx_index(sweep_ctx_q);
+  assign sweep_report = sweep_step && live_q[sweep_at]
+      && ((tbl_ctx[0][sweep_at].enable && tbl_ctx[0][sweep_at].sub)
+      || (tbl_ctx[1][sweep_at].enable && tbl_ctx[1][sweep_at].sub));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -625,7 +627,7 @@ module am_amp_dmx
   // Reported in the cycle the demapper leaves free, so the two reports share the pacer's input
   assign dmx_cm_valid = sweep_report;
   assign dmx_cm.ctx = sweep_ctx_q;
-  assign dmx_cm.cm = count_q[sweep_ctx_q];
+  assign dmx_cm.cm = count_q[sweep_at];
 
   // EVENTS
   logic [AMP_CARRIERS-1:0] fail_now;

@@ -299,17 +299,17 @@ module am_amp_mux
       pos_op = '0;
     end else if (forward) begin
       pos_op = pos_new;
-    end else if (d_mf_same || stale_q[c_sub]) begin
+    end else if (d_mf_same || stale_q[ctx_index(c_sub)]) begin
       pos_op = '0;
     end else begin
-      pos_op = pos_q[c_sub];
+      pos_op = pos_q[ctx_index(c_sub)];
     end
-    jc_op = (c_q.mf_start || d_mf_same) ? jc_next_q[c_sub] : jc_cur_q[c_sub];
-    mode_op = forward ? mode_new : mode_q[c_sub];
-    lo_word_op = forward ? lo_word_new : lo_word_q[c_sub];
-    lo_mfas_op = forward ? lo_mfas_new : lo_mfas_q[c_sub];
-    found_op = (found_q[c_sub] && !(forward && found_clear))
-        || (found_set && (found_set_ctx == c_sub));
+    jc_op = (c_q.mf_start || d_mf_same) ? jc_next_q[ctx_index(c_sub)] : jc_cur_q[ctx_index(c_sub)];
+    mode_op = forward ? mode_new : mode_q[ctx_index(c_sub)];
+    lo_word_op = forward ? lo_word_new : lo_word_q[ctx_index(c_sub)];
+    lo_mfas_op = forward ? lo_mfas_new : lo_mfas_q[ctx_index(c_sub)];
+    found_op = (found_q[ctx_index(c_sub)] && !(forward && found_clear)) ||
+        (found_set && (found_set_ctx == c_sub));
   end
 
   // Reads already decided for the same sub-tributary, queued or in stage D
@@ -369,15 +369,15 @@ module am_amp_mux
         d_lo_word_q <= lo_word_op;
         d_lo_mfas_q <= lo_mfas_op;
         d_found_q <= found_op;
-        d_ais_req_q <= gmx_amp_idle[c_sub];
-        d_fill_q <= tbuf_amp_fill[c_sub];
-        d_target_q <= sub_target(c_q.odu3, tbl_ctx[c_q.bank][c_sub].kind);
-        d_fixed_q <= sub_fixed(c_q.odu3, tbl_ctx[c_q.bank][c_sub].kind);
+        d_ais_req_q <= gmx_amp_idle[ctx_index(c_sub)];
+        d_fill_q <= tbuf_amp_fill[ctx_index(c_sub)];
+        d_target_q <= sub_target(c_q.odu3, tbl_ctx[c_q.bank][ctx_index(c_sub)].kind);
+        d_fixed_q <= sub_fixed(c_q.odu3, tbl_ctx[c_q.bank][ctx_index(c_sub)].kind);
         d_jc_any_q <= c_jc_any;
         d_jc_sub_q <= c_jc_sub;
-        d_jc_ais_q <= (mode_q[c_jc_sub] == MODE_AIS);
-        d_jc_fill_q <= tbuf_amp_fill[c_jc_sub];
-        d_jc_target_q <= sub_target(c_q.odu3, tbl_ctx[c_q.announce][c_jc_sub].kind);
+        d_jc_ais_q <= (mode_q[ctx_index(c_jc_sub)] == MODE_AIS);
+        d_jc_fill_q <= tbuf_amp_fill[ctx_index(c_jc_sub)];
+        d_jc_target_q <= sub_target(c_q.odu3, tbl_ctx[c_q.announce][ctx_index(c_jc_sub)].kind);
       end
     end
   end

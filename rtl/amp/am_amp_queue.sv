@@ -43,6 +43,8 @@ module am_amp_queue
 
   // DESCRIPTOR QUEUES
   logic pop;
+  logic rd_known;  // the mapper's context is below CONTEXTS
+  logic [CTX_INDEX_W-1:0] rd_at;
   logic [AMP_CAR_W-1:0] pop_entry;
   am_amp_desc_t [AMP_CARRIERS-1:0][QUEUE-1:0] desc_q;
   logic [AMP_CARRIERS-1:0][QUEUE-1:0] desc_valid_q;
@@ -56,8 +58,10 @@ module am_amp_queue
   am_amp_desc_t head;
   logic head_valid;
 
-  assign pop = gmx_amp_rd_valid && gmx_amp_rd.carrier;
-  assign pop_entry = ctx_entry[gmx_amp_rd.ctx];
+  assign rd_known = ctx_valid(gmx_amp_rd.ctx);
+  assign rd_at = ctx_index(gmx_amp_rd.ctx);
+  assign pop = gmx_amp_rd_valid && gmx_amp_rd.carrier && rd_known;
+  assign pop_entry = ctx_entry[rd_at];
   assign head = head_q[pop_entry];
   assign head_valid = head_valid_q[pop_entry];
   assign count = count_q;
@@ -185,8 +189,8 @@ module am_amp_queue
   // The mapper's read goes to the buffer in the cycle it arrives, for a carrier on behalf of the
   // sub-tributary that owns the word, so both kinds of word return after the same delay.
   assign amp_tbuf_rd_valid = gmx_amp_rd_valid
-      && (!gmx_amp_rd.carrier || copy_issue_q[gmx_amp_rd.ctx]);
-  assign amp_tbuf_rd_ctx = gmx_amp_rd.carrier ? copy_sub_q[gmx_amp_rd.ctx] : gmx_amp_rd.ctx;
+      && (!gmx_amp_rd.carrier || (rd_known && copy_issue_q[rd_at]));
+  assign amp_tbuf_rd_ctx = gmx_amp_rd.carrier ? copy_sub_q[rd_at] : gmx_amp_rd.ctx;
 
   // Carrier word counters on the mapper's side
   logic [AMP_CARRIERS-1:0][WORD_W-1:0] taken_k_q;

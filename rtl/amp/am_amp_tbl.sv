@@ -31,7 +31,7 @@ module am_amp_tbl
   logic new_counts;
 
   assign ctx_wr = csr_tbl_wr_valid && csr_tbl_wr.is_ctx && (32'(csr_tbl_wr.index) < CONTEXTS);
-  assign old_entry = tbl_ctx[csr_tbl_wr.bank][csr_tbl_wr.index];
+  assign old_entry = tbl_ctx[csr_tbl_wr.bank][ctx_index(csr_tbl_wr.index)];
   assign old_counts = old_entry.enable && old_entry.sub;
   assign new_counts = csr_tbl_wr.cfg.enable && csr_tbl_wr.cfg.sub;
 
@@ -87,6 +87,7 @@ module am_amp_tbl
   // the idle bank, and a switch needs a whole multiframe, so the 80-cycle sweep is always done
   // before a new carrier is used.
   logic [CTX_W-1:0] sweep_q;
+  logic [CTX_INDEX_W-1:0] sweep_at;
   logic sweep_need;
   logic free_found;
   logic [AMP_CAR_W-1:0] free_entry;
@@ -94,7 +95,8 @@ module am_amp_tbl
   logic release_entry;
   logic full_q;
 
-  assign sweep_need = (subs_q[0][sweep_q] != '0) || (subs_q[1][sweep_q] != '0);
+  assign sweep_at   = ctx_index(sweep_q);
+  assign sweep_need = (subs_q[0][sweep_at] != '0) || (subs_q[1][sweep_at] != '0);
 
   always_comb begin
     free_found = 1'b0;
@@ -107,8 +109,8 @@ module am_amp_tbl
     end
   end
 
-  assign take = sweep_need && !ctx_has_entry[sweep_q] && free_found;
-  assign release_entry = !sweep_need && ctx_has_entry[sweep_q];
+  assign take = sweep_need && !ctx_has_entry[sweep_at] && free_found;
+  assign release_entry = !sweep_need && ctx_has_entry[sweep_at];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -146,7 +148,7 @@ module am_amp_tbl
       end else if (take && (free_entry == ENTRY)) begin
         entry_used[e] <= 1'b1;
         entry_ctx[e]  <= sweep_q;
-      end else if (release_entry && (ctx_entry[sweep_q] == ENTRY)) begin
+      end else if (release_entry && (ctx_entry[sweep_at] == ENTRY)) begin
         entry_used[e] <= 1'b0;
       end
     end
@@ -156,7 +158,7 @@ module am_amp_tbl
   logic starved;
   logic starved_seen_q;
 
-  assign starved = sweep_need && !ctx_has_entry[sweep_q] && !free_found;
+  assign starved = sweep_need && !ctx_has_entry[sweep_at] && !free_found;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
