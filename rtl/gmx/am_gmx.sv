@@ -239,13 +239,16 @@ module am_gmx
   logic [SLOT_W-1:0] s1_slots;
   logic s1_is_ctx;
   logic s1_carrier;
+  logic s1_known;
 
   assign s1_entry = tbl_slot[s1_q.bank][s1_q.slot];
-  assign s1_enable = tbl_ctx[s1_q.bank][s1_entry.ctx].enable;
-  assign s1_sub = tbl_ctx[s1_q.bank][s1_entry.ctx].sub;
-  assign s1_slots = tbl_ctx[s1_q.bank][s1_entry.ctx].slot_count;
+  // A slot that names a context above the table is empty
+  assign s1_known = ctx_valid(s1_entry.ctx);
+  assign s1_enable = s1_known && tbl_ctx[s1_q.bank][ctx_index(s1_entry.ctx)].enable;
+  assign s1_sub = tbl_ctx[s1_q.bank][ctx_index(s1_entry.ctx)].sub;
+  assign s1_slots = tbl_ctx[s1_q.bank][ctx_index(s1_entry.ctx)].slot_count;
   assign s1_is_ctx = s1_q.consume && s1_entry.valid && s1_enable && !s1_sub;
-  assign s1_carrier = amp_gmx_carrier[s1_q.bank][s1_entry.ctx];
+  assign s1_carrier = s1_known && amp_gmx_carrier[s1_q.bank][ctx_index(s1_entry.ctx)];
 
   // CM FOR THE NEXT MULTIFRAME
   logic cm_wr_valid;
@@ -373,16 +376,16 @@ module am_gmx
       acc_op = '0;
     end else if (forward) begin
       acc_op = acc_new;
-    end else if (stale_q[s2_ctx_q]) begin
+    end else if (stale_q[ctx_index(s2_ctx_q)]) begin
       acc_op = '0;
     end else begin
-      acc_op = acc_q[s2_ctx_q];
+      acc_op = acc_q[ctx_index(s2_ctx_q)];
     end
-    mode_op = forward ? mode_new : mode_q[s2_ctx_q];
-    lo_word_op = forward ? lo_word_new : lo_word_q[s2_ctx_q];
-    lo_mfas_op = forward ? lo_mfas_new : lo_mfas_q[s2_ctx_q];
-    found_op = (found_q[s2_ctx_q] && !(forward && found_clear))
-        || (found_set && (found_set_ctx == s2_ctx_q));
+    mode_op = forward ? mode_new : mode_q[ctx_index(s2_ctx_q)];
+    lo_word_op = forward ? lo_word_new : lo_word_q[ctx_index(s2_ctx_q)];
+    lo_mfas_op = forward ? lo_mfas_new : lo_mfas_q[ctx_index(s2_ctx_q)];
+    found_op = (found_q[ctx_index(s2_ctx_q)] && !(forward && found_clear)) ||
+        (found_set && (found_set_ctx == s2_ctx_q));
   end
 
   // STAGE 3 DATA OR STUFF
@@ -428,15 +431,15 @@ module am_gmx
         s3_ctx_q <= s2_ctx_q;
         s3_carrier_q <= s2_carrier_q;
         s3_acc_q <= acc_op;
-        s3_cm_q <= cm_cur_q[s2_ctx_q];
-        s3_gap_q <= gap_cur_q[s2_ctx_q];
+        s3_cm_q <= cm_cur_q[ctx_index(s2_ctx_q)];
+        s3_gap_q <= gap_cur_q[ctx_index(s2_ctx_q)];
         s3_mode_q <= mode_op;
         s3_lo_word_q <= lo_word_op;
         s3_lo_mfas_q <= lo_mfas_op;
-        s3_fill_q <= ctx_fill[s2_ctx_q];
+        s3_fill_q <= ctx_fill[ctx_index(s2_ctx_q)];
         s3_target_q <= FILL_W'({s2_slots_q, 3'b000}) + FILL_W'({s2_slots_q, 1'b0});
         s3_found_q <= found_op;
-        s3_ais_req_q <= ais_req_q[s2_ctx_q];
+        s3_ais_req_q <= ais_req_q[ctx_index(s2_ctx_q)];
       end
     end
   end
@@ -594,6 +597,9 @@ module am_gmx
   logic s9_found_q;
   logic [WORD_BITS-1:0] rd_data;
   logic rd_sof;
+  logic [CTX_INDEX_W-1:0] late_at;
+
+  assign late_at = ctx_index(late_q[DELAY].ctx);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -603,8 +609,7 @@ module am_gmx
       s9_q.valid <= late_q[DELAY].valid;
       if (late_q[DELAY].valid) begin
         s9_q <= late_q[DELAY];
-        s9_found_q <= found_q[late_q[DELAY].ctx]
-            || (found_set && (found_set_ctx == late_q[DELAY].ctx));
+        s9_found_q <= found_q[late_at] || (found_set && (found_set_ctx == late_q[DELAY].ctx));
       end
     end
   end

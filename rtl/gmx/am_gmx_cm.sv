@@ -36,6 +36,7 @@ module am_gmx_cm
   logic s1_bank_q;
   am_slot_entry_t owner;
   am_gmx_ctx_t owner_cfg;
+  logic owner_known;
   logic owner_hit;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -53,8 +54,9 @@ module am_gmx_cm
   end
 
   assign owner = tbl_slot[s1_bank_q][s1_mf_q];
-  assign owner_cfg = tbl_ctx[s1_bank_q][owner.ctx];
-  assign owner_hit = owner.valid && owner_cfg.enable && !owner_cfg.sub
+  assign owner_cfg = tbl_ctx[s1_bank_q][ctx_index(owner.ctx)];
+  assign owner_known = owner.valid && ctx_valid(owner.ctx);
+  assign owner_hit = owner_known && owner_cfg.enable && !owner_cfg.sub
       && (owner_cfg.first_slot == s1_mf_q);
 
   // STAGE 2 CONTEXT STATE
@@ -115,11 +117,11 @@ module am_gmx_cm
       s3_valid_q <= s2_valid_q;
       if (s2_valid_q) begin
         s3_hit_q <= s2_hit_q;
-        s3_ais_q <= ctx_ais[s2_ctx_q];
+        s3_ais_q <= ctx_ais[ctx_index(s2_ctx_q)];
         s3_ctx_q <= s2_ctx_q;
-        s3_fill_q <= tbuf_gmx_fill[s2_ctx_q];
+        s3_fill_q <= tbuf_gmx_fill[ctx_index(s2_ctx_q)];
         s3_nominal_q <= s2_nominal_q;
-        s3_frac_q <= frac_q[s2_ctx_q];
+        s3_frac_q <= frac_q[ctx_index(s2_ctx_q)];
         s3_target_q <= target;
         s3_positions_q <= positions;
       end
