@@ -66,8 +66,9 @@ module am_gdm_dec
   logic d1_is_ctx;
 
   assign d1_entry = tbl_slot[d1_bank_q][d1_slot_q];
-  assign d1_is_ctx = d1_entry.valid && tbl_ctx[d1_bank_q][d1_entry.ctx].enable
-      && !tbl_ctx[d1_bank_q][d1_entry.ctx].sub;
+  assign d1_is_ctx = d1_entry.valid && ctx_valid(d1_entry.ctx)
+      && tbl_ctx[d1_bank_q][ctx_index(d1_entry.ctx)].enable
+      && !tbl_ctx[d1_bank_q][ctx_index(d1_entry.ctx)].sub;
 
   // Cm in force, loaded as the first word of a multiframe leaves stage 1
   logic [CONTEXTS-1:0][CM_W-1:0] cm_cur_q;
@@ -135,15 +136,15 @@ module am_gdm_dec
       acc_op = '0;
     end else if (forward) begin
       acc_op = acc_new;
-    end else if (stale_q[d2_ctx_q]) begin
+    end else if (stale_q[ctx_index(d2_ctx_q)]) begin
       acc_op = '0;
     end else begin
-      acc_op = acc_q[d2_ctx_q];
+      acc_op = acc_q[ctx_index(d2_ctx_q)];
     end
     if (forward) begin
       lo_op = lo_new;
     end else begin
-      lo_op = lo_q[d2_ctx_q];
+      lo_op = lo_q[ctx_index(d2_ctx_q)];
     end
   end
 
@@ -178,9 +179,9 @@ module am_gdm_dec
         d3_is_ctx_q <= d2_is_ctx_q;
         d3_deliver_q <= d2_deliver_q;
         d3_acc_q <= acc_op;
-        d3_cm_q <= cm_cur_q[d2_ctx_q];
-        d3_gap_q <= gap_cur_q[d2_ctx_q];
-        d3_cm_valid_q <= cm_cur_valid_q[d2_ctx_q];
+        d3_cm_q <= cm_cur_q[ctx_index(d2_ctx_q)];
+        d3_gap_q <= gap_cur_q[ctx_index(d2_ctx_q)];
+        d3_cm_valid_q <= cm_cur_valid_q[ctx_index(d2_ctx_q)];
         d3_lo_q <= lo_op;
       end
     end

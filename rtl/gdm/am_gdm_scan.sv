@@ -54,10 +54,11 @@ module am_gdm_scan
   logic scan_hit;
 
   assign scan_entry = tbl_slot[bank_next][scan_frame_q];
-  assign scan_enable = tbl_ctx[bank_next][scan_entry.ctx].enable;
-  assign scan_sub = tbl_ctx[bank_next][scan_entry.ctx].sub;
-  assign scan_first = tbl_ctx[bank_next][scan_entry.ctx].first_slot;
-  assign scan_slots = tbl_ctx[bank_next][scan_entry.ctx].slot_count;
+  assign scan_enable = ctx_valid(scan_entry.ctx)
+      && tbl_ctx[bank_next][ctx_index(scan_entry.ctx)].enable;
+  assign scan_sub = tbl_ctx[bank_next][ctx_index(scan_entry.ctx)].sub;
+  assign scan_first = tbl_ctx[bank_next][ctx_index(scan_entry.ctx)].first_slot;
+  assign scan_slots = tbl_ctx[bank_next][ctx_index(scan_entry.ctx)].slot_count;
   assign scan_hit = scan_entry.valid && scan_enable && !scan_sub && (scan_first == scan_frame_q);
 
   // STAGE 1 STORE READ
@@ -155,11 +156,11 @@ module am_gdm_scan
       gdm_csr_evt <= '0;
     end else begin
       gdm_pace_cm_valid <= k2_valid_q && k2_hit_q && !port_fail
-          && (k2_accept || cm_next_valid_q[k2_ctx_q]);
+          && (k2_accept || cm_next_valid_q[ctx_index(k2_ctx_q)]);
       gdm_csr_evt_valid <= k2_error && !port_fail;
       if (k2_valid_q) begin
         gdm_pace_cm.ctx <= k2_ctx_q;
-        gdm_pace_cm.cm <= k2_accept ? k2_cm_q : cm_next_q[k2_ctx_q];
+        gdm_pace_cm.cm <= k2_accept ? k2_cm_q : cm_next_q[ctx_index(k2_ctx_q)];
         gdm_csr_evt.jc_error <= k2_error;
         gdm_csr_evt.ctx <= k2_ctx_q;
       end
