@@ -32,6 +32,7 @@ module am_looh_egr
   logic [CONTEXTS-1:0][FRAME_WORD_W-1:0] index_q;
   logic [CONTEXTS-1:0] synced_q;
   logic [CTX_W-1:0] ctx;
+  logic [CTX_INDEX_W-1:0] ctx_at;
   logic accept;
   logic enabled;
   logic frame_start;
@@ -78,17 +79,18 @@ module am_looh_egr
   end
 
   assign ctx = pace_egr_tdest;
-  assign mode = cfg_ctx[ctx].mode;
-  assign egr_maint = cfg_ctx[ctx].egr_maint;
+  assign ctx_at = ctx_index(ctx);
+  assign mode = cfg_ctx[ctx_at].mode;
+  assign egr_maint = cfg_ctx[ctx_at].egr_maint;
   assign accept = pace_egr_tvalid && pace_egr_tready;
-  assign enabled = ctx < CTX_W'(CONTEXTS) && ctx_enable[ctx];
-  assign frame_start = pace_egr_tuser && !blind_q[ctx];
+  assign enabled = ctx < CTX_W'(CONTEXTS) && ctx_enable[ctx_at];
+  assign frame_start = pace_egr_tuser && !blind_q[ctx_at];
   assign all_ones = &pace_egr_tdata;
 
   // The pacer fills a failed context with AIS words and cuts the AIS frame short when data comes
   // back, so an all-ones word ends the frame position until the next frame start.
-  assign synced = enabled && (frame_start || synced_q[ctx]) && !(all_ones && !pace_egr_tuser);
-  assign word_index = frame_start ? '0 : index_q[ctx];
+  assign synced = enabled && (frame_start || synced_q[ctx_at]) && !(all_ones && !pace_egr_tuser);
+  assign word_index = frame_start ? '0 : index_q[ctx_at];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -96,9 +98,9 @@ module am_looh_egr
       synced_q <= '0;
     end else begin
       synced_q <= synced_q & ctx_enable & ~sel_change;
-      if (accept && enabled && !sel_change[ctx]) begin
-        index_q[ctx]  <= (word_index >= WORD_DONE) ? WORD_OVER : word_index + 1'b1;
-        synced_q[ctx] <= synced;
+      if (accept && enabled && !sel_change[ctx_at]) begin
+        index_q[ctx_at]  <= (word_index >= WORD_DONE) ? WORD_OVER : word_index + 1'b1;
+        synced_q[ctx_at] <= synced;
       end
     end
   end
@@ -110,7 +112,7 @@ module am_looh_egr
   always_comb begin
     maint = MAINT_NONE;
     if (enabled) begin
-      maint = egr_ctx_ais[ctx] ? MAINT_AIS : egr_maint;
+      maint = egr_ctx_ais[ctx_at] ? MAINT_AIS : egr_maint;
     end
   end
 

@@ -125,6 +125,7 @@ module am_looh_engine
   logic [TX_ADDR_W-1:0] tx_addr;
   logic [EXP_ADDR_W-1:0] exp_addr;
   logic [STATE_ROW_W-1:0] state_addr;
+  logic [CTX_W:0] state_mem_addr;  // {context, port}, the same row as state_addr
   logic counter_bei;
   logic live_q;
   logic rd_bank;
@@ -132,7 +133,7 @@ module am_looh_engine
   assign rd_ctx = take_op ? reg_op.ctx : pick_job.ctx;
   assign rd_port = take_op ? reg_op.port : pick_port;
   assign tx_index = pick_job.mfas[5:0] + 6'd1;
-  assign state_addr = {rd_ctx, rd_port};
+  assign state_addr = {ctx_index(rd_ctx), rd_port};
   assign counter_bei = take_op ? reg_op.bei : pick_job.kind == LOOH_JOB_ROW4;
   assign rd_bank = take_op ? !live_q : (pm_tick ? !live_q : live_q);
 
@@ -205,11 +206,12 @@ module am_looh_engine
   logic [STATE_ROW_W-1:0] w_row;
 
   assign w_ctx = s_op_q ? s_opd_q.ctx : s_jobd_q.ctx;
-  assign w_mode = cfg_ctx[w_ctx].mode;
-  assign w_tim_enable = cfg_ctx[w_ctx].tim_enable;
+  assign w_mode = cfg_ctx[ctx_index(w_ctx)].mode;
+  assign w_tim_enable = cfg_ctx[ctx_index(w_ctx)].tim_enable;
   assign w_drop = s_drop_q || (cfg_clear_valid && cfg_clear_ctx == w_ctx);
-  assign w_selected = snc_looh_sel_port[w_ctx] == s_port_q;
-  assign w_row = {w_ctx, s_port_q};
+  assign w_selected = snc_looh_sel_port[ctx_index(w_ctx)] == s_port_q;
+  assign w_row = {ctx_index(w_ctx), s_port_q};
+  assign state_mem_addr = read_slot ? {rd_ctx, rd_port} : {w_ctx, s_port_q};
 
   // MEMORIES
   logic state_en;
@@ -256,7 +258,7 @@ module am_looh_engine
       .rst_n    (rst_n),
       .mem_en   (state_en),
       .mem_we   (state_we),
-      .mem_addr (read_slot ? state_addr : w_row),
+      .mem_addr (state_mem_addr),
       .mem_wdata(state_wdata),
       .mem_rdata(state_rdata)
   );
@@ -319,7 +321,7 @@ module am_looh_engine
           .rst_n    (rst_n),
           .mem_en   (count_en[k][b]),
           .mem_we   (count_we),
-          .mem_addr (read_slot ? state_addr : w_row),
+          .mem_addr (state_mem_addr),
           .mem_wdata(count_wdata),
           .mem_rdata(count_rdata[k][b])
       );
@@ -488,15 +490,15 @@ module am_looh_engine
         state_valid_q[w_row] <= 1'b1;
       end
       if (cfg_clear_valid) begin
-        state_valid_q[{cfg_clear_ctx, 1'b0}] <= 1'b0;
-        state_valid_q[{cfg_clear_ctx, 1'b1}] <= 1'b0;
+        state_valid_q[{ctx_index(cfg_clear_ctx), 1'b0}] <= 1'b0;
+        state_valid_q[{ctx_index(cfg_clear_ctx), 1'b1}] <= 1'b0;
       end
 
       // Signal fail and defect events from status jobs
       engine_defect_change <= state_write && defect_change;
       if (state_write && s_jobd_q.kind == LOOH_JOB_ROW4) begin
-        looh_snc_sf[s_port_q][w_ctx].pm_sf   <= level_fail[LEVEL_PM];
-        looh_snc_sf[s_port_q][w_ctx].tcm_tsf <= level_fail[LEVELS-1:1];
+        looh_snc_sf[s_port_q][ctx_index(w_ctx)].pm_sf   <= level_fail[LEVEL_PM];
+        looh_snc_sf[s_port_q][ctx_index(w_ctx)].tcm_tsf <= level_fail[LEVELS-1:1];
       end
       for (int unsigned c = 0; c < CONTEXTS; c++) begin
         if (!cfg_ctx[c].enable) begin
@@ -505,8 +507,8 @@ module am_looh_engine
         end
       end
       if (cfg_clear_valid) begin
-        looh_snc_sf[0][cfg_clear_ctx] <= '0;
-        looh_snc_sf[1][cfg_clear_ctx] <= '0;
+        looh_snc_sf[0][ctx_index(cfg_clear_ctx)] <= '0;
+        looh_snc_sf[1][ctx_index(cfg_clear_ctx)] <= '0;
       end
 
       // Register replies

@@ -63,19 +63,19 @@ module am_looh_prep
     logic [LEVELS-1:0] both;
 
     assign ctx  = tap_lookup_ctx[t];
-    assign mode = cfg_ctx[ctx].mode;
+    assign mode = cfg_ctx[ctx_index(ctx)].mode;
     assign both = both_mask(mode);
 
     always_comb begin
       prep_tap[t] = '0;
-      prep_tap[t].enable = cfg_ctx[ctx].enable;
+      prep_tap[t].enable = ctx_valid(ctx) && cfg_ctx[ctx_index(ctx)].enable;
       prep_tap[t].source = source_mask(mode);
-      prep_tap[t].maint = cfg_ctx[ctx].tx_maint;
+      prep_tap[t].maint = cfg_ctx[ctx_index(ctx)].tx_maint;
       for (int unsigned l = 0; l < LEVELS; l++) begin
-        prep_tap[t].tti[l] = tti_q[ctx][l];
+        prep_tap[t].tti[l] = tti_q[ctx_index(ctx)][l];
         prep_tap[t].status[l] = {
-          both[l] ? bei_to_send(bei_q[ctx][l]) : 4'd0,
-          both[l] && (bdi_q[ctx][l] || sel_ctx_sf[ctx]),
+          both[l] ? bei_to_send(bei_q[ctx_index(ctx)][l]) : 4'd0,
+          both[l] && (bdi_q[ctx_index(ctx)][l] || sel_ctx_sf[ctx_index(ctx)]),
           STAT_IN_USE
         };
       end

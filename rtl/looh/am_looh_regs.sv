@@ -50,7 +50,6 @@ module am_looh_regs
   localparam logic [LOOH_ADDR_W-1:0] A_CTX_CFG = 12'h100;
   localparam logic [LOOH_ADDR_W-1:0] A_STATUS = 12'h200;
   localparam logic [LOOH_ADDR_W-1:0] A_COUNT = 12'h400;
-  localparam logic [LOOH_ADDR_W-1:0] A_COUNT_END = 12'hE00;
 
   // DECODE
   logic [LOOH_ADDR_W-1:0] addr;
@@ -69,7 +68,7 @@ module am_looh_regs
   assign is_cap_data = addr >= A_CAP_DATA && addr < A_CAP_DATA + 12'd16;
   assign is_ctx_cfg = addr >= A_CTX_CFG && addr < A_CTX_CFG + 12'(CONTEXTS);
   assign is_status = addr >= A_STATUS && addr < A_STATUS + 12'(4 * CONTEXTS);
-  assign is_count = addr >= A_COUNT && addr < A_COUNT_END && addr[2:0] != 3'd7;
+  assign is_count = addr >= A_COUNT && addr < A_COUNT + 12'(32 * CONTEXTS) && addr[2:0] != 3'd7;
 
   // REQUEST HANDLING
   // One request at a time; engine operations wait for their slot.

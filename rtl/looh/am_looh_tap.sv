@@ -34,6 +34,7 @@ module am_looh_tap
   logic [CONTEXTS-1:0][FRAME_WORD_W-1:0] index_q;
   logic [CONTEXTS-1:0] synced_q;
   logic [CTX_W-1:0] ctx;
+  logic [CTX_INDEX_W-1:0] ctx_at;
   logic in_range;
   logic enabled;
   logic synced;
@@ -41,10 +42,11 @@ module am_looh_tap
   logic [FRAME_WORD_W-1:0] next_index;
 
   assign ctx = src_tap_word.ctx;
+  assign ctx_at = ctx_index(ctx);
   assign in_range = ctx < CTX_W'(CONTEXTS);
-  assign enabled = in_range && cfg_ctx_enable[ctx];
-  assign synced = enabled && (src_tap_word.sof || synced_q[ctx]);
-  assign word_index = src_tap_word.sof ? '0 : index_q[ctx];
+  assign enabled = in_range && cfg_ctx_enable[ctx_at];
+  assign synced = enabled && (src_tap_word.sof || synced_q[ctx_at]);
+  assign word_index = src_tap_word.sof ? '0 : index_q[ctx_at];
   assign next_index = (word_index >= WORD_DONE) ? WORD_OVER : word_index + 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -54,8 +56,8 @@ module am_looh_tap
     end else begin
       synced_q <= synced_q & cfg_ctx_enable;
       if (src_tap_valid && enabled) begin
-        index_q[ctx]  <= next_index;
-        synced_q[ctx] <= synced;
+        index_q[ctx_at]  <= next_index;
+        synced_q[ctx_at] <= synced;
       end
     end
   end
@@ -72,7 +74,7 @@ module am_looh_tap
 
   // A TX_MAINT write takes effect at the context's next frame start and lasts whole frames, so no
   // word of a carrier or a sub-tributary is cut between data and pattern.
-  assign frame_maint = (word_index == '0) ? looh_tap_prep.maint : maint_q[ctx];
+  assign frame_maint = (word_index == '0) ? looh_tap_prep.maint : maint_q[ctx_at];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -86,7 +88,7 @@ module am_looh_tap
         end
       end
       if (TX && src_tap_valid && enabled) begin
-        maint_q[ctx] <= (synced && looh_tap_prep.enable) ? frame_maint : MAINT_NONE;
+        maint_q[ctx_at] <= (synced && looh_tap_prep.enable) ? frame_maint : MAINT_NONE;
       end
     end
   end
@@ -108,7 +110,7 @@ module am_looh_tap
               data_out[WORD_BITS-1-2*LANE_BITS-8*l-:8] = looh_tap_prep.tti[l];
             end
             if (word_index == WORD_ROW3) begin
-              data_out[WORD_BITS-1-8*l-:8] = last_bip_q[ctx];
+              data_out[WORD_BITS-1-8*l-:8] = last_bip_q[ctx_at];
             end
             if (word_index == WORD_ROW4) begin
               data_out[WORD_BITS-1-2*LANE_BITS-8*l-:8] = looh_tap_prep.status[l];
@@ -150,8 +152,8 @@ module am_looh_tap
         s1_sof_q   <= src_tap_word.sof;
         s1_ctx_q   <= ctx;
         s1_index_q <= word_index;
-        s1_sf_q    <= src_tap_ctx_sf[ctx];
-        s1_first_q <= !synced_q[ctx];
+        s1_sf_q    <= src_tap_ctx_sf[ctx_at];
+        s1_first_q <= !synced_q[ctx_at];
         s1_data_q  <= data_out;
       end
     end
@@ -194,6 +196,7 @@ module am_looh_tap
 
   logic s2_valid_q;
   logic [CTX_W-1:0] s2_ctx_q;
+  logic [CTX_INDEX_W-1:0] s2_at;
   logic [FRAME_WORD_W-1:0] s2_index_q;
   logic s2_sf_q;
   logic s2_first_q;
@@ -234,11 +237,11 @@ module am_looh_tap
   logic frame_ok_next;
   logic [7:0] frame_mfas;
 
+  assign s2_at = ctx_index(s2_ctx_q);
   assign first_word = s2_index_q == '0;
-  assign acc_next = (first_word ? 8'h00 : acc_q[s2_ctx_q]) ^ s2_fold_q;
-  assign frame_ok_next = (first_word || frame_ok_q[s2_ctx_q]) && !s2_sf_q
-      && s2_index_q <= WORD_LAST;
-  assign frame_mfas = first_word ? s2_lane_q[LANE_BITS-1-8*OH_MFAS-:8] : mfas_q[s2_ctx_q];
+  assign acc_next = (first_word ? 8'h00 : acc_q[s2_at]) ^ s2_fold_q;
+  assign frame_ok_next = (first_word || frame_ok_q[s2_at]) && !s2_sf_q && s2_index_q <= WORD_LAST;
+  assign frame_mfas = first_word ? s2_lane_q[LANE_BITS-1-8*OH_MFAS-:8] : mfas_q[s2_at];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -249,19 +252,19 @@ module am_looh_tap
       complete_q <= '0;
       last_bip_q <= '0;
     end else if (s2_valid_q) begin
-      acc_q[s2_ctx_q] <= acc_next;
-      frame_ok_q[s2_ctx_q] <= frame_ok_next;
-      mfas_q[s2_ctx_q] <= frame_mfas;
+      acc_q[s2_at] <= acc_next;
+      frame_ok_q[s2_at] <= frame_ok_next;
+      mfas_q[s2_at] <= frame_mfas;
       // The first frame after a context is enabled has no previous frame to judge against
       if (first_word) begin
-        prev_ok_q[s2_ctx_q]  <= complete_q[s2_ctx_q] && !s2_first_q;
-        complete_q[s2_ctx_q] <= 1'b0;
+        prev_ok_q[s2_at]  <= complete_q[s2_at] && !s2_first_q;
+        complete_q[s2_at] <= 1'b0;
       end
       if (s2_index_q == WORD_LAST) begin
-        last_bip_q[s2_ctx_q] <= acc_next;
-        complete_q[s2_ctx_q] <= frame_ok_next;
+        last_bip_q[s2_at] <= acc_next;
+        complete_q[s2_at] <= frame_ok_next;
       end else if (s2_index_q > WORD_LAST) begin
-        complete_q[s2_ctx_q] <= 1'b0;
+        complete_q[s2_at] <= 1'b0;
       end
     end
   end
@@ -274,9 +277,9 @@ module am_looh_tap
     job = '0;
     job.ctx = s2_ctx_q;
     job.frame_ok = frame_ok_next;
-    job.bip_ok = prev_ok_q[s2_ctx_q];
+    job.bip_ok = prev_ok_q[s2_at];
     job.mfas = frame_mfas;
-    job.bip = last_bip_q[s2_ctx_q];
+    job.bip = last_bip_q[s2_at];
     for (int unsigned l = 0; l < LEVELS; l++) begin
       job.bytes[l] = s2_lane_q[LANE_BITS-1-8*l-:8];
     end
