@@ -199,10 +199,10 @@ module am_pace
     nominal_take = 1'b0;
     job_valid = 1'b1;
     job_measure = 1'b1;
-    job_restart = cm_restart_q[cm_ctx];
+    job_restart = cm_restart_q[ctx_index(cm_ctx)];
     job_ctx = cm_ctx;
-    job_cm = {cm_value_q[cm_ctx], CM_FRAC_W'(0)};
-    job_time = cm_time_q[cm_ctx];
+    job_cm = {cm_value_q[ctx_index(cm_ctx)], CM_FRAC_W'(0)};
+    job_time = cm_time_q[ctx_index(cm_ctx)];
     if (cm_found) begin
       cm_take = job_ready;
     end else begin
@@ -211,7 +211,15 @@ module am_pace
       job_restart = 1'b0;
       nominal_take = nominal_found && job_ready;
       job_ctx = nominal_ctx;
-      job_cm = cfg[nominal_ctx].cm_nominal;
+      job_cm = cfg[ctx_index(nominal_ctx)].cm_nominal;
+    end
+  end
+
+  logic [PORTS-1:0][CTX_INDEX_W-1:0] cm_in_at;
+
+  always_comb begin
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      cm_in_at[p] = ctx_index(gdm_pace_cm[p].ctx);
     end
   end
 
@@ -227,15 +235,15 @@ module am_pace
     end else begin
       time_q <= time_q + 1'b1;
       if (cm_take) begin
-        cm_pending_q[cm_ctx] <= 1'b0;
-        cm_restart_q[cm_ctx] <= 1'b0;
+        cm_pending_q[ctx_index(cm_ctx)] <= 1'b0;
+        cm_restart_q[ctx_index(cm_ctx)] <= 1'b0;
       end
       for (int unsigned p = 0; p < PORTS; p++) begin
         if (gdm_pace_cm_valid[p] && gdm_pace_cm[p].ctx < CTX_W'(CONTEXTS)
-            && sel_pace_port[gdm_pace_cm[p].ctx] == 1'(p)) begin
-          cm_pending_q[gdm_pace_cm[p].ctx] <= 1'b1;
-          cm_value_q[gdm_pace_cm[p].ctx] <= gdm_pace_cm[p].cm;
-          cm_time_q[gdm_pace_cm[p].ctx] <= time_q;
+            && sel_pace_port[cm_in_at[p]] == 1'(p)) begin
+          cm_pending_q[cm_in_at[p]] <= 1'b1;
+          cm_value_q[cm_in_at[p]] <= gdm_pace_cm[p].cm;
+          cm_time_q[cm_in_at[p]] <= time_q;
         end
       end
       // The Cm spacing of a context across its own restart would upset the shared period
@@ -548,8 +556,8 @@ module am_pace
       .ctx_word_count    (ctx_word_count),
       .ctx_ais           (ctx_ais),
       .ctx_busy          (tbuf_pace_busy),
-      .pick_ais_index    (ais_index_q[pick_ctx]),
-      .pick_ais_mfas     (ais_mfas_q[pick_ctx]),
+      .pick_ais_index    (ais_index_q[ctx_index(pick_ctx)]),
+      .pick_ais_mfas     (ais_mfas_q[ctx_index(pick_ctx)]),
       .pick_ctx          (pick_ctx),
       .commit_valid      (commit_valid),
       .commit_ctx        (commit_ctx),

@@ -154,11 +154,11 @@ module am_pace_rate
             engine_q <= ENGINE_PERIOD;
             ctx_q <= job_ctx;
             cm_q <= job_cm;
-            measure_q <= job_measure && !job_restart && time_valid_q[job_ctx];
-            delta_q <= job_time - last_time_q[job_ctx];
+            measure_q <= job_measure && !job_restart && time_valid_q[ctx_index(job_ctx)];
+            delta_q <= job_time - last_time_q[ctx_index(job_ctx)];
             if (job_measure) begin
-              last_time_q[job_ctx]  <= job_time;
-              time_valid_q[job_ctx] <= 1'b1;
+              last_time_q[ctx_index(job_ctx)]  <= job_time;
+              time_valid_q[ctx_index(job_ctx)] <= 1'b1;
             end
           end
         end

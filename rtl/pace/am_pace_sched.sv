@@ -38,11 +38,12 @@ module am_pace_sched
 );
 
   // CONSTANTS
-  localparam int unsigned GROUP = 8;
+  // A build with few contexts keeps two groups, so a refused read still has an alternative
+  localparam int unsigned GROUP = CONTEXTS > 8 ? 8 : 4;
   localparam int unsigned GROUPS = (CONTEXTS + GROUP - 1) / GROUP;
   localparam int unsigned OUT_W = $clog2(OUT_DEPTH);
   localparam int unsigned CREDIT_W = $clog2(OUT_DEPTH + 1);
-  localparam int unsigned ROUND = 2 ** $clog2(GROUPS);
+  localparam int unsigned ROUND = GROUPS > 1 ? 2 ** $clog2(GROUPS) : 2;
   localparam logic [KEY_W-1:0] KEY_WORD = KEY_W'(4);
   localparam int unsigned FLIGHT = TBUF_RD_LATENCY + 1;  // request register, then the buffer
 
@@ -162,8 +163,9 @@ module am_pace_sched
 
   // A context can go when it lags and has a word that the buffer would give now, or sends AIS
   function automatic logic sendable(input logic valid, input logic [CTX_W-1:0] ctx);
-    return valid && ctx_lag_words[ctx] != 0
-        && (ctx_ais[ctx] || (ctx_word_count[ctx] != 0 && !ctx_busy[ctx]));
+    return valid && ctx_lag_words[ctx_index(ctx)] != 0 &&
+        (ctx_ais[ctx_index(ctx)] ||
+         (ctx_word_count[ctx_index(ctx)] != 0 && !ctx_busy[ctx_index(ctx)]));
   endfunction
 
   assign cand_ok = sendable(cand_valid_q, cand_ctx_q);
@@ -174,7 +176,7 @@ module am_pace_sched
   assign issue = (cand_ok || alt_ok) && out_credit_q != 0;
   assign commit_valid = issue;
   assign commit_ctx = issue_ctx;
-  assign commit_ais = ctx_ais[issue_ctx];
+  assign commit_ais = ctx_ais[ctx_index(issue_ctx)];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
