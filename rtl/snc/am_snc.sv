@@ -205,7 +205,7 @@ module am_snc
     end else if (gmx_snc_tick) begin
       tick_pending_q <= '1;
     end else if (visit_slot) begin
-      tick_pending_q[visit_ctx_q] <= 1'b0;
+      tick_pending_q[ctx_index(visit_ctx_q)] <= 1'b0;
     end
   end
 
@@ -283,7 +283,7 @@ module am_snc
       if (slot_read_q) begin
         s0_op_q   <= issue_op;
         s0_ctx_q  <= issue_ctx;
-        s0_tick_q <= visit_slot && tick_pending_q[visit_ctx_q];
+        s0_tick_q <= visit_slot && tick_pending_q[ctx_index(visit_ctx_q)];
         s0_word_q <= reg_write_slot ? {1'b0, wr_reg_q} : rd_word_q;
         s0_data_q <= wr_data_q;
       end
@@ -325,11 +325,11 @@ module am_snc
         s1_word_q <= s0_word_q;
         s1_data_q <= s0_data_q;
         for (int unsigned p = 0; p < PORTS; p++) begin
-          s1_defect_q[p] <= defect_q[p][s0_ctx_q];
+          s1_defect_q[p] <= defect_q[p][ctx_index(s0_ctx_q)];
         end
         if (s2_write_q && s2_ctx_q == s0_ctx_q) begin
           s1_row_q <= s2_row_q;
-        end else if (row_valid_q[s0_ctx_q]) begin
+        end else if (row_valid_q[ctx_index(s0_ctx_q)]) begin
           s1_row_q <= ram_row;
         end else begin
           s1_row_q <= ROW_RESET;
@@ -413,7 +413,10 @@ module am_snc
   always_comb begin
     read_word = '0;
     case (s1_word_q)
-      {1'b0, REG_CFG} : read_word = AXIL_DATA_W'({s1_row_q.revertive, source_q[s1_ctx_q]});
+      {
+        1'b0, REG_CFG
+      } :
+      read_word = AXIL_DATA_W'({s1_row_q.revertive, source_q[ctx_index(s1_ctx_q)]});
       {1'b0, REG_HOLDOFF} : read_word = AXIL_DATA_W'(s1_row_q.holdoff);
       {1'b0, REG_WTR} : read_word = AXIL_DATA_W'(s1_row_q.wtr);
       {1'b0, REG_COMMAND} : read_word = AXIL_DATA_W'(s1_row_q.command);
