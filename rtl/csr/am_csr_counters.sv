@@ -227,7 +227,7 @@ module am_csr_counters
   assign read_hold = ctx_rd_start || rd_waiting_q;
   assign rd_set = live_next ^ rd_snapshot_q;
   assign rd_pending = pm_tick_q && rd_set == cleared_set ? '0 :
-      pending_q[rd_set][rd_ctx_q][rd_counter_q];
+      pending_q[rd_set][ctx_index(rd_ctx_q)][rd_counter_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -253,11 +253,11 @@ module am_csr_counters
 
   assign ctx_rd_done = ram_rd_data_valid;
   // A row holds a power-of-two number of contexts, so row and column are a shift and a mask.
-  logic [CTX_W-1:0] rd_ctx_row;
+  logic [CTX_INDEX_W-1:0] rd_ctx_row;
   logic [ROW_W-1:0] rd_row;
   logic [$clog2(ROW_COUNTERS)-1:0] rd_column;
 
-  assign rd_ctx_row = rd_ctx_q >> PER_ROW_SHIFT;
+  assign rd_ctx_row = ctx_index(rd_ctx_q) >> PER_ROW_SHIFT;
   assign rd_row = rd_ctx_row[ROW_W-1:0];
   assign rd_column = $clog2(ROW_COUNTERS)'(
       (rd_ctx_q & CTX_W'(CTX_PER_ROW - 1)) * CTX_W'(CTX_COUNTERS) + CTX_W'(rd_counter_q));

@@ -105,13 +105,13 @@ module am_csr_read
   // Region muxes
   logic [AXIL_DATA_W-1:0] global_word;
   logic [AXIL_DATA_W-1:0] port_word;
-  logic [CONTEXTS+15:0] ctx_sf_padded;
+  logic [95:0] ctx_sf_padded;  // CTX_SF0 to CTX_SF2
   port_regs_t read_port_regs;
   am_lrx_status_t read_lrx_status;
   am_ohm_status_t read_ohm_status;
   logic [2:0] read_level;
 
-  assign ctx_sf_padded = {16'd0, ctx_sf};
+  assign ctx_sf_padded = 96'(ctx_sf);
 
   always_comb begin
     case (read_decode_q.word[5:0])

@@ -33,6 +33,9 @@ module am_csr_tables
 
   am_slot_entry_t [1:0][SLOTS-1:0] slot_table_q;
   logic [1:0][CONTEXTS-1:0] ctx_valid_q;
+  logic write_known;  // the entry is below CONTEXTS and has been written
+  logic read_known;
+  logic [CTX_INDEX_W-1:0] read_at;
   am_ctx_cfg_t ctx_entry_old;
   am_ctx_cfg_t ctx_entry_new;
   am_ctx_cfg_t ctx_ram_entry;
@@ -46,7 +49,8 @@ module am_csr_tables
   logic [CTX_RAM_WIDTH-1:0] ctx_ram_rdata;
 
   assign ctx_ram_entry = am_ctx_cfg_t'(ctx_ram_rdata[$bits(am_ctx_cfg_t)-1:0]);
-  assign ctx_entry_old = ctx_valid_q[wbank][write_index] ? ctx_ram_entry : '0;
+  assign write_known   = ctx_valid(write_index) && ctx_valid_q[wbank][ctx_index(write_index)];
+  assign ctx_entry_old = write_known ? ctx_ram_entry : '0;
 
   // CONTEXT TABLE RAM
   // The write path reads in ctx_rmw_read and writes in the next cycle, and a register read
@@ -121,7 +125,7 @@ module am_csr_tables
         slot_table_q[wbank][write_index] <= am_slot_entry_t'(write_data[7:0]);
       end
       if (write_table && write_ctx) begin
-        ctx_valid_q[wbank][write_index] <= 1'b1;
+        ctx_valid_q[wbank][ctx_index(write_index)] <= 1'b1;
       end
     end
   end
@@ -130,7 +134,9 @@ module am_csr_tables
   assign csr_tbl_wr = tbl_wr_q;
 
   // READBACK
+  assign read_at = ctx_index(read_index_s2);
   assign read_slot_entry = slot_table_q[wbank][read_index_s2];
-  assign read_ctx_entry = ctx_valid_q[read_bank_q][read_index_s2] ? ctx_ram_entry : '0;
+  assign read_known = ctx_valid(read_index_s2) && ctx_valid_q[read_bank_q][read_at];
+  assign read_ctx_entry = read_known ? ctx_ram_entry : '0;
 
 endmodule
