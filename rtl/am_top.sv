@@ -574,7 +574,8 @@ module am_top
   for (genvar p = 0; p < PORTS; p++) begin : g_amp_port
     logic carrier_word;
 
-    assign carrier_word = amp_carrier[gdm_status[p].bank][gdm_tbuf_word[p].ctx];
+    assign carrier_word = ctx_valid(gdm_tbuf_word[p].ctx)
+        && amp_carrier[gdm_status[p].bank][ctx_index(gdm_tbuf_word[p].ctx)];
     assign gdm_amp_valid[p] = gdm_tbuf_valid[p] && carrier_word;
     assign gdm_amp_word[p] = gdm_tbuf_word[p];
     assign gdm_amp_sf[p] = gdm_ctx_sf[p];
