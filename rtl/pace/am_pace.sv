@@ -98,8 +98,8 @@ module am_pace
     end else begin
       bank_q <= gmx_pace_bank;
       sel_q  <= sel_pace_port;
-      if (csr_tbl_wr_valid && csr_tbl_wr.is_ctx) begin
-        table_q[csr_tbl_wr.bank][csr_tbl_wr.index] <= '{
+      if (csr_tbl_wr_valid && csr_tbl_wr.is_ctx && ctx_valid(csr_tbl_wr.index)) begin
+        table_q[csr_tbl_wr.bank][ctx_index(csr_tbl_wr.index)] <= '{
             enable: csr_tbl_wr.cfg.enable,
             slot_count: csr_tbl_wr.cfg.slot_count,
             first_slot: csr_tbl_wr.cfg.first_slot,
