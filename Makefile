@@ -52,6 +52,7 @@ include syn/syn.mk
 
 .PHONY: all ci lint lint-verilator lint-slang test coverage elab synth clean
 .PHONY: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
+.PHONY: $(addprefix lint-verilator-c8-,$(BUILDS)) $(addprefix lint-slang-c8-,$(BUILDS))
 
 all: lint test elab
 
@@ -61,15 +62,21 @@ LINT_ORDER := $(filter am_top,$(BUILDS)) $(filter-out am_top,$(BUILDS))
 lint:
 	@$(MAKE) --no-print-directory -j $(JOBS) -O lint-verilator lint-slang
 
-lint-verilator: $(addprefix lint-verilator-,$(LINT_ORDER))
+# Every build is also linted at the reduced size of the layout and netlist builds (8 contexts)
+lint-verilator: $(foreach b,$(LINT_ORDER),lint-verilator-$(b) lint-verilator-c8-$(b))
 
-lint-slang: $(addprefix lint-slang-,$(LINT_ORDER))
+lint-slang: $(foreach b,$(LINT_ORDER),lint-slang-$(b) lint-slang-c8-$(b))
 
 lint_macros = $(if $(shell grep -l am_ram_sp rtl/$(1).f),$(MACROS))
 
 $(addprefix lint-verilator-,$(BUILDS)): lint-verilator-%:
 	@echo "verilator -Wall $*"
 	@verilator --lint-only -Wall --top-module $* -f rtl/$*.f $(call lint_macros,$*) rtl/lint.vlt
+
+$(addprefix lint-verilator-c8-,$(BUILDS)): lint-verilator-c8-%:
+	@echo "verilator -Wall $* at 8 contexts"
+	@verilator --lint-only -Wall +define+AM_CONTEXTS=8 --top-module $* -f rtl/$*.f \
+	  $(call lint_macros,$*) rtl/lint.vlt
 
 # The shared package serves every unit, so a build that uses part of it is not at fault.
 # An output connected to nothing is written that way on purpose (a ready that is constant by role).
@@ -79,6 +86,11 @@ SLANG_WAIVERS += -Wno-empty-output-connection
 $(addprefix lint-slang-,$(BUILDS)): lint-slang-%:
 	@echo "slang $*"
 	@slang --top $* -f rtl/$*.f $(call lint_macros,$*) -Weverything -Werror $(SLANG_WAIVERS) --error-limit 50 -q
+
+$(addprefix lint-slang-c8-,$(BUILDS)): lint-slang-c8-%:
+	@echo "slang $* at 8 contexts"
+	@slang -D AM_CONTEXTS=8 --top $* -f rtl/$*.f $(call lint_macros,$*) -Weverything -Werror \
+	  $(SLANG_WAIVERS) --error-limit 50 -q
 
 TEST_ORDER = $(filter $(TESTS),$(LONG_TESTS)) $(filter-out $(LONG_TESTS),$(TESTS))
 BUILD_ORDER = $(filter $(SIM_BUILDS),$(LONG_BUILDS)) $(filter-out $(LONG_BUILDS),$(SIM_BUILDS))
@@ -105,8 +117,9 @@ ci:
 	@JOBS=2 scripts/run_tests $(CI_ORDER); status=$$?; \
 	  scripts/coverage || status=1; exit $$status
 
+# The whole block at full size and at the 8 contexts of the layout and netlist builds
 elab:
-	@set -e; for b in $(filter am_top,$(BUILDS)) ; do scripts/elab $$b; done
+	@set -e; for b in $(filter am_top,$(BUILDS)) ; do scripts/elab $$b; scripts/elab $$b 8; done
 
 clean:
 	rm -rf $(BUILD)
