@@ -117,6 +117,8 @@ module tb_tbuf;
   int underflow_events[CTX];
   int model_overflows[CTX];
   int model_underflows[CTX];
+  int foreign_taken;  // ingress words for contexts CTX to 127
+  int foreign_events;
   tbuf_model model;
   int cycle;
   int errors;
@@ -223,13 +225,15 @@ module tb_tbuf;
       model.end_cycle();
 
       for (int w = 0; w < WRITERS; w++) begin
-        pend_valid[w] = wr_valid[w] && wr_ready[w] && (!EGRESS || sel[wr_word[w].ctx] == w[0]);
+        pend_valid[w] = wr_valid[w] && wr_ready[w] && 32'(wr_word[w].ctx) < CTX &&
+            (!EGRESS || sel[wr_word[w].ctx] == w[0]);
         pend_word[w]  = wr_word[w];
       end
       flush_pend = flush_valid;
       flush_pend_ctx = int'(flush_ctx);
       read_pend = rd_valid;
       read_pend_ctx = int'(rd_ctx);
+      if (!EGRESS && wr_valid[0] && wr_ready[0] && 32'(wr_word[0].ctx) >= CTX) foreign_taken++;
       if (!EGRESS && wr_valid[0] && !wr_ready[0]) begin
         stall++;
         if (stall > longest_stall) longest_stall = stall;
@@ -291,7 +295,12 @@ module tb_tbuf;
         end
       end
       // events coalesce, so each context may report at most as many as the model saw
-      if (evt_valid) begin
+      // a word for a context above the table is one overflow event under its own number
+      if (evt_valid && 32'(evt.ctx) >= CTX) begin
+        foreign_events++;
+        if (!evt.overflow || evt.underflow || foreign_events > foreign_taken)
+          fail($sformatf("unexpected event of ctx %0d", evt.ctx));
+      end else if (evt_valid) begin
         if (evt.overflow) begin
           overflow_events[evt.ctx]++;
           if (overflow_events[evt.ctx] > model_overflows[evt.ctx])
@@ -530,6 +539,15 @@ module tb_tbuf;
 
   task automatic fill_to(int c, int n);
     for (int k = 0; k < n; k++) drive(EGRESS ? int'(sel[c]) : 0, c, -1);
+  endtask
+
+  // One ingress word for context c, which may lie above the table
+  task automatic drive_foreign(int c);
+    wr_valid[0] = 1'b1;
+    wr_word[0] <= '{ctx: CTX_W'(c), sof: 1'b1, data: {8{$urandom}}};
+    step();
+    while (!wr_ready[0]) step();
+    wr_valid = '0;
   endtask
 
   // Random traffic: writes to the write set, reads from the read set
@@ -983,6 +1001,24 @@ module tb_tbuf;
           drive(EGRESS ? int'(sel[c]) : 0, c, r);
         end
         drain(CTX);
+      end
+      // Words for contexts CTX to 127 among the traffic of eight contexts: each is taken and
+      // dropped, reported as an overflow event under its own number, and touches no context
+      "foreign": begin
+        if (EGRESS) $fatal(1, "scenario foreign needs the ingress build");
+        for (int c = 0; c < CTX; c++) slots_of[c] = 0;
+        for (int c = 0; c < 8; c++) slots_of[c] = 1 + c % 3;
+        configure(1'b0);
+        for (int k = 0; k < 4000; k++) begin
+          if (k % 5 == 0) drive_foreign(CTX + int'($urandom % (2 ** CTX_W - CTX)));
+          else random_traffic(1, 70, 60, 8, 0);
+        end
+        drive_foreign(2 ** CTX_W - 1);
+        drain(8);
+        step(100);
+        $display("RESULT foreign_words %0d", foreign_taken);
+        $display("RESULT foreign_events %0d", foreign_events);
+        if (foreign_taken != 801 || foreign_events == 0) fail("foreign words not reported");
       end
       default: $fatal(1, "unknown scenario %s", scenario);
     endcase

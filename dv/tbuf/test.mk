@@ -1,6 +1,6 @@
 TESTS += test-tbuf-random test-tbuf-offsets test-tbuf-aligned test-tbuf-egress-random test-tbuf-egress-aligned test-tbuf-egress
 TESTS += test-tbuf-egress-queue-full
-TESTS += test-tbuf-switch test-tbuf-sub test-tbuf-egress-switch
+TESTS += test-tbuf-switch test-tbuf-sub test-tbuf-egress-switch test-tbuf-foreign
 SIM_BUILDS += sim-tbuf-ingress sim-tbuf-egress
 
 TBUF_SIM := tb_tbuf -f dv/tbuf/tbuf.f -Idv/tbuf
@@ -43,5 +43,9 @@ test-tbuf-sub: sim-tbuf-ingress
 test-tbuf-egress-switch: sim-tbuf-egress
 	@scripts/vsim tbuf_egress_switch $(TBUF_EGRESS_SIM) -- +scenario=switch
 
+test-tbuf-foreign: sim-tbuf-ingress
+	@scripts/vsim tbuf_foreign $(TBUF_SIM) -- +scenario=foreign
+
 .PHONY: test-tbuf-random test-tbuf-offsets test-tbuf-aligned test-tbuf-egress-random test-tbuf-egress-aligned test-tbuf-egress
 .PHONY: test-tbuf-switch test-tbuf-sub test-tbuf-egress-switch test-tbuf-egress-queue-full
+.PHONY: test-tbuf-foreign

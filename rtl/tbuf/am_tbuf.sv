@@ -677,6 +677,19 @@ module am_tbuf
   logic event_found;
   logic [CTX_W-1:0] event_ctx;
 
+  // An ingress word for a context above the table is dropped and reported as an overflow under
+  // its own number, which no context counter takes. Such words merge into one pending event,
+  // which takes turns with the context events so that neither kind holds the other off.
+  logic foreign_word;
+  logic foreign_q;
+  logic [CTX_W-1:0] foreign_ctx_q;
+  logic foreign_turn_q;
+  logic foreign_serve;
+
+  assign foreign_word = !EGRESS && src_tbuf_wr_valid[0] && tbuf_src_wr_ready[0] &&
+      32'(src_tbuf_wr_word[0].ctx) >= CTX_COUNT;
+  assign foreign_serve = foreign_q && (foreign_turn_q || !event_valid);
+
   always_comb begin
     event_pending = overflow_q | underflow_q;
     for (int unsigned c = 0; c < CTX_COUNT; c++) begin
@@ -704,16 +717,30 @@ module am_tbuf
       overflow_q <= '0;
       underflow_q <= '0;
       event_next_q <= '0;
+      foreign_q <= 1'b0;
+      foreign_ctx_q <= '0;
+      foreign_turn_q <= 1'b0;
       tbuf_csr_evt_valid <= 1'b0;
       tbuf_csr_evt <= '0;
     end else begin
-      tbuf_csr_evt_valid <= event_valid;
+      tbuf_csr_evt_valid <= event_valid || foreign_q;
       tbuf_csr_evt <= '{
           overflow: overflow_q[index_of(event_ctx)],
           underflow: underflow_q[index_of(event_ctx)],
           ctx: event_ctx
       };
-      if (event_valid) begin
+      if (foreign_serve) begin
+        tbuf_csr_evt <= '{overflow: 1'b1, underflow: 1'b0, ctx: foreign_ctx_q};
+        foreign_q <= 1'b0;
+      end
+      if (foreign_word) begin
+        foreign_q <= 1'b1;
+        foreign_ctx_q <= src_tbuf_wr_word[0].ctx;
+      end
+      if (event_valid || foreign_q) begin
+        foreign_turn_q <= !foreign_serve;
+      end
+      if (event_valid && !foreign_serve) begin
         overflow_q[index_of(event_ctx)] <= 1'b0;
         underflow_q[index_of(event_ctx)] <= 1'b0;
         event_next_q <= event_ctx + 1'b1;
