@@ -26,11 +26,11 @@ LONG_TESTS += test-top-looh-defects test-top-failures test-top-tx-stall test-top
 LONG_TESTS += test-top-amp-sub-ais test-top-amp-r6-lof test-top-prot-wtr test-top-looh-clean
 LONG_TESTS += test-top-ohm test-top-looh-clean-mix test-top-prot-holdoff test-top-looh-amp-ais
 LONG_TESTS += test-top-looh-amp-bip test-top-looh-amp-clean test-top-odu0-p0
-LONG_TESTS += test-top-odu0-p1 test-top-prot-both test-top-prot-commands test-top-amp-carriers
+LONG_TESTS += test-top-odu0-p1 test-top-odu0-p0-c8 test-top-prot-both test-top-prot-commands test-top-amp-carriers
 LONG_TESTS += test-top-amp-regs test-top-prot-switch test-top-prot-isolation test-top-amp-r5
 LONG_TESTS += test-top-looh-bip test-top-amp-r4 test-top-amp-protection test-top-prot-defect
 LONG_TESTS += test-pace-burst test-pace-odu3 test-fecd test-top-egress-stall
-LONG_BUILDS := sim-top sim-top-facing sim-amp-looh sim-amp sim-formal-sva sim-fecd
+LONG_BUILDS := sim-top sim-top-c8 sim-top-facing sim-amp-looh sim-amp sim-formal-sva sim-fecd
 
 # Line coverage and the cover points of dv/coverage in the unit benches. The top-level benches
 # build without them, because coverage adds about 75,000 points (one per instance) to the
@@ -38,7 +38,7 @@ LONG_BUILDS := sim-top sim-top-facing sim-amp-looh sim-amp sim-formal-sva sim-fe
 # measures one. Mutant runs take the main tree's setting.
 COVERAGE ?= 1
 export COVERAGE
-TOP_LEVEL_SIMS := sim-top sim-top-facing $(filter test-top-%,$(TESTS))
+TOP_LEVEL_SIMS := sim-top sim-top-c8 sim-top-facing $(filter test-top-%,$(TESTS))
 $(TOP_LEVEL_SIMS): COVERAGE := 0
 
 # Proofs (make formal), one target per job, and the same properties as SVA in simulation

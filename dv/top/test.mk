@@ -202,5 +202,18 @@ test-top-short-fail:
 .PHONY: $(FAULT_TESTS)
 
 # Every other top-level test runs the one top build, so the pool starts it only once that is built
-$(filter-out test-top-tb-selftest test-top-facing%,$(filter test-top-%,$(TESTS))): sim-top
+$(filter-out test-top-tb-selftest test-top-facing% %-c8,$(filter test-top-%,$(TESTS))): sim-top
 test-top-facing test-top-facing-s2 test-top-facing-s3: sim-top-facing
+
+# The same bench at the 8 contexts of the layout and netlist builds
+TOP_C8_SIM := $(TOP_SIM) +define+AM_CONTEXTS=8
+
+TESTS += test-top-odu0-p0-c8
+SIM_BUILDS += sim-top-c8
+
+.PHONY: sim-top-c8 test-top-odu0-p0-c8
+sim-top-c8:
+	@VSIM_BUILD_ONLY=1 scripts/vsim sim-top-c8 $(TOP_C8_SIM)
+
+test-top-odu0-p0-c8: sim-top-c8
+	@SEED=3 scripts/vsim top-odu0-p0-c8 $(TOP_C8_SIM) -- +TEST=odu0 +PORT=0
