@@ -795,6 +795,42 @@ port p and context c the PM fail (AIS, OCI, LCK or TIM declared on a sink PM)
 and the TSF of each sink TCM (AIS, OCI, LCK or LTC declared). A context whose
 ENABLE bit is clear shows no signal fail.
 
+Builds with fewer contexts
+--------------------------
+
+Layout and netlist builds are made with ``AM_CONTEXTS`` defined, which sets
+the context count C of the block (8 in those builds, 80 in the full build).
+The ports, the register map and every field keep their widths: ``ing_tdest``
+and ``egr_tdest`` stay 7 bits, the ODU4 keeps 80 slots and the slot table 80
+entries, and each tributary buffer keeps its 2,048 words, reservations, pool
+and cap. Only contexts 0 to C-1 exist, and the figures above that count
+contexts (the selector sweep of 160 cycles, the bounds built on it, the
+context ranges of the register windows) scale with C.
+
+A context number from C to 127 is handled the same way at every size. In the
+full build these are the numbers 80 to 127.
+
+==========================  ==========================================================
+Where the number appears    Outcome
+==========================  ==========================================================
+``ing_tdest``               The word is accepted and dropped. It sets the ingress
+                            overflow bit of IRQ_STATUS and counts in no context counter
+Slot entry CTX              Stored and read back as written. The slot carries no
+                            context, as with VALID clear
+Context entry PARENT        The sub-tributary has no carrier and is never carried
+Register address            Not mapped, so reads return 0 and writes are ignored with
+                            OKAY. This holds for the context table, the per-context
+                            counters, CARRIER_STATUS, SUB_JC, and CTX_CFG, CTX_STATUS,
+                            BIP_SNAP and BEI_SNAP of the LO overhead window
+Selector window             Reads return 0 and writes are ignored
+CTX_SF0 to CTX_SF2          The bit of the context reads 0
+TTI_SEL CTX                 TTI_DATA writes are taken and advance WORD but change the
+                            TTI of no context
+CAP_SEL CTX                 The capture never completes
+==========================  ==========================================================
+
+``egr_tdest`` carries only contexts below C.
+
 Requests that meet
 ------------------
 

@@ -342,7 +342,8 @@ Contexts and tables
 A context is one ODU that the block multiplexes: a direct GMP tributary (leaf or
 carrier) or an AMP sub-tributary. Each carrier of s sub-tributaries takes at
 least s+1 slots, so 80 contexts always suffice. The context number is the AXI
-TDEST, 0 to 79. Ingress words with TDEST 80 to 127 are dropped and counted.
+TDEST, 0 to 79. Ingress words with TDEST 80 to 127 are dropped and reported as
+an ingress overflow of no context.
 
 The slot table (slot to context) and the context table (per context: kind,
 parent, slots or carrier slots, nominal Cm, enable) are double-buffered.
@@ -388,6 +389,55 @@ reads the entry in one cycle and writes it in the next, because the other
 fields of the entry go out in the same broadcast. A read address is not taken
 in the cycle of that table read, so a register read and a table write never
 meet on the RAM port.
+
+Context numbers above the table
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A context number is 7 bits wide wherever it travels (TDEST, the CTX field of a
+slot entry, PARENT, TTI_SEL and CAP_SEL), so it can name a context that has no
+state. Every unit checks the number against the context count before it reads
+or writes per-context state, and a number at or above the count never reaches
+the state of another context:
+
+* an ingress word for such a context is taken and dropped by the ingress
+  buffer, which reports it as an overflow under its own number, so it sets the
+  ingress overflow bit and no context counter takes it;
+* a slot entry that names such a context is stored and read back as written,
+  and every unit treats the slot as one with VALID clear;
+* a sub-tributary whose PARENT is such a context has no carrier and is never
+  carried;
+* register addresses of such a context are not mapped, and TTI_SEL and CAP_SEL
+  set to such a context reach no context's TTI or capture.
+
+The check is a compare with a constant, and the array index keeps every bit of
+the number in the full build.
+
+Reduced build
+~~~~~~~~~~~~~
+
+The block is too large to lay out or to simulate as a netlist whole, so those
+builds use fewer contexts. Defining ``AM_CONTEXTS`` sets the context count of
+``am_pkg`` (CONTEXTS), and the layout and netlist builds use 8. The full build
+leaves it undefined and has 80.
+
+What stays the same:
+
+* the 80 slots of the ODU4, the frame map and the multiframe;
+* the 7-bit context number on every port and in every table field;
+* the two tributary buffers, with their 2,048 words, reservations, pool and
+  cap;
+* the 20 carrier entries of am_amp and the memories that do not scale with
+  the context count (TTI, job queues, delay lines).
+
+Per-context arrays, sweeps and searches shrink with CONTEXTS. The selector
+sweep visits CONTEXTS contexts, so its period is 2 x CONTEXTS cycles, and the
+pacer's scheduler keeps at least two groups of four contexts. Contexts 8 to 127
+follow the rules above for numbers above the table, exactly as contexts 80 to
+127 do in the full build.
+
+``make lint`` checks every build at both sizes, ``make elab`` reads am_top at
+both sizes, and ``test-top-odu0-p0-c8`` runs the port 0 ODU0 test on the top
+level at 8 contexts.
 
 Units and data flow
 -------------------
