@@ -29,7 +29,7 @@ LONG_TESTS += test-top-looh-amp-bip test-top-looh-amp-clean test-top-odu0-p0
 LONG_TESTS += test-top-odu0-p1 test-top-prot-both test-top-prot-commands test-top-amp-carriers
 LONG_TESTS += test-top-amp-regs test-top-prot-switch test-top-prot-isolation test-top-amp-r5
 LONG_TESTS += test-top-looh-bip test-top-amp-r4 test-top-amp-protection test-top-prot-defect
-LONG_TESTS += test-pace-burst test-pace-odu3 test-fecd test-top-egress-stall
+LONG_TESTS += test-pace-burst test-pace-odu3 test-fecd
 LONG_BUILDS := sim-top sim-top-facing sim-amp-looh sim-amp sim-formal-sva sim-fecd
 
 # Line coverage and the cover points of dv/coverage in the unit benches. The top-level benches
@@ -80,7 +80,9 @@ $(addprefix lint-slang-,$(BUILDS)): lint-slang-%:
 	@echo "slang $*"
 	@slang --top $* -f rtl/$*.f $(call lint_macros,$*) -Weverything -Werror $(SLANG_WAIVERS) --error-limit 50 -q
 
-TEST_ORDER = $(filter $(TESTS),$(LONG_TESTS)) $(filter-out $(LONG_TESTS),$(TESTS))
+# A top-level test missing from LONG_TESTS still starts ahead of the unit tests
+TOP_ORDER = $(filter-out $(LONG_TESTS),$(filter test-top-%,$(TESTS)))
+TEST_ORDER = $(filter $(TESTS),$(LONG_TESTS)) $(TOP_ORDER) $(filter-out $(LONG_TESTS) $(TOP_ORDER),$(TESTS))
 BUILD_ORDER = $(filter $(SIM_BUILDS),$(LONG_BUILDS)) $(filter-out $(LONG_BUILDS),$(SIM_BUILDS))
 
 test:
