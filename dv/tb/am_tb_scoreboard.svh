@@ -69,6 +69,9 @@ class am_tb_scoreboard;
   longint unsigned bip_errors[SINKS];
   int unsigned bip_ctx_errors[CONTEXTS];
 
+  // Message prefix of each sink and context, formatted once because check_word sees every word
+  string where_name[SINKS][CONTEXTS];
+
   function new();
     for (int c = 0; c < CONTEXTS; c++) begin
       streams[c] = null;
@@ -95,6 +98,7 @@ class am_tb_scoreboard;
         cm_clear(p, c);
       end
       for (int s = 0; s < SINKS; s++) begin
+        where_name[s][c] = $sformatf("%s ctx %0d", sink_name(s), c);
         next_seq[s][c] = 0;
         started[s][c] = 0;
         resync[s][c] = 0;
@@ -239,7 +243,8 @@ class am_tb_scoreboard;
     logic [WORD_BITS-1:0] expected;
     int unsigned seq;
     string where;
-    where = $sformatf("%s ctx %0d", sink_name(sink), ctx);
+    where = (ctx < CONTEXTS) ? where_name[sink][ctx] :
+        $sformatf("%s ctx %0d", sink_name(sink), ctx);
     if (ctx >= CONTEXTS || streams[ctx] == null) begin
       error($sformatf("%s: word for a context that carries no traffic", where));
       return;

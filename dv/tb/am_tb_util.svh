@@ -72,10 +72,13 @@ class am_tb_rs;
     bit [7:0] syndrome[RS_PARITY];
     bit [7:0] symbol;
     foreach (syndrome[i]) syndrome[i] = 8'd0;
+    // The multiply by alpha^i is written out, because this loop runs for every
+    // codeword of every frame the line monitors see
     for (int k = 0; k < RS_N; k++) begin
       symbol = buffer[base+stride*k];
       for (int i = 0; i < RS_PARITY; i++) begin
-        syndrome[i] = am_tb_gf::mul_alpha(syndrome[i], i) ^ symbol;
+        if (syndrome[i] != 0) syndrome[i] = am_tb_gf::exp_table[am_tb_gf::log_table[syndrome[i]]+i];
+        syndrome[i] ^= symbol;
       end
     end
     foreach (syndrome[i]) if (syndrome[i] != 0) return 0;
