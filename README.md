@@ -153,7 +153,7 @@ Timing figures come from synthesis and OpenSTA at the slow (WC) corner with a
 | Formal: table-switch atomicity | proved unbounded (abc pdr) at 4 contexts and 4 slots | `make formal-gmx_switch` |
 | Mutants | 44 rows (M31 left the table when its line left am_snc): 35 killed by the test named in `dv/mutants.tsv`, 8 marked equivalent and 1 waived (M21). Of the 8, M16 and M20 were proved on this tree (miters that start both copies from reset), M28, M40 and M43 earlier on files that have not changed since, and M02, M26 and M30 earlier on files that have changed since (known issues) | `make mutants`, `make mutants-equiv` |
 | Timing at 450 MHz, whole block | **Not finished** on this tree. The bottom-up run timed every unit but am_pace, whose synthesis got no slot and which was linked as a black box, so `make synth` exits 1: worst slack +486.2 ps (TNS 0) over 2,388,696 cells, 322,686 flops and 50 macros, on unit netlists of earlier trees (table below). am_pace alone meets 450 MHz by +179.4 ps (`make syn-pace`) | `make synth` |
-| CI run time (aims: 60 minutes on two cores, 30 on eight) | eight cores: 1,449 s (24 minutes, 189 CPU minutes) on this tree from a fresh clone with an empty HOME, 154 passed, 0 failed, 2 listed. Two cores: **missed**, 4,444 s (74 minutes) with `taskset -c 0,1` and the rest of the machine kept off those cores, on the tree before the last six merges (138 passed, 0 failed, 5 listed then). Those merges added about 15 tests, and this tree's 189 CPU minutes suggest about 95 minutes on two cores, inside CI's 120-minute limit but not the aim | `.ci/run` |
+| CI run time (aims: 60 minutes on two cores, 30 on eight) | eight cores: 1,449 s (24 minutes, 189 CPU minutes) on this tree from a fresh clone with an empty HOME, 154 passed, 0 failed, 2 listed. Two cores: **missed**, 4,444 s (74 minutes) with `taskset -c 0,1` and the rest of the machine kept off those cores, on the tree before the last six merges (138 passed, 0 failed, 5 listed then). Those merges added about 15 tests. This tree's 189 CPU minutes, less the second run of `test-top-egress-stall` that the pool no longer makes, give about 92 minutes on two cores (half the CPU time, not measured), inside CI's 120-minute limit but not the aim | `.ci/run` |
 
 Slow-corner timing after synthesis. The whole-block figures come from the one
 OpenSTA session of `make synth` (am_top linked from every unit netlist but
@@ -239,12 +239,29 @@ Behaviour to note:
 
 Unmet targets and open checks:
 
-- CI time on two cores misses its aim of 60 minutes: 74 minutes measured on
-  the tree before the last merges, about 95 minutes expected on this one. The
-  top-level simulations and their builds are about 80% of the CPU time, and the
-  top-level model runs at about 4,000 cycles per CPU second. Reaching the aim
-  needs about half the simulated top-level cycles, for example one bring-up
-  shared by each family of top-level tests.
+- CI time on two cores misses its aim of 60 minutes. It was 74 minutes on the
+  tree before the last merges, and we expect about 92 minutes on this one, half
+  of its CPU time, because the pool keeps both cores busy. The top-level
+  simulations and their builds take about 80% of that CPU time, and the
+  top-level model runs at 3,200 to 3,800 cycles per CPU second. A profile puts
+  about 90% of a top-level run in the RTL model, 4 to 5% in the testbench
+  classes and the rest in the simulator's scheduler, and the fast code compiled
+  at -O2 or -Os ran within the spread of repeated -O1 runs. Reaching the aim
+  needs about 40% fewer simulated top-level cycles, for example one bring-up
+  shared by each family of top-level tests. The per-item figures are in the
+  table below.
+
+  | item | CPU seconds | simulated cycles |
+  |---|---|---|
+  | `sim-top` build | 406 to 416 | |
+  | `sim-top-facing` build | 692 | |
+  | `test-top-protection` | 384 | 1,353,848 |
+  | `test-top-isolation-odu0` | 323 to 367 | 1,185,591 |
+  | `test-top-facing` (two chips) | 361 | 602,255 |
+  | `test-top-odu0-p0` | 128 to 145 | 481,401 |
+  | `test-top-egress-stall` | 126 | 434,305 |
+  | `sim-fecd` build and `test-fecd` (line coverage) | 133 and 23 | |
+  | `mutant-M07` (copy, build from the compiler cache, run) | 55 | |
 - `make synth` has not run to the end on this tree. Its one whole-block run
   linked am_pace as a black box and used unit netlists of earlier trees, so the
   paths of am_pace and every path into or out of it are untimed in the block,
