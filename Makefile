@@ -17,7 +17,9 @@ SIM_BUILDS :=
 include $(sort $(wildcard dv/*/test.mk))
 
 # The longest tests and builds start first, in this order. The tests are listed by their run
-# time, and the top-level ones take 80 to 580 s each.
+# time. The model runs 3,200 to 3,800 cycles per CPU second, so test-top-protection takes 384 CPU
+# seconds, test-top-isolation-odu0 323 to 367 s, test-top-facing 361 s (two chips) and
+# test-top-egress-stall 126 s. The sim-top and sim-top-facing builds take about 410 and 690 s.
 LONG_TESTS := test-top-facing test-top-facing-s2 test-top-facing-s3 test-top-isolation-odu0
 LONG_TESTS += test-top-protection test-top-isolation-mix test-top-egress-stall test-top-oh-errors
 LONG_TESTS += test-top-short-fail
@@ -29,7 +31,7 @@ LONG_TESTS += test-top-looh-amp-bip test-top-looh-amp-clean test-top-odu0-p0
 LONG_TESTS += test-top-odu0-p1 test-top-odu0-p0-c8 test-top-prot-both test-top-prot-commands test-top-amp-carriers
 LONG_TESTS += test-top-amp-regs test-top-prot-switch test-top-prot-isolation test-top-amp-r5
 LONG_TESTS += test-top-looh-bip test-top-amp-r4 test-top-amp-protection test-top-prot-defect
-LONG_TESTS += test-pace-burst test-pace-odu3 test-fecd test-top-egress-stall
+LONG_TESTS += test-pace-burst test-pace-odu3 test-fecd
 LONG_BUILDS := sim-top sim-top-c8 sim-top-facing sim-amp-looh sim-amp sim-formal-sva sim-fecd
 
 # Line coverage and the cover points of dv/coverage in the unit benches. The top-level benches
@@ -92,7 +94,9 @@ $(addprefix lint-slang-c8-,$(BUILDS)): lint-slang-c8-%:
 	@slang -D AM_CONTEXTS=8 --top $* -f rtl/$*.f $(call lint_macros,$*) -Weverything -Werror \
 	  $(SLANG_WAIVERS) --error-limit 50 -q
 
-TEST_ORDER = $(filter $(TESTS),$(LONG_TESTS)) $(filter-out $(LONG_TESTS),$(TESTS))
+# A top-level test missing from LONG_TESTS still starts ahead of the unit tests
+TOP_ORDER = $(filter-out $(LONG_TESTS),$(filter test-top-%,$(TESTS)))
+TEST_ORDER = $(filter $(TESTS),$(LONG_TESTS)) $(TOP_ORDER) $(filter-out $(LONG_TESTS) $(TOP_ORDER),$(TESTS))
 BUILD_ORDER = $(filter $(SIM_BUILDS),$(LONG_BUILDS)) $(filter-out $(LONG_BUILDS),$(SIM_BUILDS))
 
 test:
