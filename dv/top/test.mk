@@ -7,6 +7,7 @@ TOP_RTL := -f rtl/am_top.f $(wildcard rtl/sim/*.sv) +define+AM_TB_TBUF_PROBE +de
 TOP_TESTS := dv/top/am_top_tests.sv dv/top/am_top_line_tests.sv dv/top/am_top_prot_tests.sv
 TOP_TESTS += dv/top/am_top_amp_tests.sv dv/top/am_top_looh_amp_tests.sv dv/top/am_top_egress_tests.sv
 TOP_TESTS += dv/top/am_top_fault_tests.sv
+TOP_TESTS += dv/top/am_top_verify_tests.sv
 TOP_BENCH := $(TOP_RTL) $(TOP_TB) $(TOP_TESTS) dv/tb/tb_top.sv
 TOP_SIM := tb_top $(TOP_BENCH)
 
@@ -204,3 +205,31 @@ test-top-short-fail:
 # Every other top-level test runs the one top build, so the pool starts it only once that is built
 $(filter-out test-top-tb-selftest test-top-facing%,$(filter test-top-%,$(TESTS))): sim-top
 test-top-facing test-top-facing-s2 test-top-facing-s3: sim-top-facing
+
+# Maintenance signals by command, AMP start-up, random data on the selected port and reset in traffic
+VERIFY_TESTS := test-top-maint-direct test-top-maint-sub test-top-egr-maint test-top-amp-startup
+VERIFY_TESTS += test-top-prot-random test-top-reset-rst_n
+
+TESTS += $(VERIFY_TESTS)
+
+test-top-maint-direct:
+	@SEED=151 scripts/vsim top-maint-direct $(TOP_SIM) -- +TEST=maint_direct
+
+test-top-maint-sub:
+	@SEED=179 scripts/vsim top-maint-sub $(TOP_SIM) -- +TEST=maint_sub
+
+# +FRAME_RULE=1 also fails each egress frame that mixes data and pattern
+test-top-egr-maint:
+	@SEED=157 scripts/vsim top-egr-maint $(TOP_SIM) -- +TEST=egr_maint
+
+test-top-amp-startup:
+	@SEED=163 scripts/vsim top-amp-startup $(TOP_SIM) -- +TEST=sub_startup
+
+test-top-prot-random:
+	@SEED=167 scripts/vsim top-prot-random $(TOP_SIM) -- +TEST=random_select
+
+test-top-reset-rst_n:
+	@SEED=173 scripts/vsim top-reset-rst_n $(TOP_SIM) -- +TEST=reset
+
+.PHONY: $(VERIFY_TESTS)
+$(VERIFY_TESTS): sim-top
