@@ -594,6 +594,18 @@ free state entry, and such a carrier is not carried.
 IRQ_STATUS bit 18 is set when a carrier enters or leaves failure on either
 port, when a received JC has three copies that differ, and when FULL rises.
 
+Carrier start on receive
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A demux that sees a carrier from its first frame is in carrier multiframe
+from the third frame, accepts the announced bank at the fifth and puts it in
+force at the next carrier multiframe start (frame 16 of an ODU3 carrier that
+starts at MFAS 0, frame 8 of an ODU2). Every sub-tributary that carries data
+in that multiframe reaches egress from its first LO frame start at or after
+its first data word of that multiframe, on both ports and whatever its
+carrier slots. The JC of the two frames before the third is taken once the
+third frame confirms them, so slots 0 and 1 need no JC from before the start.
+
 Faults on a carrier
 ~~~~~~~~~~~~~~~~~~~
 

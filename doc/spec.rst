@@ -292,6 +292,15 @@ Receive demux (one per port):
   already belongs to the new bank. A sub-tributary for which no good JC
   arrived delivers no words in the next multiframe. A JC whose three copies
   differ sets the AMP event bit.
+* The two frames that bring a carrier into multiframe are not good frames
+  when they arrive, but the third frame confirms their MFAS. Each of them
+  whose own checks passed (no server failure, bits 6:0 of its multiframe byte
+  equal to its f, no AIS, OCI or LCK) gives its JC after row 4 of the third
+  frame, in the bank it announced, when it belongs to the same carrier
+  multiframe as the third frame. Without this, a carrier that starts at MFAS 0
+  in front of a fresh demux would hold back the sub-tributaries of slots 0 and
+  1 for its whole first multiframe in force, one LO frame more than the
+  others. A JC of a frame before those two is never taken.
 * A word is emitted for a sub-tributary only when its PARENT, in that port's
   bank for this carrier, is this carrier and the bank is in force.
 * Each sub-tributary is delineated by its own FAS like a direct context

@@ -175,6 +175,9 @@ module tb_amp;
   int misses_injected[CONTEXTS];
   int ones_seen[POINTS][CONTEXTS];  // all-ones words after the stream started
   int line_first_seq[CONTEXTS];  // first word the line carried as data, or -1
+  int startup_seq[CONTEXTS];  // first data word of the carrier's first multiframe in force, or -1
+  int egress_first_seq[POINTS][CONTEXTS];
+  bit line_startup_mf = 1'b0;  // the line model is in that multiframe
   localparam logic [WORD_BITS-1:0] TAP_MASK = {4{64'h0000_0000_A5A5_0F0F}};
 
   task automatic check_stream(input int point, input int ctx, input logic [WORD_BITS-1:0] w,
@@ -182,6 +185,7 @@ module tb_amp;
     int seq;
     if (ctx == tap_ctx && point != 3 && classify(ctx, w) != -1) w = w ^ TAP_MASK;
     seq = classify(ctx, w);
+    if (point == 0 && line_startup_mf && seq >= 0 && startup_seq[ctx] < 0) startup_seq[ctx] = seq;
     if (tolerant[point][ctx] && (seq == -2 || resync[point][ctx])) begin
       tolerated[point][ctx]++;
       if (seq >= 0 && seq % ODU_WORDS == 0) begin
@@ -214,6 +218,7 @@ module tb_amp;
         return;
       end
       if (point == 0 && line_first_seq[ctx] < 0) line_first_seq[ctx] = seq;
+      if (egress_first_seq[point][ctx] < 0) egress_first_seq[point][ctx] = seq;
       started[point][ctx] = 1'b1;
       resync[point][ctx]  = 1'b0;
     end else if (seq != next_seq[point][ctx]) begin
@@ -350,6 +355,17 @@ module tb_amp;
     return (desc[bank][sub].kind == ODU2) ? 3 : 2;
   endfunction
 
+  // A fresh demux is in multiframe from the carrier's third frame and accepts its bank at the
+  // fifth, which takes force at the next carrier multiframe start
+  int car_first_mfas[CONTEXTS];
+
+  function automatic bit startup_mf(input int car, input int index, input int slots);
+    int first;
+    first = 5;
+    while ((car_first_mfas[car] + first) % slots != 0) first++;
+    return index >= first && index < first + slots;
+  endfunction
+
   function automatic int first_slot(input logic [15:0] slots);
     for (int s = 0; s < 16; s++) if (slots[s]) return s;
     return -1;
@@ -375,6 +391,8 @@ module tb_amp;
       fail_check($sformatf("carrier %0d: MFAS %0d after %0d", car, mfas, car_last_mfas[car]));
     end
     car_last_mfas[car] = mfas;
+    if (car_frames[car] == 0) car_first_mfas[car] = mfas;
+    line_startup_mf = startup_mf(car, car_frames[car], slots);
     f = mfas % slots;
     if (int'(oh[3][6:0]) != f)
       fail_check($sformatf("carrier %0d: index %0d in frame %0d", car, oh[3][6:0], f));
@@ -444,6 +462,7 @@ module tb_amp;
         sub_pos[owner]++;
       end
     end
+    line_startup_mf = 1'b0;
     jc_count[car][car_jc_cur[car][f]]++;
     car_frames[car]++;
   endtask
@@ -862,6 +881,24 @@ module tb_amp;
     $finish;
   endtask
 
+  // Every sub-tributary that carries data in its carrier's first multiframe in force reaches both
+  // egress ports from the first LO frame start at or after its first word of that multiframe
+  task automatic check_startup();
+    for (int c = 0; c < CONTEXTS; c++) begin
+      int expected;
+      if (startup_seq[c] < 0) continue;
+      expected = (startup_seq[c] + ODU_WORDS - 1) / ODU_WORDS * ODU_WORDS;
+      for (int p = 1; p <= PORTS; p++) begin
+        if (egress_first_seq[p][c] != expected) begin
+          fail_check($sformatf("ctx %0d: egress %0d starts at seq %0d, expected %0d", c, p - 1,
+                               egress_first_seq[p][c], expected));
+        end
+      end
+      $display("RESULT ctx %0d: start-up egress from seq %0d and %0d, expected %0d", c,
+               egress_first_seq[1][c], egress_first_seq[2][c], expected);
+    end
+  endtask
+
   // Words of each sub-tributary per multiframe stay within the AMP range
   task automatic check_mf_words();
     for (int c = 0; c < CONTEXTS; c++) begin
@@ -886,6 +923,8 @@ module tb_amp;
       car_bank[c] = -1;
       car_announce[c] = 0;
       line_first_seq[c] = -1;
+      startup_seq[c] = -1;
+      for (int p = 0; p < POINTS; p++) egress_first_seq[p][c] = -1;
       for (int b = 0; b < 2; b++)
       desc[b][c] = '{enable: 0, sub: 0, kind: ODU0, parent: 0, slots: 0};
     end
@@ -970,6 +1009,7 @@ module tb_amp;
       default: run_frames(0, 16 * 30);
     endcase
     check_mf_words();
+    check_startup();
     check_cm_reports();
     report_and_finish();
   end

@@ -37,6 +37,11 @@ module am_amp_dmx
   localparam logic [WORD_W-1:0] ROW2_WORD = ODU_ROW_WORD[1];
   localparam logic [WORD_W-1:0] ROW3_WORD = ODU_ROW_WORD[2];
   localparam logic [WORD_W-1:0] ROW4_WORD = ODU_ROW_WORD[3];
+  localparam logic [WORD_W-1:0] ONE_WORD = 1;
+  localparam logic [WORD_W-1:0] REPLAY_OLD_WORD = ROW4_WORD + ONE_WORD;
+  localparam logic [WORD_W-1:0] REPLAY_NEW_WORD = REPLAY_OLD_WORD + ONE_WORD;
+  localparam logic [AMP_SLOT_W-1:0] ONE_FRAME = 1;
+  localparam logic [AMP_SLOT_W-1:0] TWO_FRAMES = 2;
   localparam logic [CTX_W-1:0] LAST_CTX = CTX_W'(CONTEXTS - 1);
   localparam logic [2:0] MISS_LIMIT = 3'd5;
   localparam logic [1:0] MF_HITS = 2'd2;
@@ -60,6 +65,10 @@ module am_amp_dmx
     logic [1:0] jc2;
     logic [1:0] jc;  // voted in row 3, used in row 4
     logic jc_differ;
+    logic [1:0] hunt_good;  // the last two frames before multiframe, newest in bit 0
+    logic [1:0][1:0] hunt_jc;
+    logic [1:0] hunt_bank;
+    logic [1:0] replay;  // JC of those frames still to be taken in this frame
   } car_state_t;
 
   typedef struct packed {
@@ -215,6 +224,20 @@ module am_amp_dmx
       end
       st_new.f = st_new.mfas[AMP_SLOT_W-1:0] & mask;
       st_new.jc1 = oh_lane[1:0];
+
+      // The two frames that brought the carrier into multiframe give their JC now, when they
+      // belong to this carrier multiframe, so the first multiframe in force misses no JC
+      st_new.replay = '0;
+      if (!st.in_mf && st_new.in_mf) begin
+        st_new.replay[1] = st.hunt_good[1] && (st_new.f >= TWO_FRAMES);
+        st_new.replay[0] = st.hunt_good[0] && (st_new.f >= ONE_FRAME);
+      end else if (!st_new.in_mf) begin
+        st_new.hunt_good = {st.hunt_good[0], 1'b0};
+        st_new.hunt_jc   = {st.hunt_jc[0], 2'b00};
+        st_new.hunt_bank = {st.hunt_bank[0], 1'b0};
+      end else begin
+        st_new.hunt_good = '0;
+      end
       x1_car.mf_start = (st_new.f == '0);
       if (x1_car.mf_start && st.accepted) begin
         st_new.bank   = st.accepted_bank;
@@ -241,6 +264,11 @@ module am_amp_dmx
     if (k == ROW4_WORD) begin
       st_new.maint = (pm_stat == STAT_AIS) || (pm_stat == STAT_OCI) || (pm_stat == STAT_LCK);
       good_frame = !x1_fail_q && st.in_mf && (mf_byte[6:0] == {3'b000, st.f}) && !st_new.maint;
+      if (!st.in_mf) begin
+        st_new.hunt_good[0] = !x1_fail_q && (mf_byte[6:0] == {3'b000, st.f}) && !st_new.maint;
+        st_new.hunt_jc[0]   = st.jc;
+        st_new.hunt_bank[0] = mf_byte[7];
+      end
 
       // The JC of this frame counts only once row 4 shows no maintenance signal
       x1_car.jc_valid = good_frame;
@@ -260,9 +288,11 @@ module am_amp_dmx
     end
 
     if (x1_fail_q) begin
-      st_new.in_mf  = 1'b0;
-      st_new.hits   = '0;
+      st_new.in_mf = 1'b0;
+      st_new.hits = '0;
       st_new.misses = '0;
+      st_new.hunt_good = '0;
+      st_new.replay = '0;
     end
 
     // A maintenance signal withdraws the bank too, because the transmitter may switch meanwhile
@@ -283,6 +313,22 @@ module am_amp_dmx
     x1_car.jc_bank = mf_byte[7];
     x1_car.deliver = st_new.locked && !st_new.maint && !x1_fail_q;
     x1_car.jc = st.jc;
+
+    // JC replay of the hunt frames
+    if (st.in_mf && !x1_fail_q && !st.maint) begin
+      if ((k == REPLAY_OLD_WORD) && st.replay[1]) begin
+        x1_car.jc_valid = 1'b1;
+        x1_car.jc = st.hunt_jc[1];
+        x1_car.jc_bank = st.hunt_bank[1];
+        x1_car.f = st.f - TWO_FRAMES;
+      end
+      if ((k == REPLAY_NEW_WORD) && st.replay[0]) begin
+        x1_car.jc_valid = 1'b1;
+        x1_car.jc = st.hunt_jc[0];
+        x1_car.jc_bank = st.hunt_bank[0];
+        x1_car.f = st.f - ONE_FRAME;
+      end
+    end
   end
 
   // Carrier state, cleared while its carrier has failed
@@ -307,6 +353,8 @@ module am_amp_dmx
         car_q[e].in_mf <= 1'b0;
         car_q[e].hits <= '0;
         car_q[e].misses <= '0;
+        car_q[e].hunt_good <= '0;
+        car_q[e].replay <= '0;
         car_q[e].agree <= '0;
         car_q[e].accepted <= 1'b0;
         car_q[e].locked <= 1'b0;

@@ -227,9 +227,6 @@ Behaviour to note:
   rule covers the transmit maintenance registers only.
 - A maintenance signal written on a direct context in the middle of a frame is
   checked only in the AMP and LO engine benches, not at the top level.
-- Sub-tributaries on carrier slots 0 and 1 lose their first LO frame on egress
-  at start-up (seen in `test-amp-reslot`, where egress trails the line by 956
-  words against 478). No checker reports it as an error.
 - A context can hold 20n + 67 words, because the pool cap is checked only when
   a new page is taken. The interface and the switch rule of the bench use this
   figure.
