@@ -770,6 +770,12 @@ Toward egress:
   declared on the selected port, or while a sink TCM has AIS, OCI, LCK or LTC
   declared there. EGR_MAINT sends its pattern in the same way, and AIS wins
   over it.
+* A write to EGR_MAINT takes effect at the first word of the context toward
+  egress after the write that carries the frame-start flag (TUSER), and the
+  frame in progress leaves to its end under the old value. A commanded signal
+  therefore starts and ends at a LO frame boundary of the context, and every
+  egress frame carries it in full or not at all. The ODU-AIS of a failure or a
+  declared defect starts and ends at any word.
 
 Monitoring, for each port and each level in sink or both mode:
 

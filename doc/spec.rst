@@ -1257,6 +1257,14 @@ bytes pass unchanged until its next frame start, in these cases:
 The maintenance overwrite (AIS, OCI and LCK) does not use the index. It keeps
 bytes 0 to 6 of every word that carries the frame-start flag.
 
+The egress stage takes EGR_MAINT at every word of the context that carries the
+frame-start flag and keeps it for the words up to the next one, so a commanded
+signal starts and ends at a LO frame boundary of the context on egress, as
+TX_MAINT does toward the line. The flag is taken even while the context is
+blind after a switch, because the overwrite needs no frame position. The
+consequent ODU-AIS is not held back, since the copy it replaces has already
+failed.
+
 A receive tap sends three jobs per frame, at the overhead words of rows 2, 3
 and 4. A transmit tap sends one job per frame, at the row 2 word, once the TTI
 byte of that frame has gone out.

@@ -361,8 +361,10 @@ module tb_looh;
   endtask
 
   // A stream of words through the egress stage. A word is expected with its sink bytes cleared
-  // only where keep_position is set, and unchanged elsewhere. The selected port of the word's
-  // context flips before the word where flip_before is set.
+  // only where keep_position is set, and unchanged elsewhere, or under the maintenance pattern
+  // where pattern is not zero. The selected port of the word's context flips before the word where
+  // flip_before is set, and EGR_MAINT of its context is written to maint_before, with the stream
+  // held, where write_before is set.
   typedef struct {
     int ctx;
     logic [255:0] data;
@@ -370,6 +372,9 @@ module tb_looh;
     int position;
     bit keep_position;
     bit flip_before;
+    byte unsigned pattern;
+    bit write_before;
+    bit [1:0] maint_before;
   } egress_step_t;
 
   task automatic drive_egress_steps(egress_step_t steps[$], string name);
@@ -383,6 +388,11 @@ module tb_looh;
             pace_looh_tvalid = 1'b0;
             snc_looh_sel_port[steps[i].ctx] = !snc_looh_sel_port[steps[i].ctx];
             @(negedge clk);
+          end
+          if (steps[i].write_before) begin
+            pace_looh_tvalid = 1'b0;
+            set_ctx(steps[i].ctx, 1'b1, m.mode[steps[i].ctx][1], '0, 2'd0, steps[i].maint_before);
+            repeat (4) @(negedge clk);
           end
           pace_looh_tvalid = 1'b1;
           pace_looh_tdata  = steps[i].data;
@@ -398,8 +408,9 @@ module tb_looh;
           logic [255:0] want;
           @(negedge clk);
           if (egr_tvalid && egr_tready) begin
-            want = steps[got].keep_position ?
-                m.egress_word(steps[got].ctx, steps[got].position, steps[got].data, 1'b0, 8'h00) :
+            want = (steps[got].keep_position || steps[got].pattern != 0) ?
+                m.egress_word(steps[got].ctx, steps[got].position, steps[got].data, 1'b0,
+                              steps[got].pattern) :
                 steps[got].data;
             if (egr_tdata !== want || egr_tdest !== CTX_W'(steps[got].ctx)) begin
               bad++;
@@ -493,6 +504,45 @@ module tb_looh;
     end
     egress_stalls = 1'b0;
     $display("RESULT egress sink clearing held through 3 switches and an AIS frame cut short");
+  endtask
+
+  // EGR_MAINT written in the middle of a frame takes effect at the next frame start of the
+  // context, and a release in the middle of a pattern frame ends at the next one too
+  task automatic test_maint();
+    egress_step_t steps[$];
+    egress_step_t other[$];
+    egress_step_t mixed[$];
+    setup(2, 2'd3, '0);
+    egress_stalls = 1'b1;
+
+    add_frame_words(steps, 0, WORDS - 1, 1'b1, 1'b0);
+    add_frame_words(steps, 0, WORDS - 1, 1'b1, 1'b0);
+    steps[WORDS+200].write_before = 1'b1;
+    steps[WORDS+200].maint_before = 2'd3;
+    add_frame_words(steps, 0, WORDS - 1, 1'b0, 1'b0);
+    add_frame_words(steps, 0, WORDS - 1, 1'b0, 1'b0);
+    for (int i = 2 * WORDS; i < 4 * WORDS; i++) steps[i].pattern = 8'h55;
+    steps[3*WORDS+300].write_before = 1'b1;
+    steps[3*WORDS+300].maint_before = 2'd0;
+    add_frame_words(steps, 0, WORDS - 1, 1'b1, 1'b0);
+    drive_egress_steps(steps, "LCK set and released mid-frame");
+    steps.delete();
+
+    // OCI on context 1 while context 0 interleaves, set at word 100 of a frame of context 1
+    add_frame_words(steps, 0, WORDS - 1, 1'b1, 1'b0, 0);
+    add_frame_words(steps, 0, WORDS - 1, 1'b1, 1'b0, 0);
+    add_frame_words(other, 0, WORDS - 1, 1'b1, 1'b0, 1);
+    other[100].write_before = 1'b1;
+    other[100].maint_before = 2'd2;
+    add_frame_words(other, 0, WORDS - 1, 1'b0, 1'b0, 1);
+    for (int i = WORDS; i < 2 * WORDS; i++) other[i].pattern = 8'h66;
+    for (int i = 0; i < 2 * WORDS; i++) begin
+      mixed.push_back(steps[i]);
+      mixed.push_back(other[i]);
+    end
+    drive_egress_steps(mixed, "OCI set mid-frame beside another context");
+    egress_stalls = 1'b0;
+    $display("RESULT EGR_MAINT written mid-frame took effect and ended at frame starts only");
   endtask
 
   // TESTS
@@ -792,6 +842,7 @@ module tb_looh;
       "r10": test_r10();
       "r12": test_r12();
       "switch": test_switch();
+      "maint": test_maint();
       default: m.fail($sformatf("unknown test %s", test));
     endcase
     $display("RESULT %0d checks, %0d errors", m.checks, m.errors);

@@ -103,6 +103,31 @@ module am_looh_egr
     end
   end
 
+  // EGRESS MAINTENANCE OF THE FRAME IN PROGRESS
+  // An EGR_MAINT write takes effect at the context's next frame-start word and lasts whole frames,
+  // as TX_MAINT does toward the line. The consequent AIS is not held back.
+  am_maint_e [CONTEXTS-1:0] maint_q;
+  am_maint_e frame_maint;
+
+  assign frame_maint = pace_egr_tuser ? egr_maint : maint_q[ctx];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned c = 0; c < CONTEXTS; c++) begin
+        maint_q[c] <= MAINT_NONE;
+      end
+    end else begin
+      for (int unsigned c = 0; c < CONTEXTS; c++) begin
+        if (!ctx_enable[c]) begin
+          maint_q[c] <= MAINT_NONE;
+        end
+      end
+      if (accept && enabled) begin
+        maint_q[ctx] <= frame_maint;
+      end
+    end
+  end
+
   // REWRITE
   am_maint_e maint;
   logic [WORD_BITS-1:0] data;
@@ -110,7 +135,7 @@ module am_looh_egr
   always_comb begin
     maint = MAINT_NONE;
     if (enabled) begin
-      maint = egr_ctx_ais[ctx] ? MAINT_AIS : egr_maint;
+      maint = egr_ctx_ais[ctx] ? MAINT_AIS : frame_maint;
     end
   end
 

@@ -55,7 +55,8 @@ Every unit is built, wired into `am_top` and tested in its own testbench:
   frame announces (`am_amp`).
 - Maintenance signals inserted by command (LCK, OCI, AIS) start and end at a
   frame boundary of the ODU they replace, on the ODU4, a direct tributary, a
-  carrier or a sub-tributary (`am_ltx`, `am_looh`).
+  carrier or a sub-tributary toward the line, and on every context toward
+  egress (`am_ltx`, `am_looh`).
 - The shared tributary buffer with rings of 20n words, a capped pool, per-bank
   staging queues with generation numbers, overflow recentering, the
   sub-tributary page split, and in the egress build a write refused and counted
@@ -223,8 +224,6 @@ Behaviour to note:
   words after a context's switch. The pacer's read now takes 5 cycles from its
   commit, and 24 still covers the output queue and that latency.
 - Client OCI and LCK frames still have their sink TCM bytes cleared on egress.
-- Egress maintenance (EGR_MAINT) still switches on any word. The frame-boundary
-  rule covers the transmit maintenance registers only.
 - A maintenance signal written on a direct context in the middle of a frame is
   checked only in the AMP and LO engine benches, not at the top level.
 - A context can hold 20n + 67 words, because the pool cap is checked only when
