@@ -765,6 +765,10 @@ Toward egress:
 
 * Row 2, 3 and 4 bytes of a TCM level in sink or both mode are zero. PM bytes
   pass.
+* A client OCI or LCK frame passes with those bytes. A row word keeps them
+  when every word of the frame from its frame start up to that word carries
+  one pattern, 0x66 or 0x55 in bytes 7 to 31 of the frame-start word and in
+  every byte of the words after it.
 * ODU-AIS (every byte 0xFF except row 1 columns 1 to 7) is sent while the
   selected copy has a server failure, while a sink PM has AIS, OCI, LCK or TIM
   declared on the selected port, or while a sink TCM has AIS, OCI, LCK or LTC

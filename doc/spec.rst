@@ -1383,6 +1383,13 @@ Consequent actions:
 * The egress stage clears the row 2, 3 and 4 bytes of every TCM level that is
   sink or both to zero, which is "no source TC". PM bytes are passed, because
   PM belongs to the path and the ODU switch may monitor it again.
+* A client OCI or LCK frame keeps those bytes. The pattern replaced the whole
+  ODU upstream, so the frame carries no TC overhead to terminate, and
+  clearing it would send a frame that is neither the pattern nor a TC
+  source's. The stage takes the pattern from bytes 7 to 31 of the frame-start
+  word and follows each later word of the context against it, so a data
+  frame that leaves the pattern is cleared from that word on. Once a sink
+  level declares OCI or LCK, ODU-AIS replaces the frames in any case.
 
 Signal fail toward the selectors
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -545,6 +545,60 @@ module tb_looh;
     $display("RESULT EGR_MAINT written mid-frame took effect and ended at frame starts only");
   endtask
 
+  // Words first to last of a client OCI or LCK frame, passed unchanged
+  task automatic add_pattern_words(ref egress_step_t steps[$], input int first, input int last,
+                                   input logic [7:0] pattern, input int c = 0);
+    for (int w = first; w <= last; w++) begin
+      egress_step_t step;
+      step.ctx = c;
+      step.data = {32{pattern}};
+      if (w == 0) step.data[255-:56] = {FAS_PATTERN, 8'h21, 24'h0};
+      step.sof = w == 0;
+      step.position = w;
+      step.keep_position = 1'b0;
+      step.flip_before = 1'b0;
+      steps.push_back(step);
+    end
+  endtask
+
+  // Client OCI and LCK frames keep their sink TCM bytes on egress, and a frame that leaves the
+  // pattern is cleared from there on
+  task automatic test_pattern();
+    egress_step_t steps[$];
+    egress_step_t other[$];
+    egress_step_t mixed[$];
+    setup(2, 2'd3, '0);
+    egress_stalls = 1'b1;
+
+    add_frame_words(steps, 0, WORDS - 1, 1'b1, 1'b0);
+    add_pattern_words(steps, 0, WORDS - 1, LCK_BYTE);
+    add_pattern_words(steps, 0, WORDS - 1, OCI_BYTE);
+    add_frame_words(steps, 0, WORDS - 1, 1'b1, 1'b0);
+    drive_egress_steps(steps, "client LCK and OCI frames");
+    steps.delete();
+
+    // LCK up to word 150, then data, so only rows 3 and 4 are cleared
+    add_pattern_words(steps, 0, 149, LCK_BYTE);
+    add_frame_words(steps, 150, WORDS - 1, 1'b1, 1'b0);
+    // OCI in word 0 only
+    add_pattern_words(steps, 0, 0, OCI_BYTE);
+    add_frame_words(steps, 1, WORDS - 1, 1'b1, 1'b0);
+    steps[WORDS].keep_position = 1'b1;
+    drive_egress_steps(steps, "frames that leave the pattern");
+    steps.delete();
+
+    // An LCK frame of context 1 interleaved word by word with data frames of context 0
+    add_frame_words(steps, 0, WORDS - 1, 1'b1, 1'b0, 0);
+    add_pattern_words(other, 0, WORDS - 1, LCK_BYTE, 1);
+    for (int i = 0; i < WORDS; i++) begin
+      mixed.push_back(steps[i]);
+      mixed.push_back(other[i]);
+    end
+    drive_egress_steps(mixed, "client LCK beside data of another context");
+    egress_stalls = 1'b0;
+    $display("RESULT client OCI and LCK frames passed whole, data frames cleared");
+  endtask
+
   // TESTS
   int nctx;
 
@@ -843,6 +897,7 @@ module tb_looh;
       "r12": test_r12();
       "switch": test_switch();
       "maint": test_maint();
+      "pattern": test_pattern();
       default: m.fail($sformatf("unknown test %s", test));
     endcase
     $display("RESULT %0d checks, %0d errors", m.checks, m.errors);

@@ -1,4 +1,4 @@
-LOOH_CASES := clean errors defects r10 r12 switch maint
+LOOH_CASES := clean errors defects r10 r12 switch maint pattern
 TESTS += $(addprefix test-looh-,$(LOOH_CASES))
 SIM_BUILDS += sim-looh
 

@@ -27,6 +27,9 @@ module am_looh_egr
 
   localparam int unsigned OH_BYTES = LANE_BITS / 8;
   localparam logic [LANE_BITS-1:0] OH_KEEP = {{(OH_BYTES - 1) {8'h00}}, 8'hFF};
+  localparam int unsigned KEEP_BITS = 7 * 8;  // row 1 columns 1 to 7
+  localparam logic [WORD_BITS-1:0] OCI_WORD = {WORD_BYTES{OCI_BYTE}};
+  localparam logic [WORD_BITS-1:0] LCK_WORD = {WORD_BYTES{LCK_BYTE}};
 
   // WORD INDEX
   logic [CONTEXTS-1:0][FRAME_WORD_W-1:0] index_q;
@@ -128,6 +131,40 @@ module am_looh_egr
     end
   end
 
+  // CLIENT OCI AND LCK FRAMES
+  // A frame that carries the OCI or LCK pattern in every byte since its frame start has no TC
+  // overhead to terminate, so its sink bytes pass and the pattern reaches egress whole.
+  am_maint_e [CONTEXTS-1:0] pattern_q;
+  am_maint_e frame_pattern;
+  logic [WORD_BITS-KEEP_BITS-1:0] start_body;
+
+  assign start_body = pace_egr_tdata[WORD_BITS-KEEP_BITS-1:0];
+
+  always_comb begin
+    frame_pattern = MAINT_NONE;
+    if (frame_start) begin
+      if (start_body == LCK_WORD[WORD_BITS-KEEP_BITS-1:0]) begin
+        frame_pattern = MAINT_LCK;
+      end else if (start_body == OCI_WORD[WORD_BITS-KEEP_BITS-1:0]) begin
+        frame_pattern = MAINT_OCI;
+      end
+    end else if ((pattern_q[ctx] == MAINT_LCK) && (pace_egr_tdata == LCK_WORD)) begin
+      frame_pattern = MAINT_LCK;
+    end else if ((pattern_q[ctx] == MAINT_OCI) && (pace_egr_tdata == OCI_WORD)) begin
+      frame_pattern = MAINT_OCI;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned c = 0; c < CONTEXTS; c++) begin
+        pattern_q[c] <= MAINT_NONE;
+      end
+    end else if (accept && enabled) begin
+      pattern_q[ctx] <= frame_pattern;
+    end
+  end
+
   // REWRITE
   am_maint_e maint;
   logic [WORD_BITS-1:0] data;
@@ -147,7 +184,7 @@ module am_looh_egr
         data[WORD_BITS-1-:LANE_BITS] = (pace_egr_tdata[WORD_BITS-1-:LANE_BITS] & ~OH_KEEP)
             | (data[WORD_BITS-1-:LANE_BITS] & OH_KEEP);
       end
-    end else if (synced) begin
+    end else if (synced && (frame_pattern == MAINT_NONE)) begin
       for (int unsigned l = 1; l < LEVELS; l++) begin
         if (mode[l] == MODE_SINK || mode[l] == MODE_BOTH) begin
           if (word_index == WORD_ROW2 || word_index == WORD_ROW4) begin

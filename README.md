@@ -223,7 +223,6 @@ Behaviour to note:
 - The egress stage of the LO engine ignores frame-start flags for 24 egress
   words after a context's switch. The pacer's read now takes 5 cycles from its
   commit, and 24 still covers the output queue and that latency.
-- Client OCI and LCK frames still have their sink TCM bytes cleared on egress.
 - A maintenance signal written on a direct context in the middle of a frame is
   checked only in the AMP and LO engine benches, not at the top level.
 - A context can hold 20n + 67 words, because the pool cap is checked only when
