@@ -41,29 +41,13 @@ module am_tbuf
 );
 
   localparam int unsigned WRITERS = EGRESS ? 2 : 1;
-  localparam int unsigned POOL_BASE = TBUF_PAGES_PER_SLOT * SLOT_COUNT;
-  localparam int unsigned PAGES = POOL_BASE + POOL_PAGES;
+  localparam logic [TBUF_PAGE_W-1:0] POOL_BASE = tbuf_pool_base(SLOT_COUNT);
+  localparam int unsigned PAGES = 32'(POOL_BASE) + POOL_PAGES;
   // A cell sits at bank address {page / 8, word}, so a last group of fewer than eight pages
   // still takes four rows in every bank.
   localparam int unsigned BANK_DEPTH = (PAGES + TBUF_BANKS - 1) / TBUF_BANKS * TBUF_PAGE_WORDS;
   localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned BANK_W = $clog2(TBUF_BANKS);
-
-  // BANK AND ADDRESS OF A CELL
-  // Word w of page p sits in bank (p + w) mod 8, so consecutive words and neighbouring slots at
-  // the same offset fall in different banks.
-  typedef struct packed {
-    logic [BANK_W-1:0] bank;
-    logic [7:0] addr;
-  } cell_t;
-
-  function automatic cell_t locate(input logic [TBUF_PAGE_W-1:0] page, input logic [1:0] word);
-    return '{bank: page[BANK_W-1:0] + BANK_W'(word), addr: {page[TBUF_PAGE_W-1:BANK_W], word}};
-  endfunction
-
-  function automatic logic [TBUF_PAGE_W-1:0] pool_page(input logic [POOL_W-1:0] index);
-    return TBUF_PAGE_W'(POOL_BASE) + TBUF_PAGE_W'(index);
-  endfunction
 
   function automatic am_tbuf_ctx_t flushed(input logic [GEN_W-1:0] gen, input am_tbuf_pos_t start);
     am_tbuf_ctx_t result;
@@ -109,14 +93,14 @@ module am_tbuf
   // CONTEXT STATE
   am_tbuf_ctx_t [CTX_COUNT-1:0] ctx_q;
   logic [CTX_COUNT-1:0][GEN_W-1:0] ctx_gen;
-  cell_t [CTX_COUNT-1:0] head_cell;
+  am_tbuf_cell_t [CTX_COUNT-1:0] head_cell;
   logic [CTX_COUNT-1:0][BANK_W-1:0] head_bank;
 
   always_comb begin
     for (int unsigned c = 0; c < CTX_COUNT; c++) begin
       ctx_gen[c] = ctx_q[c].gen;
       if (ctx_q[c].chains != '0 && ctx_q[c].head_gap == '0) begin
-        head_cell[c] = locate(pool_page(ctx_q[c].head_page), ctx_q[c].head_word);
+        head_cell[c] = locate(pool_page(ctx_q[c].head_page, POOL_BASE), ctx_q[c].head_word);
       end else begin
         head_cell[c] = locate(ring_page(ctx_q[c].head_pos.slot, ctx_q[c].head_pos.part),
                               ctx_q[c].head_pos.word);
@@ -435,17 +419,13 @@ module am_tbuf
     assign write_result[w] = result;
   end
 
-  function automatic cell_t cell_of(input logic pool, input logic [TBUF_PAGE_W-1:0] page,
-                                    input logic [1:0] word);
-    return locate(pool ? pool_page(POOL_W'(page)) : page, word);
-  endfunction
-
   // Port 0's write is taken from its own step, not from the shared result arrays, which also
   // carry port 1's write and would close a false loop through the room check.
   logic [BANK_W-1:0] first_bank;
 
   always_comb begin
-    first_bank = cell_of(g_tail[0].result.pool, g_tail[0].result.page, g_tail[0].result.word).bank;
+    first_bank = cell_of(g_tail[0].result.pool, g_tail[0].result.page, g_tail[0].result.word,
+                         POOL_BASE).bank;
     for (int unsigned b = 0; b < TBUF_BANKS; b++) begin
       first_enq[b] = wa_valid_q[0] && !flush_mask[wa_ctx_q[0]] && g_tail[0].result.valid &&
           first_bank == BANK_W'(b);
@@ -544,12 +524,13 @@ module am_tbuf
   // BANKS
   logic [TBUF_BANKS-1:0][WRITERS-1:0] enq_valid;
   am_tbuf_tag_t [WRITERS-1:0] enq_tag;
-  cell_t [WRITERS-1:0] enq_cell;
+  am_tbuf_cell_t [WRITERS-1:0] enq_cell;
 
   always_comb begin
     enq_valid = '0;
     for (int unsigned w = 0; w < WRITERS; w++) begin
-      enq_cell[w] = cell_of(write_result[w].pool, write_result[w].page, write_result[w].word);
+      enq_cell[w] = cell_of(write_result[w].pool, write_result[w].page, write_result[w].word,
+                            POOL_BASE);
       enq_tag[w]  = '{addr: enq_cell[w].addr, ctx: wa_ctx_q[w], gen: write_result[w].gen};
       if (write_commit[w] && write_result[w].valid) begin
         enq_valid[enq_cell[w].bank][w] = 1'b1;
@@ -576,10 +557,10 @@ module am_tbuf
   logic [TBUF_BANKS-1:0][DATA_BITS-1:0] bank_ram_data;
   logic [TBUF_BANKS-1:0] bank_ram_sof;
 
-  cell_t read_cell;
+  am_tbuf_cell_t read_cell;
 
   always_comb begin
-    read_cell = cell_of(read_result.pool, read_result.page, read_result.word);
+    read_cell = cell_of(read_result.pool, read_result.page, read_result.word, POOL_BASE);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -86,6 +86,40 @@ package am_tbuf_pkg;
     logic [GEN_W-1:0] gen;
   } am_tbuf_tag_t;
 
+  // BANK AND ADDRESS OF A CELL
+  // Word w of page p sits in bank (p + w) mod 8, so consecutive words and neighbouring slots at
+  // the same offset fall in different banks. Pool pages follow the ring pages of every slot.
+  localparam int unsigned TBUF_BANK_W = $clog2(TBUF_BANKS);
+
+  typedef struct packed {
+    logic [TBUF_BANK_W-1:0] bank;
+    logic [7:0] addr;
+  } am_tbuf_cell_t;
+
+  function automatic logic [TBUF_PAGE_W-1:0] tbuf_pool_base(input int unsigned slot_count);
+    return TBUF_PAGE_W'(TBUF_PAGES_PER_SLOT * slot_count);
+  endfunction
+
+  function automatic am_tbuf_cell_t locate(input logic [TBUF_PAGE_W-1:0] page,
+                                           input logic [1:0] word);
+    return '{
+        bank: page[TBUF_BANK_W-1:0] + TBUF_BANK_W'(word),
+        addr: {page[TBUF_PAGE_W-1:TBUF_BANK_W], word}
+    };
+  endfunction
+
+  function automatic logic [TBUF_PAGE_W-1:0] pool_page(input logic [POOL_W-1:0] index,
+                                                       input logic [TBUF_PAGE_W-1:0] pool_base);
+    return pool_base + TBUF_PAGE_W'(index);
+  endfunction
+
+  // page holds the pool index of a pool page
+  function automatic am_tbuf_cell_t cell_of(input logic pool, input logic [TBUF_PAGE_W-1:0] page,
+                                            input logic [1:0] word,
+                                            input logic [TBUF_PAGE_W-1:0] pool_base);
+    return locate(pool ? pool_page(POOL_W'(page), pool_base) : page, word);
+  endfunction
+
   // RING HELPERS
   function automatic logic [TBUF_PAGE_W-1:0] ring_page(input logic [SLOT_W-1:0] slot,
                                                        input logic [PART_W-1:0] part);

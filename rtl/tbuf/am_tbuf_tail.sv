@@ -21,7 +21,7 @@ module am_tbuf_tail
     output am_tbuf_write_t tail_write
 );
 
-  localparam int unsigned POOL_BASE = TBUF_PAGES_PER_SLOT * SLOT_COUNT;
+  localparam logic [TBUF_PAGE_W-1:0] POOL_BASE = tbuf_pool_base(SLOT_COUNT);
 
   am_tbuf_ctx_t state;
   am_tbuf_ctx_t before_write;
@@ -112,10 +112,7 @@ module am_tbuf_tail
     // STAGING QUEUE FULL
     // A write whose bank queue has no free entry is dropped like an overflow, so the context's
     // count and pages never move without a staged word.
-    write_bank = BANK_W'(tail_write.page) + BANK_W'(tail_write.word);
-    if (tail_write.pool) begin
-      write_bank = write_bank + BANK_W'(POOL_BASE);
-    end
+    write_bank = cell_of(tail_write.pool, tail_write.page, tail_write.word, POOL_BASE).bank;
     if (tail_write.valid && !bank_room[write_bank]) begin
       state = before_write;
       state.recenter = 1'b1;
