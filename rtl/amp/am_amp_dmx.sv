@@ -288,9 +288,10 @@ module am_amp_dmx
     end
 
     if (x1_fail_q) begin
-      st_new.in_mf = 1'b0;
-      st_new.hits = '0;
+      st_new.in_mf  = 1'b0;
+      st_new.hits   = '0;
       st_new.misses = '0;
+
       st_new.hunt_good = '0;
       st_new.replay = '0;
     end
