@@ -51,8 +51,9 @@ Every unit is built, wired into `am_top` and tested in its own testbench:
   (`am_gdm`).
 - The AMP second stage: transmit mux for ODU1 in ODU3, ODU2 in ODU3 and ODU1 in
   ODU2 with justification from buffer fill, and one demux per port with JC
-  majority vote, carrier bank acceptance and each JC read in the bank its own
-  frame announces (`am_amp`).
+  majority vote, carrier bank acceptance, each JC read in the bank its own
+  frame announces, and the JC of the two frames that bring a carrier into
+  multiframe taken once the third confirms them (`am_amp`).
 - Maintenance signals inserted by command (LCK, OCI, AIS) start and end at a
   frame boundary of the ODU they replace, on the ODU4, a direct tributary, a
   carrier or a sub-tributary toward the line, and on every context toward
@@ -152,7 +153,7 @@ Timing figures come from synthesis and OpenSTA at the slow (WC) corner with a
 | Coverage of the RTL, 90% of lines and branches | lines 97.8% (2,566 of 2,624) and branches 97.6% (1,734 of 1,776) over the unit benches, every unit at 90% or more, with exclusions and reasons in `dv/coverage/exclusions.txt`; every cover point of the test plan hit. The top-level benches are not instrumented | `make coverage` |
 | Formal: buffer isolation and ordering at 4 contexts, 64-bit word | isolation of the pointer state proved unbounded (k-induction), an ingress staging queue and an egress staging queue never above 4 entries unbounded, order and no loss or duplication to depth 9, isolation of pool pages to depth 10 | `make formal` |
 | Formal: table-switch atomicity | proved unbounded (abc pdr) at 4 contexts and 4 slots | `make formal-gmx_switch` |
-| Mutants | 44 rows (M31 left the table when its line left am_snc): 35 killed by the test named in `dv/mutants.tsv`, 8 marked equivalent and 1 waived (M21). Of the 8, M16 and M20 were proved on this tree (miters that start both copies from reset), M28, M40 and M43 earlier on files that have not changed since, and M02, M26 and M30 earlier on files that have changed since (known issues) | `make mutants`, `make mutants-equiv` |
+| Mutants | 44 rows (M31 left the table when its line left am_snc): 35 killed by the test named in `dv/mutants.tsv`, 8 marked equivalent and 1 waived (M21). Of the 8, M02 (eqy, 2,235 partitions, 1,644 s), M26 (Yosys equivalence of the ingress and egress builds, 241 s), M30 (the same for am_gdm, 742 s) and M40 (miter, 34 s) were proved on this tree. M16 and M20 (miters that start both copies from reset), M28 and M43 were proved earlier on files that have not changed since | `make mutants`, `make mutants-equiv` |
 | Timing at 450 MHz, whole block | **Not finished** on this tree. The bottom-up run timed every unit but am_pace, whose synthesis got no slot and which was linked as a black box, so `make synth` exits 1: worst slack +486.2 ps (TNS 0) over 2,388,696 cells, 322,686 flops and 50 macros, on unit netlists of earlier trees (table below). am_pace alone meets 450 MHz by +179.4 ps (`make syn-pace`) | `make synth` |
 | CI run time (aims: 60 minutes on two cores, 30 on eight) | eight cores: 1,449 s (24 minutes, 189 CPU minutes) on this tree from a fresh clone with an empty HOME, 154 passed, 0 failed, 2 listed. Two cores: **missed**, 4,444 s (74 minutes) with `taskset -c 0,1` and the rest of the machine kept off those cores, on the tree before the last six merges (138 passed, 0 failed, 5 listed then). Those merges added about 15 tests, and this tree's 189 CPU minutes suggest about 95 minutes on two cores, inside CI's 120-minute limit but not the aim | `.ci/run` |
 
@@ -257,11 +258,6 @@ Unmet targets and open checks:
   check, because a copy without the rule that no write meets a pending switch
   was not disproved within 900 s. The bank tracking of `am_gdm` and the SRAM
   counter bank have no proof.
-- The equivalence proofs of M26 (am_tbuf, a Yosys equivalence check) and M30
-  (am_gdm, the same) were run before the pacer read path and the demapper
-  changes reached those files, and their reruns on this tree were stopped
-  unfinished. The eqy proof of M02 predates the miss flag added to
-  am_ohm_strip. These three rows stand on proofs of earlier trees.
 - `test-pace-full` stays within its 2-word target (1.908 words) but sits at its
   2-word tolerance against the NumPy model, as before.
 - `test-top-protection` accepts any foreign word during its random-data case,
