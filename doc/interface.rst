@@ -595,6 +595,18 @@ free state entry, and such a carrier is not carried.
 IRQ_STATUS bit 18 is set when a carrier enters or leaves failure on either
 port, when a received JC has three copies that differ, and when FULL rises.
 
+Carrier start on receive
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A demux that sees a carrier from its first frame is in carrier multiframe
+from the third frame, accepts the announced bank at the fifth and puts it in
+force at the next carrier multiframe start (frame 16 of an ODU3 carrier that
+starts at MFAS 0, frame 8 of an ODU2). Every sub-tributary that carries data
+in that multiframe reaches egress from its first LO frame start at or after
+its first data word of that multiframe, on both ports and whatever its
+carrier slots. The JC of the two frames before the third is taken once the
+third frame confirms them, so slots 0 and 1 need no JC from before the start.
+
 Faults on a carrier
 ~~~~~~~~~~~~~~~~~~~
 
@@ -754,11 +766,21 @@ Toward egress:
 
 * Row 2, 3 and 4 bytes of a TCM level in sink or both mode are zero. PM bytes
   pass.
+* A client OCI or LCK frame passes with those bytes. A row word keeps them
+  when every word of the frame from its frame start up to that word carries
+  one pattern, 0x66 or 0x55 in bytes 7 to 31 of the frame-start word and in
+  every byte of the words after it.
 * ODU-AIS (every byte 0xFF except row 1 columns 1 to 7) is sent while the
   selected copy has a server failure, while a sink PM has AIS, OCI, LCK or TIM
   declared on the selected port, or while a sink TCM has AIS, OCI, LCK or LTC
   declared there. EGR_MAINT sends its pattern in the same way, and AIS wins
   over it.
+* A write to EGR_MAINT takes effect at the first word of the context toward
+  egress after the write that carries the frame-start flag (TUSER), and the
+  frame in progress leaves to its end under the old value. A commanded signal
+  therefore starts and ends at a LO frame boundary of the context, and every
+  egress frame carries it in full or not at all. The ODU-AIS of a failure or a
+  declared defect starts and ends at any word.
 
 Monitoring, for each port and each level in sink or both mode:
 

@@ -292,6 +292,15 @@ Receive demux (one per port):
   already belongs to the new bank. A sub-tributary for which no good JC
   arrived delivers no words in the next multiframe. A JC whose three copies
   differ sets the AMP event bit.
+* The two frames that bring a carrier into multiframe are not good frames
+  when they arrive, but the third frame confirms their MFAS. Each of them
+  whose own checks passed (no server failure, bits 6:0 of its multiframe byte
+  equal to its f, no AIS, OCI or LCK) gives its JC after row 4 of the third
+  frame, in the bank it announced, when it belongs to the same carrier
+  multiframe as the third frame. Without this, a carrier that starts at MFAS 0
+  in front of a fresh demux would hold back the sub-tributaries of slots 0 and
+  1 for its whole first multiframe in force, one LO frame more than the
+  others. A JC of a frame before those two is never taken.
 * A word is emitted for a sub-tributary only when its PARENT, in that port's
   bank for this carrier, is this carrier and the bank is in force.
 * Each sub-tributary is delineated by its own FAS like a direct context
@@ -1311,6 +1320,14 @@ bytes pass unchanged until its next frame start, in these cases:
 The maintenance overwrite (AIS, OCI and LCK) does not use the index. It keeps
 bytes 0 to 6 of every word that carries the frame-start flag.
 
+The egress stage takes EGR_MAINT at every word of the context that carries the
+frame-start flag and keeps it for the words up to the next one, so a commanded
+signal starts and ends at a LO frame boundary of the context on egress, as
+TX_MAINT does toward the line. The flag is taken even while the context is
+blind after a switch, because the overwrite needs no frame position. The
+consequent ODU-AIS is not held back, since the copy it replaces has already
+failed.
+
 A receive tap sends three jobs per frame, at the overhead words of rows 2, 3
 and 4. A transmit tap sends one job per frame, at the row 2 word, once the TTI
 byte of that frame has gone out.
@@ -1429,6 +1446,13 @@ Consequent actions:
 * The egress stage clears the row 2, 3 and 4 bytes of every TCM level that is
   sink or both to zero, which is "no source TC". PM bytes are passed, because
   PM belongs to the path and the ODU switch may monitor it again.
+* A client OCI or LCK frame keeps those bytes. The pattern replaced the whole
+  ODU upstream, so the frame carries no TC overhead to terminate, and
+  clearing it would send a frame that is neither the pattern nor a TC
+  source's. The stage takes the pattern from bytes 7 to 31 of the frame-start
+  word and follows each later word of the context against it, so a data
+  frame that leaves the pattern is cleared from that word on. Once a sink
+  level declares OCI or LCK, ODU-AIS replaces the frames in any case.
 
 Signal fail toward the selectors
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
