@@ -888,7 +888,12 @@ flops.
 * The multiframe period is one estimate shared by every context. Each Cm
   gives a sample, the time since the last Cm of the same context. A sample
   within 1/8 of the estimate moves it by 1/32 of the difference. Other samples
-  are ignored, but the fourth of them in a row replaces the estimate.
+  are ignored. A context whose previous sample was outside the window too
+  counts toward a replacement, and the fourth such sample in a row replaces the
+  estimate. A Cm that the demapper does not report (for example after a JC
+  lost to line errors) gives its context one long sample and then a good one,
+  so a burst of errors across the JC frames of four contexts cannot move the
+  estimate. A wrong estimate is still replaced, one multiframe later.
 * The first Cm after a context restarts only sets its arrival time. So does
   every Cm that arrives while the selected copy of the context has failed, and
   the first one after the failure, because the spacing across a restart or a

@@ -266,9 +266,11 @@ class PeriodEstimate:
         self.seeded = False
         self.reject = 0
         self.last = {}
+        self.stray = set()
 
     def restart(self, ctx, now):
         self.last[ctx] = now
+        self.stray.discard(ctx)
 
     def update(self, ctx, now):
         if ctx in self.last:
@@ -280,6 +282,10 @@ class PeriodEstimate:
             elif abs(delta - self.period) < self.period / 8:
                 self.period += (delta - self.period) / 32
                 self.reject = 0
+                self.stray.discard(ctx)
+            elif ctx not in self.stray:
+                # Only a second stray interval in a row of the same context counts
+                self.stray.add(ctx)
             elif self.reject == 3:
                 self.period = delta
                 self.reject = 0

@@ -52,12 +52,14 @@ module am_pace_rate
   // ARRIVAL TIMES
   logic [CONTEXTS-1:0][TIME_W-1:0] last_time_q;
   logic [CONTEXTS-1:0] time_valid_q;
+  logic [CONTEXTS-1:0] stray_q;  // last sample of the context fell outside the window
 
   // ENGINE STATE
   engine_e engine_q;
   logic [CTX_W-1:0] ctx_q;
   logic [CMQ_W-1:0] cm_q;
   logic measure_q;
+  logic stray_before_q;
   logic [TIME_W-1:0] delta_q;
   logic [STEP_W-1:0] mul_step_q;
   logic [RECIP_W:0] product_q;
@@ -134,11 +136,13 @@ module am_pace_rate
       ctx_q <= '0;
       cm_q <= '0;
       measure_q <= 1'b0;
+      stray_before_q <= 1'b0;
       delta_q <= '0;
       mul_step_q <= '0;
       product_q <= '0;
       last_time_q <= '0;
       time_valid_q <= '0;
+      stray_q <= '0;
       period_q <= PERIOD_INIT;
       seeded_q <= 1'b0;
       reject_q <= '0;
@@ -155,16 +159,21 @@ module am_pace_rate
             ctx_q <= job_ctx;
             cm_q <= job_cm;
             measure_q <= job_measure && !job_restart && time_valid_q[job_ctx];
+            stray_before_q <= stray_q[job_ctx];
             delta_q <= job_time - last_time_q[job_ctx];
             if (job_measure) begin
               last_time_q[job_ctx]  <= job_time;
               time_valid_q[job_ctx] <= 1'b1;
             end
+            if (job_measure && job_restart) begin
+              stray_q[job_ctx] <= 1'b0;
+            end
           end
         end
 
-        // A first interval seeds the estimate; later ones outside the window are ignored
-        // unless four come in a row, which reseeds it.
+        // A first interval seeds the estimate. Later ones outside the window are ignored, and
+        // only a context whose previous interval was outside it too counts toward a reseed, so
+        // that one late or lost Cm on each of four contexts cannot move the estimate.
         ENGINE_PERIOD: begin
           engine_q   <= ENGINE_MULTIPLY;
           mul_step_q <= '0;
@@ -179,7 +188,10 @@ module am_pace_rate
             end else if (in_window) begin
               period_q <= period_average[PERIOD_W-1:0];
               reject_q <= '0;
+              stray_q[ctx_q] <= 1'b0;
               div_dirty_q <= 1'b1;
+            end else if (!stray_before_q) begin
+              stray_q[ctx_q] <= 1'b1;
             end else if (reject_q == REJECT_LIMIT) begin
               period_q <= sample;
               reject_q <= '0;
