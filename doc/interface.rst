@@ -139,6 +139,8 @@ buffer, and stays idle when none has. The rate is the sum of two terms:
   context or after such a failure, are not a measure of the spacing. Until
   the first Cm arrives, the nominal Cm of the context table is used. For an AMP sub-tributary the Cm is
   the number of words the demux delivered in the port's last ODU4 multiframe.
+  A Cm below half the nominal Cm (for example Cm 0 from a far end whose tables
+  are not loaded yet) leaves the rate as it was.
 * A fill term of 2^-12 words per cycle for each word that the buffer holds
   above its target, less the whole words of credit above 3, which are owed
   already. The target is 8 words per slot (SLOT_COUNT), and never less than 8
@@ -154,6 +156,8 @@ These rules give the following behaviour at the egress port:
 * A context whose credit reaches 4 words while its buffer is empty, and whose
   selected copy is not failed, counts an egress underflow, is recentered and
   waits for its target fill again.
+* A context whose last Cm was below half its nominal Cm is treated as if its
+  selected copy had failed, until a Cm of at least half the nominal arrives.
 * A context whose selected copy has failed and whose buffer is empty is sent
   as ODU-AIS frames at its last rate, with FAS and a running MFAS in row 1
   columns 1 to 4, zeros in columns 5 to 7 and all-ones elsewhere. It returns

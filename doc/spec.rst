@@ -910,6 +910,12 @@ flops.
   reports the bank in force as applied, and not in the 6 cycles after a flip, a
   port change or that report, because a flush takes that long to reach the
   fill.
+* A Cm below half the nominal Cm of the context is not a rate. The context
+  keeps its last rate and is treated as if its copy had failed until a Cm of
+  at least half the nominal one arrives. A far end that is back in frame before
+  its tables are loaded sends valid JC with Cm 0, and taking that as the rate
+  left the contexts of ``test-top-facing-s2`` silent in AIS for about 80 ODU4
+  frames once their failure had cleared (``test-pace-zero`` repeats the case).
 * A context whose selected copy has failed and that has no buffered word is sent
   as ODU-AIS frames at its last known rate, so that a tributary whose two ports
   are both down still shows AIS downstream. The AIS ends as soon as the buffer

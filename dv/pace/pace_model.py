@@ -64,7 +64,7 @@ def scenario(name, rng):
     opts = {"frames": 450, "settle": 200, "refuse": 0.03, "drop": 0.02,
             "stalls": [], "sf": [], "outage": [], "reset": None, "reslot": [], "measure": True,
             "burst": False, "skip": 0.0, "banks": False, "gaps": [], "late": 0.005,
-            "trace": False}
+            "trace": False, "zero": []}
     if name == "ppm":
         ctxs.append(Context(0, "odu0", 0, 1, 454.00, +100, 0))
         ctxs.append(Context(1, "odu0", 40, 1, 454.00, -100, 1))
@@ -143,6 +143,17 @@ def scenario(name, rng):
         ctxs.append(Context(3, "odu0", 40, 1, NOMINAL["odu0"], -80, 1))
         opts.update(frames=600, measure=False)
         opts["outage"] = [([41, 42, 43, 44, 45, 46, 40, 36], 240, 330)]
+    elif name == "zero":
+        # The far end of port 0 restarts and is back in frame before its tables are loaded, so
+        # after the outage its contexts get Cm 0 and no word for 140 frames before their data
+        # returns. The ODU0 on port 1 is not touched.
+        ctxs.append(Context(13, "odu0", 0, 1, NOMINAL["odu0"], -100, 0))
+        ctxs.append(Context(65, "odu1", 1, 2, NOMINAL["odu1"], +70, 0))
+        ctxs.append(Context(34, "odu2", 3, 8, NOMINAL["odu2"], -40, 0))
+        ctxs.append(Context(3, "odu0", 40, 1, NOMINAL["odu0"], +30, 1))
+        opts.update(frames=600, measure=False)
+        opts["outage"] = [([13, 65, 34], 200, 240)]
+        opts["zero"] = [([13, 65, 34], 240, 380)]
     elif name == "reslot":
         # A 40-slot ODUflex whose other slots move while its first slot and slot count stay,
         # with the bank flip coming 40 or 2 cycles before the buffer's table walk ends
@@ -198,6 +209,18 @@ def write_stimulus(path, ctxs, opts, rng):
                 events = [e for e in events if e[0] < lo or e[0] >= hi]
                 lines.append((lo, 0, "F %d 1" % c.ctx))
                 lines.append((hi, 0, "F %d 0" % c.ctx))
+        # A far end without its tables sends Cm 0 and no word. Egress must keep at least the
+        # nominal rate from the start of the failure until the data is back.
+        for zeroed, start, end in opts["zero"]:
+            if c.ctx in zeroed:
+                lo, hi = int(start * FRAME_CYCLES), int(end * FRAME_CYCLES)
+                words = [w for w in words if w < lo or w >= hi]
+                events = [(at, port, ctx, 0 if lo <= at < hi else cm)
+                          for at, port, ctx, cm in events]
+                for failed, fail_start, _ in opts["outage"]:
+                    if c.ctx in failed:
+                        lo = min(lo, int(fail_start * FRAME_CYCLES))
+                lines.append((lo, 0, "Q %d %d" % (c.ctx, hi + int(20 * FRAME_CYCLES))))
         for at, port, ctx, cm in events:
             if opts["burst"]:
                 mf = int(at // MF_CYCLES)
@@ -350,7 +373,9 @@ def run_model(lines, cycles, ctxs):
                         restart[ctx] = failed[ctx]
                     else:
                         est.update(ctx, t)
-                    rate_ff[index[ctx]] = cm / est.period
+                    # Below half the nominal Cm, the last rate stays
+                    if 2 * cm >= ctxs[index[ctx]].cm_nominal:
+                        rate_ff[index[ctx]] = cm / est.period
             elif f[0] == "F":
                 failed[int(f[1])] = f[2] == "1"
                 if f[2] == "1":

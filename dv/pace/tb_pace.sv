@@ -11,6 +11,8 @@ module tb_pace;
   localparam int UNDERFLOW_SLACK = 200;  // cycles between the model's underflow and the event
   localparam int unsigned RING_PER_SLOT = 20;
   localparam int unsigned POOL_CAP = 64;
+  localparam real MF_CYCLES = 42038.0;
+  localparam real FLOOR_TOLERANCE = 2.0;  // words behind the slowest rate that ODU-AIS may take
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -111,6 +113,19 @@ module tb_pace;
   int unsigned peak_fill[CONTEXTS];
   int unsigned overflows = 0;
 
+  // EGRESS FLOOR
+  // From the first ODU-AIS word after a failure until its data is back, egress must keep the
+  // nominal rate less one word per multiframe and 200 ppm, the spread of a last rate taken from
+  // one Cm. The drain before it runs below the rate by the fill term.
+  logic floor_armed[CONTEXTS];
+  logic floor_active[CONTEXTS];
+  int unsigned floor_start[CONTEXTS];
+  int unsigned floor_end[CONTEXTS];
+  int unsigned floor_base[CONTEXTS];
+  real floor_rate[CONTEXTS];
+  real floor_worst[CONTEXTS];
+  logic floor_checked[CONTEXTS];
+
   // BUFFER READ ANSWERS
   // A read arrives a cycle after the pacer chose it against the busy flags of that cycle, and
   // the refusal comes back a cycle after its arrival.
@@ -198,6 +213,19 @@ module tb_pace;
           ready_level = 1'(a);
         end
         "D": drop_now = 1'b1;
+        "Q": begin
+          void'($sscanf(next_text, "%d %s %d %d", at, kind, a, b));
+          floor_armed[a] = 1'b1;
+          floor_checked[a] = 1'b1;
+          floor_end[a] = b;
+          floor_worst[a] = 0.0;
+          floor_rate[a] = 0.0;
+          for (int i = 0; i < ctx_count; i++) begin
+            if (ctx_id[i] == a) begin
+              floor_rate[a] = (real'(ctx_cm[i]) / 65536.0 - 1.0) * (1.0 - 200e-6) / MF_CYCLES;
+            end
+          end
+        end
         // A read arriving now is refused whatever its flag, as when its bank has filled since
         "L": refuse_late = 1'b1;
         // Reads are refused in the banks given, or in every bank
@@ -377,6 +405,12 @@ module tb_pace;
       if (ais_active[c] && egr_tdata != ais0) fail($sformatf("AIS word 0 of %0d", c));
       if (!copy_failed[c]) fail($sformatf("AIS from context %0d, whose copy never failed", c));
       ais_starts[c]++;
+      if (floor_armed[c]) begin
+        floor_armed[c] = 1'b0;
+        floor_active[c] = 1'b1;
+        floor_start[c] = cycle;
+        floor_base[c] = egress_count[c] - 1;
+      end
       ais_mfas[c]   = egr_tdata[WORD_BITS-25-:8] + 8'd1;
       ais_active[c] = 1'b1;
       ais_index[c]  = 1;
@@ -483,6 +517,16 @@ module tb_pace;
     end
   endtask
 
+  task automatic check_floor();
+    for (int c = 0; c < CONTEXTS; c++) begin
+      real behind;
+      if (!floor_active[c]) continue;
+      behind = floor_rate[c] * real'(cycle - floor_start[c]) - real'(egress_count[c] - floor_base[c]);
+      if (behind > floor_worst[c]) floor_worst[c] = behind;
+      if (cycle >= floor_end[c]) floor_active[c] = 1'b0;
+    end
+  endtask
+
   // Counts at each ODU4 frame against the model and the ideal clock
   task automatic sample_counts();
     int t;
@@ -585,6 +629,9 @@ module tb_pace;
       refill_wait[c] = 1'b0;
       copy_failed[c] = 1'b0;
       ais_starts[c] = 0;
+      floor_armed[c] = 1'b0;
+      floor_active[c] = 1'b0;
+      floor_checked[c] = 1'b0;
     end
     for (int i = 0; i < ctx_count; i++) sel_pace_port[ctx_id[i]] = 1'(ctx_port[i]);
     watchdog = total_cycles + 20000;
@@ -601,6 +648,7 @@ module tb_pace;
       @(posedge clk);
       observe();
       cycle++;
+      check_floor();
       if (cycle > watchdog) $fatal(1, "watchdog");
       if (real'(cycle) * 1000.0 >= real'(samples + 1) * real'(frame_milli)) sample_counts();
     end
@@ -647,6 +695,15 @@ module tb_pace;
                capacity(ctx_id[i]));
     end
     check_underflows();
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (!floor_checked[c]) continue;
+      if (floor_armed[c]) fail($sformatf("context %0d sent no ODU-AIS after its failure", c));
+      $display("RESULT context %0d egress_words_behind_floor %0.3f (tolerance %0.1f)", c,
+               floor_worst[c], FLOOR_TOLERANCE);
+      if (floor_worst[c] > FLOOR_TOLERANCE) begin
+        fail($sformatf("egress of context %0d fell behind its nominal rate", c));
+      end
+    end
     for (int i = 0; i < ctx_count; i++) begin
       if (egress_count[ctx_id[i]] == 0) fail($sformatf("context %0d sent nothing", ctx_id[i]));
     end

@@ -1,4 +1,4 @@
-PACE_CASES := ppm flex odu3 stress reslot burst full underflow transient restart
+PACE_CASES := ppm flex odu3 stress reslot burst full underflow transient restart zero
 TESTS += $(addprefix test-pace-,$(PACE_CASES))
 SIM_BUILDS += sim-pace
 

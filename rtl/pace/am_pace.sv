@@ -253,6 +253,49 @@ module am_pace
     end
   end
 
+  // RATE FLOOR
+  // A far end that is back in frame before its tables are loaded sends a valid JC with Cm 0.
+  // A Cm below half the nominal one therefore keeps the last rate and counts as a failed copy
+  // until a larger one arrives, so that the context goes on as ODU-AIS instead of falling silent.
+  logic floor_check_q;
+  logic [CTX_W-1:0] floor_ctx_q;
+  logic [CM_W-1:0] floor_cm_q;
+  logic [CMQ_W-1:0] floor_nominal_q;
+  logic rate_keep_q;
+  logic [CONTEXTS-1:0] no_rate_q;
+  logic [CONTEXTS-1:0] ais_cause;
+  logic floor_fits;
+
+  assign floor_fits = {floor_cm_q, 1'b0, CM_FRAC_W'(0)} >= {1'b0, floor_nominal_q};
+
+  assign ais_cause = sf_pace_ctx | no_rate_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      floor_check_q <= 1'b0;
+      floor_ctx_q <= '0;
+      floor_cm_q <= '0;
+      floor_nominal_q <= '0;
+      rate_keep_q <= 1'b1;
+      no_rate_q <= '0;
+    end else begin
+      floor_check_q <= cm_take;
+      if (cm_take) begin
+        floor_ctx_q <= cm_ctx;
+        floor_cm_q <= cm_value_q[cm_ctx];
+        floor_nominal_q <= cfg[cm_ctx].cm_nominal;
+      end
+      if (cm_take || nominal_take) begin
+        rate_keep_q <= 1'b1;
+      end else if (floor_check_q) begin
+        rate_keep_q <= floor_fits;
+      end
+      if (floor_check_q) begin
+        no_rate_q[floor_ctx_q] <= !floor_fits;
+      end
+    end
+  end
+
   // RATE ENGINE
   logic rate_valid;
   logic [CTX_W-1:0] rate_ctx;
@@ -430,7 +473,7 @@ module am_pace
       end else begin
         avail_q[c] <= avail_next[FILL_W] ? '0 : avail_next[FILL_W-1:0];
 
-        if (rate_valid && rate_ctx == CTX_ID) begin
+        if (rate_valid && rate_keep_q && rate_ctx == CTX_ID) begin
           rate_ff_q[c] <= rate_value;
         end
 
@@ -474,7 +517,7 @@ module am_pace
           case (state_q[c])
             CTX_OFF: state_q[c] <= CTX_WAIT;
             CTX_WAIT: begin
-              if (sf_pace_ctx[c] && empty) begin
+              if (ais_cause[c] && empty) begin
                 state_q[c] <= CTX_AIS;
                 ais_index_q[c] <= '0;
               end else if (fill_ready && settled) begin
@@ -482,7 +525,7 @@ module am_pace
               end
             end
             CTX_RUN: begin
-              if (drained && sf_pace_ctx[c]) begin
+              if (drained && ais_cause[c]) begin
                 state_q[c] <= CTX_AIS;
                 ais_index_q[c] <= '0;
               end else if (drained && lag_int >= LAG_UNDERFLOW) begin
