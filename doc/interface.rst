@@ -164,6 +164,11 @@ These rules give the following behaviour at the egress port:
   to data as soon as the buffer holds its target fill, whether or not the copy
   is still marked failed. The AIS frame in progress is then cut short, because
   the egress buffer holds far less than one LO ODU frame.
+* While ``egr_tready`` is high, an enabled context that has sent its first
+  word is never idle on egress (neither data nor ODU-AIS) for longer than
+  2 x F x 42,038 / Cm + 1,052 cycles, with F its target fill in words and Cm
+  its nominal Cm. That is twice the time of the target fill at the nominal rate
+  plus two ODU4 frames, 2,534 cycles for an ODU0.
 * A change of the selected port of a context, or a change of its context
   entry at a bank switch, recenters that context only.
 * The Cm of the copy that is not selected is ignored.

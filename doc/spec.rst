@@ -925,6 +925,10 @@ flops.
   under AIS until more arrive.
 * After 200 ODU4 frames of settling, the egress word count of every context
   stays within 2 words of an ideal clock at its true rate.
+* An enabled context that has started is idle on egress only while it waits
+  for its target fill with a good copy and a rate. The words then arrive at no
+  less than half the nominal rate, so the wait is bounded as stated in the
+  interface document (section Egress pacing).
 
 Read handshake with the egress buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -953,11 +953,41 @@ package am_top_line_tests;
     int unsigned uncovered_gaps;
     longint unsigned missing_words;
 
+    // EGRESS SILENCE
+    // A started context may be idle on egress only while it waits for its target fill, so no
+    // gap between its words (data or ODU-AIS) may pass the limit set for it
+    longint unsigned silence_limit[CONTEXTS];  // cycles, 0 when not watched
+    longint unsigned last_egress[CONTEXTS];
+    longint unsigned worst_silence[CONTEXTS];
+    bit heard[CONTEXTS];
+    int unsigned silences;
+
+    function void watch(int unsigned ctx, longint unsigned limit);
+      silence_limit[ctx] = limit;
+      heard[ctx] = 0;
+    endfunction
+
+    function void check_silence(int unsigned ctx, longint unsigned now);
+      longint unsigned gap;
+      if (silence_limit[ctx] == 0 || !heard[ctx]) return;
+      gap = now - last_egress[ctx];
+      if (gap > worst_silence[ctx]) worst_silence[ctx] = gap;
+      if (gap > silence_limit[ctx]) begin
+        silences++;
+        error($sformatf("egress ctx %0d silent for %0d cycles from cycle %0d (limit %0d)", ctx,
+                        gap, last_egress[ctx], silence_limit[ctx]));
+        last_egress[ctx] = now;
+      end
+    endfunction
+
     virtual function void check_word(int sink, int unsigned ctx, logic [WORD_BITS-1:0] data,
                                      bit sof_known, bit sof, longint unsigned now);
       logic [LANE_BITS-1:0] id_lane;
       int unsigned seq;
       if (sink == EGRESS && ctx < CONTEXTS) begin
+        check_silence(ctx, now);
+        last_egress[ctx] = now;
+        heard[ctx] = 1;
         id_lane = data[WORD_BITS-1-LANE_BITS-:LANE_BITS];
         seq = id_lane[55:24];
         if (is_ais(data)) begin
@@ -1138,6 +1168,28 @@ package am_top_line_tests;
       end
     endfunction
 
+    // Twice the time of the target fill at the nominal rate, because a Cm below half the nominal
+    // one is no rate, plus two ODU4 frames
+    function void watch_silence(int c);
+      foreach (chip[c].plan[i]) begin
+        real words;
+        real cycles;
+        words = chip[c].plan[i].slots.size() > 1 ? 8.0 * chip[c].plan[i].slots.size() : 8.0;
+        cycles = 2.0 * words * 42038.0 / (real'(chip[c].plan[i].cm_nominal()) / 65536.0);
+        facing_board[c].watch(chip[c].plan[i].ctx, longint'(cycles) + 2 * 526);
+      end
+    endfunction
+
+    function void report_silence(int c, longint unsigned now);
+      foreach (chip[c].plan[i]) begin
+        int ctx;
+        ctx = chip[c].plan[i].ctx;
+        facing_board[c].check_silence(ctx, now);
+        $display("RESULT chip%0d_egress_ctx%0d longest_silence_cycles %0d limit %0d", 1 - c, ctx,
+                 facing_board[c].worst_silence[ctx], facing_board[c].silence_limit[ctx]);
+      end
+    endfunction
+
     function int unsigned all_errors();
       return clients_of[0].errors + clients_of[1].errors;
     endfunction
@@ -1185,6 +1237,7 @@ package am_top_line_tests;
       // The other chip keeps running, so its egress of this chip's clients may only lose words
       // under ODU-AIS. The reset chip's own egress starts again from scratch.
       facing_board[c].gap_check = 1;
+      foreach (chip[c].plan[i]) facing_board[1-c].watch(chip[c].plan[i].ctx, 0);
 
       env[c].ctl_vif.rst_n <= 1'b0;
       env[c].axil.idle();
@@ -1300,6 +1353,7 @@ package am_top_line_tests;
       for (int c = 0; c < 2; c++) begin
         for (int p = 0; p < PORTS; p++) env[c].starve_check[p] = 1;
         foreach (chip[c].plan[i]) chip[c].start(chip[c].plan[i]);
+        watch_silence(c);
       end
       env[0].wait_frames(RUN_FRAMES);
       for (int c = 0; c < 2; c++) chip[c].set_ais_allowed(0);
@@ -1332,6 +1386,7 @@ package am_top_line_tests;
 
       // Every context must now run in order and unchanged
       hold_strict();
+      watch_silence(0);
       errors_before_strict  = all_errors();
       foreign_before_strict = foreign_words();
       env[0].wait_frames(STRICT_FRAMES);
@@ -1373,6 +1428,7 @@ package am_top_line_tests;
           m.report($sformatf("chip%0d_line%0d", c, p));
         end
       end
+      for (int c = 0; c < 2; c++) report_silence(c, env[1-c].cycle_count);
       for (int c = 0; c < 2; c++) begin
         $display("RESULT chip%0d_reset_accept_errors %0d", c, env[c].reset_accept_errors);
         if (env[c].reset_accept_errors != 0) error($sformatf("chip %0d active during reset", c));
