@@ -139,6 +139,8 @@ buffer, and stays idle when none has. The rate is the sum of two terms:
   context or after such a failure, are not a measure of the spacing. Until
   the first Cm arrives, the nominal Cm of the context table is used. For an AMP sub-tributary the Cm is
   the number of words the demux delivered in the port's last ODU4 multiframe.
+  A Cm below half the nominal Cm (for example Cm 0 from a far end whose tables
+  are not loaded yet) leaves the rate as it was.
 * A fill term of 2^-12 words per cycle for each word that the buffer holds
   above its target, less the whole words of credit above 3, which are owed
   already. The target is 8 words per slot (SLOT_COUNT), and never less than 8
@@ -154,12 +156,19 @@ These rules give the following behaviour at the egress port:
 * A context whose credit reaches 4 words while its buffer is empty, and whose
   selected copy is not failed, counts an egress underflow, is recentered and
   waits for its target fill again.
+* A context whose last Cm was below half its nominal Cm is treated as if its
+  selected copy had failed, until a Cm of at least half the nominal arrives.
 * A context whose selected copy has failed and whose buffer is empty is sent
   as ODU-AIS frames at its last rate, with FAS and a running MFAS in row 1
   columns 1 to 4, zeros in columns 5 to 7 and all-ones elsewhere. It returns
   to data as soon as the buffer holds its target fill, whether or not the copy
   is still marked failed. The AIS frame in progress is then cut short, because
   the egress buffer holds far less than one LO ODU frame.
+* While ``egr_tready`` is high, an enabled context that has sent its first
+  word is never idle on egress (neither data nor ODU-AIS) for longer than
+  2 x F x 42,038 / Cm + 1,052 cycles, with F its target fill in words and Cm
+  its nominal Cm. That is twice the time of the target fill at the nominal rate
+  plus two ODU4 frames, 2,534 cycles for an ODU0.
 * A change of the selected port of a context, or a change of its context
   entry at a bank switch, recenters that context only.
 * The Cm of the copy that is not selected is ignored.

@@ -947,7 +947,12 @@ flops.
 * The multiframe period is one estimate shared by every context. Each Cm
   gives a sample, the time since the last Cm of the same context. A sample
   within 1/8 of the estimate moves it by 1/32 of the difference. Other samples
-  are ignored, but the fourth of them in a row replaces the estimate.
+  are ignored. A context whose previous sample was outside the window too
+  counts toward a replacement, and the fourth such sample in a row replaces the
+  estimate. A Cm that the demapper does not report (for example after a JC
+  lost to line errors) gives its context one long sample and then a good one,
+  so a burst of errors across the JC frames of four contexts cannot move the
+  estimate. A wrong estimate is still replaced, one multiframe later.
 * The first Cm after a context restarts only sets its arrival time. So does
   every Cm that arrives while the selected copy of the context has failed, and
   the first one after the failure, because the spacing across a restart or a
@@ -964,6 +969,12 @@ flops.
   reports the bank in force as applied, and not in the 6 cycles after a flip, a
   port change or that report, because a flush takes that long to reach the
   fill.
+* A Cm below half the nominal Cm of the context is not a rate. The context
+  keeps its last rate and is treated as if its copy had failed until a Cm of
+  at least half the nominal one arrives. A far end that is back in frame before
+  its tables are loaded sends valid JC with Cm 0, and taking that as the rate
+  left the contexts of ``test-top-facing-s2`` silent in AIS for about 80 ODU4
+  frames once their failure had cleared (``test-pace-zero`` repeats the case).
 * A context whose selected copy has failed and that has no buffered word is sent
   as ODU-AIS frames at its last known rate, so that a tributary whose two ports
   are both down still shows AIS downstream. The AIS ends as soon as the buffer
@@ -973,6 +984,10 @@ flops.
   under AIS until more arrive.
 * After 200 ODU4 frames of settling, the egress word count of every context
   stays within 2 words of an ideal clock at its true rate.
+* An enabled context that has started is idle on egress only while it waits
+  for its target fill with a good copy and a rate. The words then arrive at no
+  less than half the nominal rate, so the wait is bounded as stated in the
+  interface document (section Egress pacing).
 
 Read handshake with the egress buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
