@@ -1455,8 +1455,8 @@ Consequent actions:
   lost when the receive and transmit frames are not aligned.
 * The egress stage sends ODU-AIS when the selected copy has a server failure
   or when, on the selected port, a sink PM has AIS, OCI, LCK or TIM declared
-  or a sink TCM has TSF (AIS, OCI, LCK or LTC). EGR_MAINT sends OCI or LCK by
-  command. The pattern covers every word except bytes 0 to 6 of the
+  or a sink TCM has TSF (AIS, OCI, LCK or LTC). EGR_MAINT sends AIS, OCI or
+  LCK by command. The pattern covers every word except bytes 0 to 6 of the
   frame-start word.
 * The egress stage clears the row 2, 3 and 4 bytes of every TCM level that is
   sink or both to zero, which is "no source TC". PM bytes are passed, because

@@ -23,8 +23,8 @@ at its own rate. The block runs on one 450 MHz clock and targets ASAP7.
 The design is specified in `doc/spec.rst`, the ports and registers in
 `doc/interface.rst`, and the review findings with their tests in
 `doc/design_review.rst`. Software sees the block through `sw/am_regs.h`.
-This is not a release. Layout and the gate-level checks have not been run, and
-the known issues below include two failing top-level tests.
+This is not a release. The layout and the gate-level checks have not run on
+every unit (see Layout results and the known issues).
 
 ## Features
 
@@ -88,27 +88,6 @@ make formal                   # every SymbiYosys proof, one line each
 make formal-<job>             # one proof
 make mutants-equiv            # equivalence proofs of the mutants that no test can see
 make syn-<unit>               # ORFS synthesis and slow-corner timing of one unit
-make synth                    # the same for the whole block (hierarchical)
-```
-
-`.ci/run` installs the Python packages into `build/venv` and runs `make ci`.
-Tests need Verilator 5.052, slang, Yosys, SymbiYosys with yices, and the Python
-packages `reedsolo` and `numpy` from PyPI. Unit benches are built with line
-coverage unless `COVERAGE=0` is given, and the top-level benches always without
-it (see known issues). Checks that fail for a reason listed in
-`dv/known_failures.txt` are reported but do not fail `make ci`.
-
-## Use
-
-```
-make ci                       # what CI runs: lint, elab, proofs, every test and the mutants in one pool, then coverage
-make lint test elab mutants   # the checks one after another
-make coverage                 # merged line and branch coverage of the unit benches, and the cover points
-make test-<name>              # one test, for example test-fecd
-make formal                   # every SymbiYosys proof, one line each
-make formal-<job>             # one proof
-make mutants-equiv            # equivalence proofs of the mutants that no test can see
-make syn-<unit>               # ORFS synthesis and slow-corner timing of one unit
 make synth                    # every unit netlist, am_top's own logic, one OpenSTA session over the block
 ```
 
@@ -143,7 +122,8 @@ Timing figures come from synthesis and OpenSTA at the slow (WC) corner with a
 | Fault onset inside a carrier frame | at most one mixed word per sub-tributary, then fault words within the interface's bound: a broken carrier put 433 fault words on each client (bound 597), a carrier LCK 89 (bound 90) | `make test-top-amp-protection`, `test-top-amp-regs` |
 | FAS or MFAS errors alone cost no data | 10 FAS-only and 14 MFAS-only frames: 0 byte, order and LO BIP-8 errors, no OOF, 41 FEC corrections for 41 bytes hit; each frame with both wrong is not demapped, and its contexts miss words with no foreign word | `make test-top-oh-errors` |
 | Short failures of the selected port | LOF for 9 frames and a 600-cycle LOS followed by random frames with index 79: no word that no client wrote reaches egress, and every context resumes | `make test-top-short-fail`, `test-gdm-restart`, `test-gdm-los79`, `test-gdm-failgate` |
-| Far-end restart (two chips facing each other) | seed 37: 0 foreign words, 2 gaps after ODU-AIS. Seeds 53 and 71 **fail** on an ODU2 egress overflow (known issues), with 0 foreign words | `make test-top-facing`, `-s2`, `-s3` |
+| Far-end restart (two chips facing each other) | seeds 37, 53 and 71: 0 foreign words after the reset, 0 egress overflows and underflows on all 16 contexts of each chip, every gap covered by ODU-AIS, longest egress silence of a started context 822, 886 and 906 cycles (bound 2,527 to 2,534) | `make test-top-facing`, `-s2`, `-s3` |
+| Pacer after an outage and after a Cm of 0 | eight contexts losing words and Cm for 90 frames: ODU2 peak fill 66 words (cap 224), 0 overflows; an ODU0, ODU1 and ODU2 given Cm 0 for 140 frames after a failure: egress 0, 0 and 0.185 words behind the nominal rate (tolerance 2) | `make test-pace-restart`, `test-pace-zero` |
 | ODU4 overhead through the loop | 916 injected bit errors over 150 frames: for SM, PM and every TCM the BIP-8 count, the BEI sent back and the far-end BEI counter all equal the model's 446; AIS, OCI and LCK by command, TIM, LTC and IAE declared and cleared within their persistence; BDI returned on the same port | `make test-top-ohm` |
 | Protection moves within 3 frames of the defect | port failure moving all 80 contexts: fibre cut and random data 162 cycles each (0.308 ODU4 frames); PM LCK 189 and PM AIS 49 cycles (1+1), TCM3 AIS 109 and TCM5 LTC 199 cycles (SNC/P) from the defect declaration read back to the selector move, worst 0.38 frames; in the selector's own bench all 80 contexts failing in one cycle move within 163 cycles, or 217 under register traffic at the highest rate | `make test-top-protection`, `test-top-prot-defect`, `test-snc-timing`, `test-snc-all-fail` |
 | Hold-off, WTR and commands | WTR of 30 frames returns to working 14,645 to 16,003 cycles (27.9 to 30.5 frames) after the reads around the last SF clear; a hold-off of 40 frames declares after 20,904 cycles (39.8 frames); a port defect that clears inside a hold-off does not move the selector; lockout, forced and manual switches against SF and both ports failing agree with the selector model | `make test-top-protection`, `test-top-prot-wtr`, `test-top-prot-holdoff`, `test-top-prot-commands`, `test-top-prot-both` |
@@ -201,16 +181,10 @@ weakness found by a test, a probe or by reading. Failing checks are listed with
 their reason in `dv/known_failures.txt`, and `make ci` reports them without
 failing.
 
-Data faults found by the top-level tests:
-
-- `test-top-facing-s2` and `test-top-facing-s3` fail. After the far chip is
-  reset under traffic, no egress word is foreign any more, but one ODU2 context
-  taken from the far chip skips about one LO frame three or four times, between
-  about 180 and 235 ODU4 frames after the reset, with no ODU-AIS before the
-  gap. Its egress buffer overflows meanwhile (3 and 4 overflows). The pacer
-  drains that context too slowly after the restart. The cause is not found,
-  and the shared period estimate of the pacer is the first suspect. Seed 37
-  (`test-top-facing`) passes.
+Data faults found by the top-level tests: none is open. The far-end restart
+tests on three seeds (`test-top-facing`, `-s2`, `-s3`) pass since the pacer
+ignores the Cm spacing of a failed copy and keeps its last rate for a Cm below
+half the nominal one.
 
 Behaviour to note:
 
@@ -224,8 +198,18 @@ Behaviour to note:
 - The egress stage of the LO engine ignores frame-start flags for 24 egress
   words after a context's switch. The pacer's read now takes 5 cycles from its
   commit, and 24 still covers the output queue and that latency.
-- A maintenance signal written on a direct context in the middle of a frame is
-  checked only in the AMP and LO engine benches, not at the top level.
+- A Cm below half the nominal Cm of the context table keeps the last rate and
+  sends ODU-AIS until a larger one arrives. A context whose table nominal is
+  more than twice its true Cm therefore stays in ODU-AIS. That is a
+  configuration error that no register check refuses.
+- The egress silence bound of a started context (interface, Egress pacing) is
+  checked by the two-chip bench only. It is not proved.
+- The egress stage keeps the TCM bytes of a client OCI or LCK frame by comparing
+  each word with the pattern of its frame start. A data frame whose first words
+  repeat 0x55 or 0x66 keeps its TCM bytes up to the first word that differs.
+- In the build with fewer contexts some reads still go through a truncated
+  context index whose value is then discarded (the mapper, demapper and LO tap
+  state of a slot that is not a context). None of them writes anything.
 - A context can hold 20n + 67 words, because the pool cap is checked only when
   a new page is taken. The interface and the switch rule of the bench use this
   figure.
@@ -277,8 +261,9 @@ Unmet targets and open checks:
   counter bank have no proof.
 - `test-pace-full` stays within its 2-word target (1.908 words) but sits at its
   2-word tolerance against the NumPy model, as before.
-- `test-top-protection` accepts any foreign word during its random-data case,
-  which is looser than the far-end restart rule.
+- `test-top-protection` accepts any foreign word during its random-data case.
+  `test-top-prot-random` checks the far-end restart rule on that case (0
+  foreign words in three rounds).
 
 Weaknesses:
 
