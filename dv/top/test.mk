@@ -7,7 +7,7 @@ TOP_RTL := -f rtl/am_top.f $(wildcard rtl/sim/*.sv) +define+AM_TB_TBUF_PROBE +de
 TOP_TESTS := dv/top/am_top_tests.sv dv/top/am_top_line_tests.sv dv/top/am_top_prot_tests.sv
 TOP_TESTS += dv/top/am_top_amp_tests.sv dv/top/am_top_looh_amp_tests.sv dv/top/am_top_egress_tests.sv
 TOP_TESTS += dv/top/am_top_fault_tests.sv
-TOP_TESTS += dv/top/am_top_verify_tests.sv
+TOP_TESTS += dv/top/am_top_verify_tests.sv dv/top/am_top_verify2_tests.sv
 TOP_BENCH := $(TOP_RTL) $(TOP_TB) $(TOP_TESTS) dv/tb/tb_top.sv
 TOP_SIM := tb_top $(TOP_BENCH)
 
@@ -246,3 +246,20 @@ test-top-reset-rst_n:
 
 .PHONY: $(VERIFY_TESTS)
 $(VERIFY_TESTS): sim-top
+
+# LO TTI capture, the transmit enables and the ingress idle time
+VERIFY2_TESTS := test-top-tti-capture test-top-tx-enable test-top-ais-idle
+
+TESTS += $(VERIFY2_TESTS)
+
+test-top-tti-capture:
+	@SEED=181 scripts/vsim top-tti-capture $(TOP_SIM) -- +TEST=tti_capture
+
+test-top-tx-enable:
+	@SEED=191 scripts/vsim top-tx-enable $(TOP_SIM) -- +TEST=tx_enable
+
+test-top-ais-idle:
+	@SEED=193 scripts/vsim top-ais-idle $(TOP_SIM) -- +TEST=ais_idle
+
+.PHONY: $(VERIFY2_TESTS)
+$(VERIFY2_TESTS): sim-top
