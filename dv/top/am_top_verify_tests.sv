@@ -418,14 +418,14 @@ package am_top_verify_tests;
   endclass
 
   // EGR_MAINT ON A DIRECT CONTEXT
-  // The interface gives EGR_MAINT no frame-boundary rule: it sends its pattern
-  // in place of the egress words like ODU-AIS, over every word but bytes 0 to
-  // 6 of each frame start. The check is therefore strict in place: every
+  // EGR_MAINT takes effect at the context's next egress frame start and lasts
+  // whole frames, and its pattern replaces the egress words in place like
+  // ODU-AIS, over every word but bytes 0 to 6 of each frame start. Every
   // egress word of the target is the word due or its pattern, with the frame
   // start flag where the word due starts a frame, the pattern starts within
   // EFFECT_CYCLES of the write and ends within as many of its removal, and
-  // nothing between is data. Frames that mix data and pattern are counted,
-  // and +FRAME_RULE=1 makes each one an error.
+  // nothing between is data. A frame that mixes data and pattern is an error
+  // (+FRAME_RULE=0 only counts them).
   class am_egr_maint_test extends am_verify_test;
     localparam int unsigned EFFECT_CYCLES = 2000;
     localparam int unsigned HOLD_FRAMES = 4;
@@ -521,7 +521,7 @@ package am_top_verify_tests;
     task run();
       int frame_rule;
       env.watchdog_cycles = 1_200_000;
-      if (!$value$plusargs("FRAME_RULE=%d", frame_rule)) frame_rule = 0;
+      if (!$value$plusargs("FRAME_RULE=%d", frame_rule)) frame_rule = 1;
       watch.frame_rule[am_tb_scoreboard::EGRESS] = frame_rule != 0;
       target = add_plain(ODU3, 31, 0);
       void'(add_plain(ODU2, 8, 0));

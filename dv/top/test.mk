@@ -231,7 +231,7 @@ test-top-maint-direct:
 test-top-maint-sub:
 	@SEED=179 scripts/vsim top-maint-sub $(TOP_SIM) -- +TEST=maint_sub
 
-# +FRAME_RULE=1 also fails each egress frame that mixes data and pattern
+# Each egress frame that mixes data and pattern fails the test (+FRAME_RULE=0 only counts them)
 test-top-egr-maint:
 	@SEED=157 scripts/vsim top-egr-maint $(TOP_SIM) -- +TEST=egr_maint
 
