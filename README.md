@@ -129,6 +129,12 @@ Timing figures come from synthesis and OpenSTA at the slow (WC) corner with a
 | Hold-off, WTR and commands | WTR of 30 frames returns to working 14,645 to 16,003 cycles (27.9 to 30.5 frames) after the reads around the last SF clear; a hold-off of 40 frames declares after 20,904 cycles (39.8 frames); a port defect that clears inside a hold-off does not move the selector; lockout, forced and manual switches against SF and both ports failing agree with the selector model | `make test-top-protection`, `test-top-prot-wtr`, `test-top-prot-holdoff`, `test-top-prot-commands`, `test-top-prot-both` |
 | LO overhead at the top level | 80 ODU0 with every level in mode both: 1,432 LO frames and 33,432 overhead bytes checked on a clean loop with 0 errors; a mix of 30 contexts of every direct type: 1,471 frames, 0 errors; 30 injected payload bits give 30 BIP-8 errors on every level and the matching BEI on both lines; 90 of 90 injected bits counted across 4,002 PM intervals; every LO defect declared and cleared with its consequent action | `make test-top-looh-clean`, `-clean-mix`, `-bip`, `-defects`, `-counters` |
 | LO overhead on AMP carriers | every level of two carriers and their sub-tributaries in mode both with 0 errors; 12 bits injected into one ODU1 of an ODU3 count 12 on every sink level of that ODU1 and of its carrier on the port with the errors, 0 on the other; one ODU1 of sixteen in AIS declared and cleared after 3 frames on all seven levels, nothing on the others | `make test-top-looh-amp-clean`, `-bip`, `-ais` |
+| Maintenance signals written in the middle of a frame | LCK, OCI and AIS on a direct ODU3 each cover 8 whole frames on both lines, and LCK and AIS on an ODU2 inside an ODU3 6 whole frames, with no frame that mixes data and pattern; each declared after 4 pattern frames (persistence 3) and cleared after 3 clean ones; 0 byte and BIP-8 errors on the untouched contexts. EGR_MAINT LCK, OCI and AIS on a direct ODU3: 0 egress frames that mix data and pattern | `make test-top-maint-direct`, `test-top-maint-sub`, `test-top-egr-maint`, `test-looh-maint` |
+| AMP sub-tributaries from their first client word | 0 words lost at start-up on 9 sub-tributaries (carrier slots 0 to 4 and 9, three added to running carriers) and 3 direct contexts; in the AMP bench every ODU1 of an ODU3 starts at word 478 and every ODU1 of an ODU2 at 956, as the model gives | `make test-top-amp-startup`, `test-amp-reslot` |
+| Random data on the selected port | 3 rounds of random data on port 1 with every selector moving to port 0: 0 foreign words at egress on every context (bound 6 to 185 words per context) | `make test-top-prot-random` |
+| Reset in traffic and the first cycle after it | resets of 1 and 19 clock edges with an ingress word on offer: no ready and no transmit valid from the first edge of reset to the second edge after release; a write of IRQ_MASK, a read of ID and an ingress word offered in the first cycle after release are taken, and every context runs strict again | `make test-top-reset-rst_n` |
+| LO TTI capture | four captures (PM sourced, TCM3 sink, TCM6 transparent, TCM5 of a second context) complete after 64 LO frames with all 64 bytes equal to the model's; a capture of context 100 never completes | `make test-top-tti-capture` |
+| Build with 8 contexts on 80 slots | the port 0 ODU0 test passes on the RTL at 8 contexts; every build is linted and the block elaborated at both sizes | `make test-top-odu0-p0-c8`, `make lint`, `make elab` |
 | Counters and tables from random RAM contents | every per-context counter and context table entry reads zero after power-up and after a reset in traffic | `make test-csr` |
 | Coverage of the RTL, 90% of lines and branches | lines 97.8% (2,566 of 2,624) and branches 97.6% (1,734 of 1,776) over the unit benches, every unit at 90% or more, with exclusions and reasons in `dv/coverage/exclusions.txt`; every cover point of the test plan hit. The top-level benches are not instrumented | `make coverage` |
 | Formal: buffer isolation and ordering at 4 contexts, 64-bit word | isolation of the pointer state proved unbounded (k-induction), an ingress staging queue and an egress staging queue never above 4 entries unbounded, order and no loss or duplication to depth 9, isolation of pool pages to depth 10 | `make formal` |
