@@ -75,9 +75,17 @@ egress, up to one frame's worth on the contexts of that port.
 The transmit side is valid/ready. A word is transferred when ``txN_valid`` and
 ``txN_ready`` are both high, and ``txN_data`` holds while ``txN_valid`` is high
 and ``txN_ready`` is low. A port whose ready has been low for more than 64
-cycles, or whose ``TXn_EN`` bit is clear, stops pulling from the multiplexer.
-The other port carries on without loss, and the stalled port later counts an
-overrun and recenters its skew FIFO on its own.
+cycles stops pulling from the multiplexer. The other port carries on without
+loss, and the stalled port later counts an overrun and recenters its skew FIFO
+on its own.
+
+A port whose ``TXn_EN`` bit is cleared stops pulling at once, empties its skew
+FIFO and counts one transmit overrun, which sets its IRQ_STATUS bit. The other
+port carries on without loss. While the bit is clear the port sends no valid
+beats. The beats already in its pipeline are still offered, so the OTU4 frame
+in progress is cut short, and ``txN_valid`` then stays low. When the bit is set
+again the port recenters. It stores from the next word with index 0 and starts
+a new OTU4 frame once it holds 8 words.
 
 Both transmit gearboxes must be frequency-locked to one reference.
 

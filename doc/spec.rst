@@ -628,6 +628,9 @@ FIFO of 32 words.
   never overfill a healthy port's FIFO.
 * A port that did not pull and whose FIFO is full drops the word, counts an
   overrun and recenters alone.
+* A port whose TXn_EN bit is clear holds its FIFO empty and sends no beats.
+  Clearing the bit drops the words the FIFO held and counts one overrun, and
+  setting it again restarts the port as after a recenter.
 * After a recenter the FIFO stores from the next word with index 0. Once it
   holds 8 words a new OTU4 frame starts at once, and the ODU4-AIS frame sent in
   the meantime is cut short, so the far end sees one frame alignment hit.

@@ -655,21 +655,26 @@ module tb_ltx;
     expect_events(1, 2, "underrun");
 
     // PORT DISABLED AND ENABLED AGAIN
+    // The other port keeps the mapper running, and the disable counts exactly
+    // one overrun however many words go past
     wait_beat(250);
     csr_ltx_cfg.enable <= 1'b0;
     disable_cycle = cycle;
+    force_feed = 1;
     repeat (DISABLE_CYCLES) begin
       @(posedge clk);
       if (ltx_gmx_pull && cycle > disable_cycle + 2) pulled_while_disabled = 1;
     end
+    force_feed = 0;
     if (pulled_while_disabled) fail("pulling while disabled");
     if (ltx_gbx_valid) fail("valid still high after the port was disabled");
+    expect_events(1, 3, "while disabled");
     pos = 0;
     check_state = CHK_SEARCH;
     previous_complete = 0;
     csr_ltx_cfg.enable <= 1'b1;
     wait_resumed(3);
-    expect_events(1, 2, "disable");
+    expect_events(1, 3, "disable");
 
     // RESET IN MID TRAFFIC
     wait_beat(300);
@@ -701,7 +706,7 @@ module tb_ltx;
 
     // SUMMARY
     expected_underruns = 1;
-    expected_overruns  = 2;
+    expected_overruns  = 3;
     expect_events(expected_underruns, expected_overruns, "end of test");
     if (frames_exact < 30) fail($sformatf("only %0d frames matched byte for byte", frames_exact));
     if (ais_frames == 0) fail("no whole ODU4-AIS frame seen while recentering");

@@ -650,14 +650,23 @@ module am_ltx
   assign ltx_gbx_data  = data_s7;
 
   // EVENTS
+  // Clearing the enable drops the stream the port was carrying, so it counts as
+  // one overrun, and the port recenters when it is enabled again.
+  logic enable_q;
+  logic disable_drop;
+
+  assign disable_drop = enable_q && !csr_ltx_cfg.enable;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      enable_q <= 1'b0;
       ltx_csr_evt_valid <= 1'b0;
       ltx_csr_evt <= '0;
     end else begin
-      ltx_csr_evt_valid <= underrun || fifo_overrun;
+      enable_q <= csr_ltx_cfg.enable;
+      ltx_csr_evt_valid <= underrun || fifo_overrun || disable_drop;
       ltx_csr_evt.underrun <= underrun;
-      ltx_csr_evt.overrun <= fifo_overrun;
+      ltx_csr_evt.overrun <= fifo_overrun || disable_drop;
     end
   end
 

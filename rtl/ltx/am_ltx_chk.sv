@@ -81,6 +81,10 @@ module am_ltx_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     fifo_overrun |=> ltx_csr_evt_valid && ltx_csr_evt.overrun);
 
+  a_disable_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $fell(enable) |=> ltx_csr_evt_valid && ltx_csr_evt.overrun);
+
   a_underrun_reported :
   assert property (@(posedge clk) disable iff (!rst_n)
     underrun |=> ltx_csr_evt_valid && ltx_csr_evt.underrun);
