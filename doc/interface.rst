@@ -228,8 +228,10 @@ Address       Name              Access  Fields
 0x0058        CTX_SF2           RO      bits 15:0, contexts 64..79
 ============  ================  ======  ============================================
 
-AIS_IDLE_CYCLES is the ingress silence after which a context is sent as
-ODU-AIS. The egress copy of each context is chosen by its protection selector
+AIS_IDLE_CYCLES is the number of cycles that a context's ingress buffer must
+stay empty before the context is sent as ODU-AIS. Every value from 0 to 65,535
+applies, and with 0 a context turns to ODU-AIS as soon as its buffer runs
+empty. The egress copy of each context is chosen by its protection selector
 (see below), and CTX_SFn shows the raw defect of the port that is selected.
 Addresses 0x0040 to 0x0048 are not mapped.
 

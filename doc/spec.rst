@@ -774,9 +774,12 @@ read-modify-write with forwarding for back-to-back slots of one context.
 
 * The mapper chooses Cm for multiframe i+1 during multiframe i from the buffer
   fill, keeping the fill near half the context's reservation.
-* A context whose ingress has stopped (no word for GMX_CFG cycles) is sent as
+* A context whose ingress buffer has stayed empty for more than
+  AIS_IDLE_CYCLES cycles (GMX_CFG, 0 to 65,535) has stopped. It is sent as
   ODU-AIS at its nominal rate within two multiframes, with its own frame
-  counter. It returns to data at a frame boundary.
+  counter, and returns to data at a frame boundary. With 0 there is no grace
+  time, and a context turns to ODU-AIS as soon as its buffer runs empty. The
+  idle check cannot be turned off.
 * The demapper delineates each LO ODU by its FAS at lane 0 of a word every 478
   words (2 hits to lock, 5 misses to lose) and reports loss of LO frame as
   context server failure on that port.

@@ -964,6 +964,66 @@ module tb_gmx;
     check_running(5);
   endtask
 
+  // A stopped context goes to ODU-AIS after the idle time at both ends of the field
+  task automatic idle_stop(input int c, input int unsigned cycles);
+    int unsigned waited;
+    int unsigned bound;
+
+    // Two multiframes and two LO frames, with a tenth added for beats not pulled
+    bound = int'(1.1 * (2.0 * MF_WORDS + 2.0 * ODU_WORDS * MF_WORDS / rate_words[c]));
+    csr_gmx_cfg.ais_idle_cycles = 16'(cycles);
+    ais_frames[c] = 0;
+    stopped[c] = 1'b1;
+    @(posedge clk iff (tbuf_gmx_fill[c] == '0));
+    repeat (cycles) begin
+      @(posedge clk);
+      if (tbuf_gmx_fill[c] != '0) fail_check($sformatf("context %0d refilled while stopped", c));
+    end
+    if (ais_frames[c] != 0) begin
+      fail_check($sformatf("context %0d: ODU-AIS before %0d idle cycles", c, cycles));
+    end
+    waited = 0;
+    while (ais_frames[c] == 0 && waited < bound) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (ais_frames[c] == 0) begin
+      fail_check($sformatf("context %0d: no ODU-AIS within %0d cycles after %0d idle cycles", c,
+                           waited, cycles));
+    end
+    $display("RESULT context %0d idle %0d cycles, first ODU-AIS frame %0d cycles later", c, cycles,
+             waited);
+    stopped[c] = 1'b0;
+    line_syncs[c] = 0;
+    wait_multiframes(3);
+    if (line_syncs[c] != 1 || !line_synced[c]) begin
+      fail_check($sformatf("context %0d did not return to data", c));
+    end
+  endtask
+
+  task automatic run_idle();
+    map_context(0, 0, '{0}, 454.0);
+    map_context(0, 2, '{2}, 454.0);
+    map_context(0, 4, '{3, 50}, 911.82);
+    set_rate(0, ppm(454.0, 100.0));
+    set_rate(2, ppm(454.0, -100.0));
+    set_rate(4, 911.82);
+    wait_multiframes(4);
+    for (int c = 0; c <= 4; c += 2) check_running(c);
+    idle_stop(2, 65535);
+    idle_stop(4, 65534);
+    idle_stop(2, 0);
+    idle_stop(4, 1);
+
+    // The demapper relocks on the LO frames that follow the cut-short AIS frame
+    for (int m = 0; m < 6 && (|gdm_ctx_sf[0] || |gdm_ctx_sf[1]); m++) begin
+      wait_multiframes(1);
+      $display("RESULT multiframe %0d after the last restart, port 0 sf %0h, port 1 sf %0h", m + 1,
+               gdm_ctx_sf[0], gdm_ctx_sf[1]);
+    end
+    for (int c = 0; c <= 4; c += 2) check_running(c);
+  endtask
+
   // One 80-slot context
   task automatic run_flex80();
     int all[$];
@@ -1701,6 +1761,7 @@ module tb_gmx;
       "gdm_restart": run_gdm_restart();
       "carrier": run_carrier();
       "start": run_start();
+      "idle": run_idle();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     for (int p = 0; p < PORTS; p++) begin

@@ -1,7 +1,7 @@
 TESTS += test-gmx-mixed test-gmx-flex80 test-gmx-cmrange test-gdm-bank
 TESTS += test-gdm-reset test-gdm-bank-ais test-gdm-realign test-gmx-carrier test-gdm-recover
 TESTS += test-gdm-slip test-gdm-relock test-gmx-start test-gdm-jckeep
-TESTS += test-gdm-failgate test-gdm-los79 test-gdm-restart test-gdm-bank-rewrite
+TESTS += test-gdm-failgate test-gdm-los79 test-gdm-restart test-gdm-bank-rewrite test-gmx-idle
 SIM_BUILDS += sim-gmx
 
 GMX_SIM := tb_gmx -f dv/gmx/tb_gmx.f
@@ -9,6 +9,7 @@ GMX_SIM := tb_gmx -f dv/gmx/tb_gmx.f
 .PHONY: sim-gmx test-gmx-mixed test-gmx-flex80 test-gmx-cmrange test-gdm-bank test-gdm-reset test-gdm-bank-ais
 .PHONY: test-gdm-realign test-gmx-carrier test-gdm-recover test-gdm-slip test-gdm-relock test-gmx-start
 .PHONY: test-gdm-jckeep test-gdm-failgate test-gdm-los79 test-gdm-restart test-gdm-bank-rewrite
+.PHONY: test-gmx-idle
 sim-gmx:
 	@VSIM_BUILD_ONLY=1 scripts/vsim sim-gmx $(GMX_SIM)
 
@@ -36,6 +37,8 @@ test-gdm-slip: sim-gmx
 	@scripts/vsim gdm-slip $(GMX_SIM) -- +test=gdm_slip
 test-gdm-relock: sim-gmx
 	@scripts/vsim gdm-relock $(GMX_SIM) -- +test=gdm_relock
+test-gmx-idle: sim-gmx
+	@scripts/vsim gmx-idle $(GMX_SIM) -- +test=idle
 test-gmx-start: sim-gmx
 	@scripts/vsim gmx-start $(GMX_SIM) -- +test=start
 test-gdm-jckeep: sim-gmx

@@ -535,7 +535,7 @@ module am_gmx
   end
 
   // IDLE INGRESS
-  logic [CONTEXTS-1:0][15:0] idle_q;
+  logic [CONTEXTS-1:0][16:0] idle_q;  // stops at 65536, above every idle time
 
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_idle
     always_ff @(posedge clk or negedge rst_n) begin
@@ -545,10 +545,10 @@ module am_gmx
       end else begin
         if (ctx_fill[c] != '0) begin
           idle_q[c] <= '0;
-        end else if (idle_q[c] != '1) begin
+        end else if (!idle_q[c][16]) begin
           idle_q[c] <= idle_q[c] + 1'b1;
         end
-        ais_req_q[c] <= (idle_q[c] > csr_gmx_cfg.ais_idle_cycles);
+        ais_req_q[c] <= (idle_q[c] > 17'(csr_gmx_cfg.ais_idle_cycles));
       end
     end
     assign ctx_ais[c]  = (mode_q[c] == MODE_AIS);
