@@ -628,6 +628,9 @@ FIFO of 32 words.
   never overfill a healthy port's FIFO.
 * A port that did not pull and whose FIFO is full drops the word, counts an
   overrun and recenters alone.
+* A port whose TXn_EN bit is clear holds its FIFO empty and sends no beats.
+  Clearing the bit drops the words the FIFO held and counts one overrun, and
+  setting it again restarts the port as after a recenter.
 * After a recenter the FIFO stores from the next word with index 0. Once it
   holds 8 words a new OTU4 frame starts at once, and the ODU4-AIS frame sent in
   the meantime is cut short, so the far end sees one frame alignment hit.
@@ -771,9 +774,12 @@ read-modify-write with forwarding for back-to-back slots of one context.
 
 * The mapper chooses Cm for multiframe i+1 during multiframe i from the buffer
   fill, keeping the fill near half the context's reservation.
-* A context whose ingress has stopped (no word for GMX_CFG cycles) is sent as
+* A context whose ingress buffer has stayed empty for more than
+  AIS_IDLE_CYCLES cycles (GMX_CFG, 0 to 65,535) has stopped. It is sent as
   ODU-AIS at its nominal rate within two multiframes, with its own frame
-  counter. It returns to data at a frame boundary.
+  counter, and returns to data at a frame boundary. With 0 there is no grace
+  time, and a context turns to ODU-AIS as soon as its buffer runs empty. The
+  idle check cannot be turned off.
 * The demapper delineates each LO ODU by its FAS at lane 0 of a word every 478
   words (2 hits to lock, 5 misses to lose) and reports loss of LO frame as
   context server failure on that port.
