@@ -8,18 +8,30 @@ set_clock_uncertainty -hold 10 [get_clocks clk]
 
 set data_inputs [all_inputs -no_clocks]
 
+# Port delays are taken from the clock at one flop of this unit (the reference pin). A
+# neighbouring unit's flops sit on the same balanced tree, so after the clock tree is built
+# the launch and capture at the ports see its insertion delay as well. Without the reference,
+# every input and the reset fail hold and removal by that delay. Before the clock tree the
+# reference adds nothing.
+set reference_flops [get_cells -quiet [all_registers -edge_triggered] -filter "ref_name =~ DFF*"]
+set port_reference {}
+if {[llength $reference_flops] > 0} {
+  set port_reference [list -reference_pin [get_pins [get_full_name [lindex $reference_flops 0]]/CLK]]
+}
+
 # Unit inputs come from a flop in a neighbouring unit, so the launch side takes its
-# clock-to-output and a wire across the block.
-set_input_delay -clock clk -max [expr {0.3 * $clk_period}] $data_inputs
+# clock-to-output and a wire across the block. The reset input is one of them, driven by
+# the synchronizer flop of am_top.
+set_input_delay -clock clk {*}$port_reference -max [expr {0.3 * $clk_period}] $data_inputs
 
 # Shortest launch is a fast-corner flop clock-to-output with no wire
-set_input_delay -clock clk -min 40 $data_inputs
+set_input_delay -clock clk {*}$port_reference -min 40 $data_inputs
 
 # The capturing unit needs its setup time and the same wire
-set_output_delay -clock clk -max [expr {0.3 * $clk_period}] [all_outputs]
+set_output_delay -clock clk {*}$port_reference -max [expr {0.3 * $clk_period}] [all_outputs]
 
 # The capturing flop holds for less than a clock-to-output, so it asks for nothing back
-set_output_delay -clock clk -min 0 [all_outputs]
+set_output_delay -clock clk {*}$port_reference -min 0 [all_outputs]
 
 # A small buffer drives every input and each output sees about two flop inputs
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
