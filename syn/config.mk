@@ -40,3 +40,14 @@ export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
+
+# LAYOUT
+# Hold is repaired 20 ps past zero after the clock tree and setup 20 ps past zero, to cover
+# the change from placement estimates to the routed parasitics.
+export HOLD_SLACK_MARGIN ?= 20
+export SETUP_SLACK_MARGIN ?= 20
+
+# Timing is repaired after the clock tree only. The incremental repair after global route
+# has left detailed routing stopping on DRT-9419 on this flow, and the routed figures are
+# checked at both corners by syn/pnr_corners.tcl.
+export SKIP_INCREMENTAL_REPAIR ?= 1
