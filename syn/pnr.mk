@@ -1,0 +1,98 @@
+PNR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+PNR_BUILD := $(PNR_ROOT)/build/pnr
+PNR_CORES ?= 6
+
+# BUILDS
+# A unit of up to about 60,000 cells is laid out whole. A larger unit whose size follows the
+# context count is laid out with 8 contexts on the full 80 slots (-c8). am_fecd and am_ltx
+# do not shrink with the contexts, so each of their sub-modules is laid out alone.
+PNR_WHOLE := snc lrx ohm
+PNR_FECD := fecd-syn fecd-kes fecd-chien fecd-delay fecd-apply
+PNR_LTX := ltx-fifo ltx-rsenc ltx-scr ltx-own
+PNR_REDUCED := csr-c8 gdm-c8 gmx-c8 amp-c8 tbuf-c8 tbuf-egress-c8 pace-c8 looh-c8
+PNR_BUILDS := $(PNR_WHOLE) $(PNR_FECD) $(PNR_LTX) $(PNR_REDUCED)
+
+# Top module of each build
+pnr_top = $(strip \
+  $(if $(filter fecd-% ltx-fifo ltx-rsenc ltx-scr,$(1)),am_$(subst -,_,$(1)), \
+  $(if $(filter ltx-own,$(1)),am_ltx, \
+  am_$(firstword $(subst -, ,$(1))))))
+
+# File list of each build: a sub-module is read with the file list of its unit
+pnr_filelist = $(PNR_ROOT)/rtl/am_$(firstword $(subst -, ,$(1))).f
+
+# Parameters: the egress buffer, and the skew FIFO as am_ltx sets it (a pull window of
+# GMX_PULL_LATENCY, 12 cycles)
+pnr_params = $(strip \
+  $(if $(filter tbuf-egress-c8,$(1)),VERILOG_TOP_PARAMS="EGRESS 1") \
+  $(if $(filter ltx-fifo,$(1)),VERILOG_TOP_PARAMS="DEPTH 32 PULL_WINDOW 12"))
+
+# A reduced build takes the netlist of the same build from a reduced synthesis
+# (make synth-units SYN_CONTEXTS=8, in PNR_SYN_BUILD) where one is there, and is synthesized
+# by the flow otherwise. Every other build is synthesized by the flow.
+PNR_SYN_BUILD ?= $(PNR_ROOT)/build/syn-c8
+pnr_syn_name = $(patsubst %-c8,%,$(1))
+pnr_syn_netlist = $(PNR_SYN_BUILD)/$(call pnr_syn_name,$(1))/results/asap7/$(call pnr_top,$(1))/base/1_2_yosys.v
+pnr_netlist = $(if $(filter %-c8,$(1)),$(wildcard $(call pnr_syn_netlist,$(1))))
+pnr_defines = $(if $(filter %-c8,$(1)),VERILOG_DEFINES=-DAM_CONTEXTS=8)
+
+# The part of am_ltx outside its three sub-modules is cut out by syn/pnr_cut.tcl, which turns
+# every pin of a sub-module instance into a port of the build.
+PNR_LTX_SUBMODULES := am_ltx_fifo am_ltx_rsenc am_ltx_scr
+pnr_cut = $(PNR_BUILD)/ltx-own/am_ltx_own.v
+pnr_sources = $(if $(filter ltx-own,$(1)),VERILOG_FILES=$(pnr_cut))
+
+# pnr_orfs BUILD: the stock flow on one build
+pnr_orfs = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile NUM_CORES=$(PNR_CORES) \
+  DESIGN_CONFIG=$(PNR_ROOT)/syn/config.mk DESIGN_NAME=$(call pnr_top,$(1)) \
+  DESIGN_FILELIST=$(call pnr_filelist,$(1)) WORK_HOME=$(PNR_BUILD)/$(1) \
+  $(call pnr_defines,$(1)) $(call pnr_params,$(1)) $(call pnr_sources,$(1)) \
+  $(if $(call pnr_netlist,$(1)),SYNTH_NETLIST_FILES=$(call pnr_netlist,$(1)))
+
+pnr_results = $(PNR_BUILD)/$(1)/results/asap7/$(call pnr_top,$(1))/base
+pnr_final = $(PNR_BUILD)/$(1)/logs/asap7/$(call pnr_top,$(1))/base/6_report.log
+pnr_libs = $$($(call pnr_orfs,$(1)) print-$(2)_LIB_FILES | sed -n 's/^$(2)_LIB_FILES: //p')
+
+pnr_flow_check = @test -n "$(FLOW_HOME)" || { echo "$@: FLOW_HOME must point at the OpenROAD flow"; exit 1; }
+
+# LAYOUT
+# The flow stops at its final report, which has the routed database and its parasitics. The
+# GDS stream-out adds no check here and is left out.
+define pnr_run
+	$(pnr_flow_check)
+	@mkdir -p $(PNR_BUILD)/$(1)
+	@echo "laying out $(1) as $(call pnr_top,$(1))$(if $(call pnr_netlist,$(1)), from $(call pnr_netlist,$(1))) (log $(PNR_BUILD)/$(1)/flow.log)"
+	@$(call pnr_orfs,$(1)) $(call pnr_final,$(1)) >$(PNR_BUILD)/$(1)/flow.log 2>&1 || \
+	  { tail -n 30 $(PNR_BUILD)/$(1)/flow.log; exit 1; }
+	@CORNERS="WC BC" WC_LIB_FILES="$(call pnr_libs,$(1),WC)" BC_LIB_FILES="$(call pnr_libs,$(1),BC)" \
+	  PNR_RESULTS=$(call pnr_results,$(1)) \
+	  openroad -no_init -no_splash -exit $(PNR_ROOT)/syn/pnr_corners.tcl \
+	  >$(PNR_BUILD)/$(1)/corners.rpt 2>&1 || { tail -n 30 $(PNR_BUILD)/$(1)/corners.rpt; exit 1; }
+	@$(PNR_ROOT)/scripts/pnr_summary $(1) $(PNR_BUILD)/$(1) $(call pnr_top,$(1)) \
+	  | tee $(PNR_BUILD)/$(1)/summary.txt; exit $${PIPESTATUS[0]}
+endef
+
+.PHONY: pnr $(addprefix pnr-,$(PNR_BUILDS))
+
+$(addprefix pnr-,$(PNR_BUILDS)): pnr-%:
+	$(call pnr_run,$*)
+
+# The cut netlist is written by Yosys from the RTL, and the flow synthesizes it like any other
+pnr-ltx-own: $(pnr_cut)
+
+$(pnr_cut): $(PNR_ROOT)/rtl/am_ltx.f $(addprefix $(PNR_ROOT)/,$(shell sed -e 's|//.*||' $(PNR_ROOT)/rtl/am_ltx.f))
+	@mkdir -p $(dir $@)
+	@PNR_FILELIST=$(PNR_ROOT)/rtl/am_ltx.f PNR_ROOT=$(PNR_ROOT) PNR_TOP=am_ltx \
+	  PNR_SUBMODULES="$(PNR_LTX_SUBMODULES)" PNR_CUT=$@ \
+	  yosys -q -c $(PNR_ROOT)/syn/pnr_cut.tcl >$(dir $@)/cut.log 2>&1 || \
+	  { tail -n 30 $(dir $@)/cut.log; exit 1; }
+
+# Every build, one after another. A build that misses does not stop the others, and the
+# list of misses is printed at the end.
+pnr:
+	@failed=""; \
+	for build in $(PNR_BUILDS); do \
+	  $(MAKE) --no-print-directory pnr-$$build || failed="$$failed $$build"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr: missed on$$failed"; exit 1; fi; \
+	echo "pnr: every build met"

@@ -1,0 +1,41 @@
+yosys -import
+
+set sources {}
+foreach line [split [read [open $::env(PNR_FILELIST)]] "\n"] {
+  set file [string trim [regsub {//.*} $line {}]]
+  if {$file ne ""} {
+    lappend sources $::env(PNR_ROOT)/$file
+  }
+}
+set blackboxes {}
+foreach module $::env(PNR_SUBMODULES) {
+  lappend blackboxes --blackboxed-module $module
+}
+yosys read_slang --top $::env(PNR_TOP) {*}$blackboxes {*}$sources
+yosys hierarchy -top $::env(PNR_TOP)
+yosys proc
+
+# Each sub-module instance leaves its pins behind as ports of the top
+set instances {}
+foreach module $::env(PNR_SUBMODULES) {
+  lappend instances $::env(PNR_TOP)/t:$module
+}
+yosys expose -evert {*}$instances
+yosys hierarchy -top $::env(PNR_TOP)
+yosys select -assert-none t:am_*
+
+# The clock and reset of a sub-module stay nets of the top, and every other pin port
+# (u_fifo.wr_valid) is renamed u_fifo__wr_valid for the flow's pin placer.
+yosys cd $::env(PNR_TOP)
+foreach port [split [string trim [yosys tee -q -s result.string select -list i:*.* o:*.*]] "\n"] {
+  set name [lindex [split $port /] end]
+  if {[regexp {\.(clk|rst_n)$} $name]} {
+    yosys delete -port $name
+  } else {
+    yosys rename $name [string map {. __} $name]
+  }
+}
+yosys cd ..
+yosys select -assert-none $::env(PNR_TOP)/i:*.* $::env(PNR_TOP)/o:*.*
+
+yosys write_verilog -noattr $::env(PNR_CUT)
