@@ -38,4 +38,6 @@ foreach port [split [string trim [yosys tee -q -s result.string select -list i:*
 yosys cd ..
 yosys select -assert-none $::env(PNR_TOP)/i:*.* $::env(PNR_TOP)/o:*.*
 
+# Written back as Verilog for the flow's front end, which has no module for $bwmux
+yosys techmap {t:$bwmux}
 yosys write_verilog -noattr $::env(PNR_CUT)
