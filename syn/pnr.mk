@@ -50,7 +50,7 @@ pnr_orfs = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile NUM_CORES=$(PNR
   $(if $(call pnr_netlist,$(1)),SYNTH_NETLIST_FILES=$(call pnr_netlist,$(1)))
 
 pnr_results = $(PNR_BUILD)/$(1)/results/asap7/$(call pnr_top,$(1))/base
-pnr_final = $(PNR_BUILD)/$(1)/logs/asap7/$(call pnr_top,$(1))/base/6_report.log
+pnr_final = $(PNR_BUILD)/$(1)/logs/asap7/$(call pnr_top,$(1))/base/6_report.log $(call pnr_results,$(1))/6_final.sdc
 pnr_libs = $$($(call pnr_orfs,$(1)) print-$(2)_LIB_FILES | sed -n 's/^$(2)_LIB_FILES: //p')
 
 pnr_flow_check = @test -n "$(FLOW_HOME)" || { echo "$@: FLOW_HOME must point at the OpenROAD flow"; exit 1; }
