@@ -192,6 +192,64 @@ them. The unit outputs that still follow a unit input in the same cycle are
 listed with their reasons in `doc/interface.rst` (Paths between units). No
 synthesis log shows a latch, a combinational loop or a dropped initial value.
 
+## Layout on ASAP7
+
+The block is laid out unit by unit with the stock OpenROAD flow on ASAP7, from
+`syn/config.mk` and `syn/constraint.sdc`, at 450 MHz with separate minimum and
+maximum delays on every port. A unit of up to about 60,000 cells is laid out
+whole. A larger unit whose size follows the context count is laid out with 8
+contexts on the full 80 slots (builds ending in `-c8`, `AM_CONTEXTS=8`).
+`am_fecd` and `am_ltx` keep their size at any context count, so each of their
+sub-modules is laid out alone. The logic of `am_ltx` outside its three
+sub-modules is cut out by `syn/pnr_cut.tcl`, with every pin of a sub-module
+instance turned into a port of the build (`ltx-own`).
+
+`make pnr-<build>` runs one build in `build/pnr/<build>` and ends with
+`scripts/pnr_summary`, which fails on an unrouted net, a router DRC violation
+or negative setup or hold slack at either corner. `make pnr` runs every build
+in turn and lists the ones that missed. A build passes when every figure of its
+summary is met.
+
+- Port delays are taken from the clock at one flop of the unit, because the
+  flops of a neighbouring unit see the same clock insertion delay. Before this
+  rule the first attempt at `am_snc` failed hold on every input and removal on
+  the reset by that delay.
+- Slack at WC and BC is read from the routed database and its extracted
+  parasitics, one corner at a time, by `syn/pnr_corners.tcl`. The table gives
+  the worst slack, which is positive when met, and no run has any negative
+  slack unless its row says so.
+- Cells are the instances with a signal pin (logic, buffers and tie cells),
+  without fill, decap and tap cells. Utilization is those cells and the macros
+  over the core area.
+- Wall time and peak memory are those of the whole run, synthesis included, on
+  a machine shared with other builds. The flow stops at its final report, and
+  no GDS is written.
+
+| build | why this build | cells | macros | core area (um^2) | utilization | WC setup / hold slack (ps) | BC setup / hold slack (ps) | DRC | unrouted | wall time | peak memory | make target |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| snc (first attempt) | whole unit, 8,808 cells | | 1 | | | | | | | 6 min | | `make pnr-snc` |
+| snc | whole unit, 8,808 cells | 11,606 | 1 | 9,797 | 42.3% | 944.7 / 48.5 | 1,202.0 / 20.4 | 0 | 0 | 60 min | 6.5 GB | `make pnr-snc` |
+
+The first attempt at `am_snc` used the configuration without layout settings
+and stopped in the clock tree step, where hold repair reached its buffer limit
+after 2,528 buffers with 31.2 ps still short (187.8 ps short before repair).
+The second ran on commit c84b55d. Its worst setup check at WC is the recovery
+of the reset (944.7 ps), its worst register path has 1,010.7 ps, and hold is
+closest at BC on a write data pin of the macro (20.4 ps).
+
+Not laid out yet:
+
+- `lrx` (whole unit, 18,671 cells) is running.
+- `ohm` (whole unit, 24,410 cells, `PORT` 0) is waiting to run. The port 1
+  build is not laid out.
+- The sub-modules of `am_fecd` (`fecd-syn`, `fecd-kes`, `fecd-chien` for one
+  of the four Chien engines, `fecd-delay`, `fecd-apply`) and of `am_ltx`
+  (`ltx-fifo`, `ltx-rsenc`, `ltx-scr`, `ltx-own`) have not run.
+- No reduced build has run (`csr-c8`, `gdm-c8`, `gmx-c8`, `amp-c8`,
+  `tbuf-c8`, `tbuf-egress-c8`, `pace-c8`, `looh-c8`), and their sizes at 8
+  contexts are not measured yet. A reduced build that stays above about
+  60,000 cells will need its sub-modules laid out instead.
+
 ## Known issues
 
 Each line is a missed target, a failing test, a feature not finished or a
