@@ -227,12 +227,14 @@ summary is met.
 
 | build | why this build | cells | macros | core area (um^2) | utilization | WC setup / hold slack (ps) | BC setup / hold slack (ps) | DRC | unrouted | wall time | peak memory | make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| snc (first attempt) | whole unit, 8,808 cells | | 1 | | | | | | | 6 min | | `make pnr-snc` |
+| snc (first attempt) | whole unit, 8,808 cells | | 1 | | | stopped in the clock tree step | | | | 6 min | 0.6 GB (largest step) | the flow alone, tree of fc09ad1 |
 | snc | whole unit, 8,808 cells | 11,606 | 1 | 9,797 | 42.3% | 944.7 / 48.5 | 1,202.0 / 20.4 | 0 | 0 | 60 min | 6.5 GB | `make pnr-snc` |
 
-The first attempt at `am_snc` used the configuration without layout settings
-and stopped in the clock tree step, where hold repair reached its buffer limit
-after 2,528 buffers with 31.2 ps still short (187.8 ps short before repair).
+The first attempt at `am_snc` ran the flow on the tree of fc09ad1, whose
+configuration has no layout settings and whose port delays have no reference
+pin. It stopped in the clock tree step, where hold repair reached its buffer
+limit after 2,528 buffers with 31.2 ps still short (187.8 ps short before
+repair).
 The second ran on commit c84b55d. Its worst setup check at WC is the recovery
 of the reset (944.7 ps), its worst register path has 1,010.7 ps, and hold is
 closest at BC on a write data pin of the macro (20.4 ps).
