@@ -229,6 +229,7 @@ summary is met.
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | snc (first attempt) | whole unit, 8,808 cells | | 1 | | | stopped in the clock tree step | | | | 6 min | 0.6 GB (largest step) | the flow alone, tree of fc09ad1 |
 | snc | whole unit, 8,808 cells | 11,606 | 1 | 9,797 | 42.3% | 944.7 / 48.5 | 1,202.0 / 20.4 | 0 | 0 | 60 min | 6.5 GB | `make pnr-snc` |
+| lrx (stopped) | whole unit, 18,671 cells | | 0 | | | stopped in detailed routing | | | | 35 min | 7.3 GB (router log) | `make pnr-lrx` |
 
 The first attempt at `am_snc` ran the flow on the tree of fc09ad1, whose
 configuration has no layout settings and whose port delays have no reference
@@ -242,11 +243,18 @@ commit run on the same results. Its worst setup check at WC is the recovery
 of the reset (944.7 ps), its worst register path has 1,010.7 ps, and hold is
 closest at BC on a write data pin of the macro (20.4 ps).
 
+The run of `am_lrx` on commit c84b55d was terminated in the second iteration
+of detailed routing, so it has no figures and does not count as an attempt.
+Its peak memory is the router's own log, because the run's total misses the
+terminated router. Its global route had no overflow, and the first router
+iteration left 10,676 violations, mostly end-of-line keep-out on M2, as the
+first iteration of `am_snc` did (2,887, and 0 after seven iterations).
+
 Not laid out yet:
 
-- `lrx` (whole unit, 18,671 cells) is running.
-- `ohm` (whole unit, 24,410 cells, `PORT` 0) is waiting to run. The port 1
-  build is not laid out.
+- `lrx` (whole unit, 18,671 cells) and `ohm` (whole unit, 24,410 cells,
+  `PORT` 0) have not run to the end. The port 1 build of
+  `am_ohm` is not laid out.
 - The sub-modules of `am_fecd` (`fecd-syn`, `fecd-kes`, `fecd-chien` for one
   of the four Chien engines, `fecd-delay`, `fecd-apply`) and of `am_ltx`
   (`ltx-fifo`, `ltx-rsenc`, `ltx-scr`, `ltx-own`) have not run.
