@@ -5,21 +5,29 @@ PNR_CORES ?= 6
 # BUILDS
 # A unit of up to about 60,000 cells is laid out whole. A larger unit whose size follows the
 # context count is laid out with 8 contexts on the full 80 slots (-c8). am_fecd and am_ltx
-# do not shrink with the contexts, so each of their sub-modules is laid out alone.
+# do not shrink with the contexts, and am_amp stays above 160,000 cells at 8 contexts, so
+# each of their sub-modules is laid out alone. The logic of such a unit outside its
+# sub-modules is its own build (ltx-own, amp-own-c8).
 PNR_WHOLE := snc lrx ohm
 PNR_FECD := fecd-syn fecd-kes fecd-chien fecd-delay fecd-apply
 PNR_LTX := ltx-fifo ltx-rsenc ltx-scr ltx-own
-PNR_REDUCED := csr-c8 gdm-c8 gmx-c8 amp-c8 tbuf-c8 tbuf-egress-c8 pace-c8 looh-c8
-PNR_BUILDS := $(PNR_WHOLE) $(PNR_FECD) $(PNR_LTX) $(PNR_REDUCED)
+PNR_AMP := amp-tbl-c8 amp-mux-c8 amp-dmx-c8 amp-own-c8
+PNR_REDUCED := csr-c8 gdm-c8 gmx-c8 tbuf-c8 tbuf-egress-c8 pace-c8 looh-c8
+PNR_BUILDS := $(PNR_WHOLE) $(PNR_FECD) $(PNR_LTX) $(PNR_REDUCED) $(PNR_AMP)
+
+# Sub-modules and the unit logic cut out of them
+PNR_SUBMODULE_BUILDS := $(PNR_FECD) $(filter-out %-own,$(PNR_LTX)) $(filter-out %-own-c8,$(PNR_AMP))
+PNR_CUT_BUILDS := ltx-own amp-own-c8
+PNR_SUBMODULES_ltx := am_ltx_fifo am_ltx_rsenc am_ltx_scr
+PNR_SUBMODULES_amp := am_amp_tbl am_amp_mux am_amp_dmx
+
+pnr_unit = $(firstword $(subst -, ,$(1)))
 
 # Top module of each build
-pnr_top = $(strip \
-  $(if $(filter fecd-% ltx-fifo ltx-rsenc ltx-scr,$(1)),am_$(subst -,_,$(1)), \
-  $(if $(filter ltx-own,$(1)),am_ltx, \
-  am_$(firstword $(subst -, ,$(1))))))
+pnr_top = $(if $(filter $(PNR_SUBMODULE_BUILDS),$(1)),am_$(subst -,_,$(patsubst %-c8,%,$(1))),am_$(call pnr_unit,$(1)))
 
 # File list of each build: a sub-module is read with the file list of its unit
-pnr_filelist = $(PNR_ROOT)/rtl/am_$(firstword $(subst -, ,$(1))).f
+pnr_filelist = $(PNR_ROOT)/rtl/am_$(call pnr_unit,$(1)).f
 
 # Parameters: the egress buffer, and the skew FIFO as am_ltx sets it (a pull window of
 # GMX_PULL_LATENCY, 12 cycles)
@@ -36,11 +44,10 @@ pnr_syn_netlist = $(PNR_SYN_BUILD)/$(call pnr_syn_name,$(1))/results/asap7/$(cal
 pnr_netlist = $(if $(filter %-c8,$(1)),$(wildcard $(call pnr_syn_netlist,$(1))))
 pnr_defines = $(if $(filter %-c8,$(1)),VERILOG_DEFINES=-DAM_CONTEXTS=8)
 
-# The part of am_ltx outside its three sub-modules is cut out by syn/pnr_cut.tcl, which turns
+# The unit logic outside the sub-modules is cut out of the RTL by syn/pnr_cut.tcl, which turns
 # every pin of a sub-module instance into a port of the build.
-PNR_LTX_SUBMODULES := am_ltx_fifo am_ltx_rsenc am_ltx_scr
-pnr_cut = $(PNR_BUILD)/ltx-own/am_ltx_own.v
-pnr_sources = $(if $(filter ltx-own,$(1)),VERILOG_FILES=$(pnr_cut))
+pnr_cut = $(PNR_BUILD)/$(1)/own.v
+pnr_sources = $(if $(filter $(PNR_CUT_BUILDS),$(1)),VERILOG_FILES=$(call pnr_cut,$(1)))
 
 # pnr_orfs BUILD: the stock flow on one build
 pnr_orfs = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile NUM_CORES=$(PNR_CORES) \
@@ -78,12 +85,14 @@ $(addprefix pnr-,$(PNR_BUILDS)): pnr-%:
 	$(call pnr_run,$*)
 
 # The cut netlist is written by Yosys from the RTL, and the flow synthesizes it like any other
-pnr-ltx-own: $(pnr_cut)
+$(foreach build,$(PNR_CUT_BUILDS),$(eval pnr-$(build): $(call pnr_cut,$(build))))
 
-$(pnr_cut): $(PNR_ROOT)/rtl/am_ltx.f $(addprefix $(PNR_ROOT)/,$(shell sed -e 's|//.*||' $(PNR_ROOT)/rtl/am_ltx.f))
+$(foreach build,$(PNR_CUT_BUILDS),$(call pnr_cut,$(build))): $(PNR_BUILD)/%/own.v: \
+  $(wildcard $(PNR_ROOT)/rtl/*.f $(PNR_ROOT)/rtl/*/*.sv)
 	@mkdir -p $(dir $@)
-	@PNR_FILELIST=$(PNR_ROOT)/rtl/am_ltx.f PNR_ROOT=$(PNR_ROOT) PNR_TOP=am_ltx \
-	  PNR_SUBMODULES="$(PNR_LTX_SUBMODULES)" PNR_CUT=$@ \
+	@PNR_FILELIST=$(call pnr_filelist,$*) PNR_ROOT=$(PNR_ROOT) PNR_TOP=$(call pnr_top,$*) \
+	  PNR_SUBMODULES="$(PNR_SUBMODULES_$(call pnr_unit,$*))" PNR_CUT=$@ \
+	  PNR_DEFINES="$(if $(filter %-c8,$*),AM_CONTEXTS=8)" \
 	  yosys -q -c $(PNR_ROOT)/syn/pnr_cut.tcl >$(dir $@)/cut.log 2>&1 || \
 	  { tail -n 30 $(dir $@)/cut.log; exit 1; }
 

@@ -11,7 +11,11 @@ set blackboxes {}
 foreach module $::env(PNR_SUBMODULES) {
   lappend blackboxes --blackboxed-module $module
 }
-yosys read_slang --top $::env(PNR_TOP) {*}$blackboxes {*}$sources
+set defines {}
+foreach define $::env(PNR_DEFINES) {
+  lappend defines -D $define
+}
+yosys read_slang --top $::env(PNR_TOP) {*}$defines {*}$blackboxes {*}$sources
 yosys hierarchy -top $::env(PNR_TOP)
 yosys proc
 
@@ -25,14 +29,15 @@ yosys hierarchy -top $::env(PNR_TOP)
 yosys select -assert-none t:am_*
 
 # The clock and reset of a sub-module stay nets of the top, and every other pin port
-# (u_fifo.wr_valid) is renamed u_fifo__wr_valid for the flow's pin placer.
+# (u_fifo.wr_valid, g_port[1].u_dmx.dmx_evt) is renamed without dots and brackets
+# (u_fifo__wr_valid, g_port_1___u_dmx__dmx_evt) for the flow's pin placer and constraints.
 yosys cd $::env(PNR_TOP)
 foreach port [split [string trim [yosys tee -q -s result.string select -list i:*.* o:*.*]] "\n"] {
   set name [lindex [split $port /] end]
   if {[regexp {\.(clk|rst_n)$} $name]} {
     yosys delete -port $name
   } else {
-    yosys rename $name [string map {. __} $name]
+    yosys rename $name [string map {. __ [ _ ] _} $name]
   }
 }
 yosys cd ..
