@@ -199,10 +199,12 @@ The block is laid out unit by unit with the stock OpenROAD flow on ASAP7, from
 maximum delays on every port. A unit of up to about 60,000 cells is laid out
 whole. A larger unit whose size follows the context count is laid out with 8
 contexts on the full 80 slots (builds ending in `-c8`, `AM_CONTEXTS=8`).
-`am_fecd` and `am_ltx` keep their size at any context count, so each of their
-sub-modules is laid out alone. The logic of `am_ltx` outside its three
-sub-modules is cut out by `syn/pnr_cut.tcl`, with every pin of a sub-module
-instance turned into a port of the build (`ltx-own`).
+`am_fecd` and `am_ltx` keep their size at any context count, and `am_amp` is
+still 161,786 cells at 8 contexts, so each of their sub-modules is laid out
+alone. The logic of `am_ltx` and `am_amp` outside their sub-modules is cut out
+by `syn/pnr_cut.tcl`, with every pin of a sub-module instance turned into a
+port of the build (`ltx-own`, `amp-own-c8`). Those ports take the unit's port
+delays.
 
 `make pnr-<build>` runs one build in `build/pnr/<build>` and ends with
 `scripts/pnr_summary`, which fails on an unrouted net, a router DRC violation
@@ -253,15 +255,25 @@ first iteration of `am_snc` did (2,887, and 0 after seven iterations).
 Not laid out yet:
 
 - `lrx` (whole unit, 18,671 cells) and `ohm` (whole unit, 24,410 cells,
-  `PORT` 0) have not run to the end. The port 1 build of
-  `am_ohm` is not laid out.
+  `PORT` 0) have not run to the end. The port 1 build of `am_ohm` is not laid
+  out.
 - The sub-modules of `am_fecd` (`fecd-syn`, `fecd-kes`, `fecd-chien` for one
   of the four Chien engines, `fecd-delay`, `fecd-apply`) and of `am_ltx`
   (`ltx-fifo`, `ltx-rsenc`, `ltx-scr`, `ltx-own`) have not run.
-- No reduced build has run (`csr-c8`, `gdm-c8`, `gmx-c8`, `amp-c8`,
-  `tbuf-c8`, `tbuf-egress-c8`, `pace-c8`, `looh-c8`), and their sizes at 8
-  contexts are not measured yet. A reduced build that stays above about
-  60,000 cells will need its sub-modules laid out instead.
+- No reduced build has run. The sizes at 8 contexts below come from
+  `make synth-units SYN_CONTEXTS=8` on the tree of f154359, whose netlists a
+  reduced layout can take (`PNR_SYN_BUILD`). The sub-modules of `am_amp`
+  (`amp-tbl-c8`, `amp-mux-c8`, `amp-dmx-c8` for one of the two ports,
+  `amp-own-c8`) are not measured alone.
+
+| build | cells at 8 contexts | macros |
+|---|---|---|
+| csr-c8 | 38,797 | 2 |
+| gdm-c8 | 42,408 | 2 |
+| gmx-c8 | 34,861 | 0 |
+| looh-c8 | 55,284 | 19 |
+| amp (whole, not laid out) | 161,786 | 0 |
+| pace-c8, tbuf-c8, tbuf-egress-c8 | not measured | |
 
 ## Known issues
 
