@@ -240,8 +240,8 @@ limit after 2,528 buffers with 31.2 ps still short (187.8 ps short before
 repair).
 The second ran on commit c84b55d. Its flow finished, but the make target of
 that commit stopped before the corner report because it did not ask the flow
-for the final constraints. The figures come from `make pnr-snc` of the next
-commit run on the same results. Its worst setup check at WC is the recovery
+for the final constraints. The figures come from `make pnr-snc` of 0a31dd8
+run on the same results. Its worst setup check at WC is the recovery
 of the reset (944.7 ps), its worst register path has 1,010.7 ps, and hold is
 closest at BC on a write data pin of the macro (20.4 ps).
 
