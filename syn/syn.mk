@@ -83,43 +83,73 @@ endef
 
 .PHONY: $(addprefix syn-netlist-,$(SYNTH_BUILDS))
 
+# Each build writes to its file source the folder whose netlist serves it
+syn_rtlil = $(SYN_BUILD)/$(1)/results/asap7/$(call syn_design,$(1))/base/1_1_yosys_canonicalize.rtlil
+syn_full = $(SYN_ROOT)/build/syn/$(1)
+syn_full_rtlil = $(syn_full)/results/asap7/$(call syn_design,$(1))/base/1_1_yosys_canonicalize.rtlil
+syn_full_netlist = $(syn_full)/results/asap7/$(call syn_design,$(1))/base/1_2_yosys.v
+
+# syn_elaborate BUILD: the flow's canonical RTLIL of the build, without synthesis
+define syn_elaborate
+	@mkdir -p $(SYN_BUILD)/$(1)
+	@$(call syn_orfs,$(1),$(call syn_design,$(1)),$(call syn_params,$(1))) $(call syn_rtlil,$(1)) \
+	  >$(SYN_BUILD)/$(1)/elaborate.log 2>&1 || { tail -n 30 $(SYN_BUILD)/$(1)/elaborate.log; exit 1; }
+endef
+
+# A reduced build takes the full-size netlist of a unit that elaborates exactly as at full size
+# (am_fecd does not depend on the context count), when that netlist exists.
 $(addprefix syn-netlist-,$(SYNTH_BUILDS)): syn-netlist-%:
 	$(syn_flow_check)
+ifneq ($(SYN_CONTEXTS),)
+	$(call syn_elaborate,$*)
+	@if [ -s $(call syn_full,$*)/commit ] && cmp -s $(call syn_full_rtlil,$*) $(call syn_rtlil,$*) && \
+	  [ $(call syn_full_netlist,$*) -nt $(call syn_full_rtlil,$*) ]; then \
+	  echo "$*: elaborates at $(SYN_CONTEXTS) contexts exactly as at full size, so the full-size netlist serves"; \
+	  echo $(call syn_full,$*) >$(SYN_BUILD)/$*/source; \
+	else \
+	  $(MAKE) --no-print-directory syn-netlist-own-$* && echo $(SYN_BUILD)/$* >$(SYN_BUILD)/$*/source; \
+	fi
+else
+	@$(MAKE) --no-print-directory syn-netlist-own-$*
+	@echo $(SYN_BUILD)/$* >$(SYN_BUILD)/$*/source
+endif
+
+.PHONY: $(addprefix syn-netlist-own-,$(SYNTH_BUILDS))
+
+$(addprefix syn-netlist-own-,$(SYNTH_BUILDS)): syn-netlist-own-%:
 	$(call syn_synth,$*,$(call syn_design,$*),$(call syn_params,$*))
 	$(call syn_stamp,$*,$(call syn_netlist,$*,$(call syn_design,$*)),$(call syn_design,$*))
 
-# syn_unit_copy BUILD, SOURCE: the netlist of build SOURCE (a shell word) under the module name of BUILD
+# syn_unit_copy BUILD, SOURCE: the netlist of the build folder SOURCE (a shell word) under the
+# module name of BUILD
 define syn_unit_copy
-	netlist=$(SYN_BUILD)/$(2)/results/asap7/$(call syn_design,$(1))/base/1_2_yosys.v; \
+	netlist=$(2)/results/asap7/$(call syn_design,$(1))/base/1_2_yosys.v; \
 	test "$$(grep -c '^module ' $$netlist)" = 1 || \
 	  { echo "synth-unit-$(1): the netlist of $(2) must hold exactly one module"; exit 1; }; \
 	mkdir -p $(SYNTH_DIR)/netlist && \
 	sed -e 's/^module $(call syn_design,$(1))(/module am_$(subst -,_,$(1))(/' $$netlist \
 	  >$(SYNTH_DIR)/netlist/am_$(subst -,_,$(1)).v && \
-	cp $(SYN_BUILD)/$(2)/commit $(SYNTH_DIR)/netlist/am_$(subst -,_,$(1)).commit
+	cp $(2)/commit $(SYNTH_DIR)/netlist/am_$(subst -,_,$(1)).commit
 endef
 
 $(addprefix synth-unit-,$(SYN_UNITS)): synth-unit-%: syn-netlist-%
-	@$(call syn_unit_copy,$*,$*)
+	@$(call syn_unit_copy,$*,$$(cat $(SYN_BUILD)/$*/source))
 
 # A variant that elaborates exactly as its base build takes the base netlist, which shows that
 # its parameter does not change the netlist (am_gdm's PORT only names the instance).
 syn_base = $(firstword $(subst -, ,$(1)))
-syn_rtlil = $(SYN_BUILD)/$(1)/results/asap7/$(call syn_design,$(1))/base/1_1_yosys_canonicalize.rtlil
 
 $(foreach variant,$(SYN_VARIANTS),$(eval synth-unit-$(variant): syn-netlist-$(call syn_base,$(variant))))
 
 $(addprefix synth-unit-,$(SYN_VARIANTS)): synth-unit-%:
 	$(syn_flow_check)
-	@mkdir -p $(SYN_BUILD)/$*
-	@$(call syn_orfs,$*,$(call syn_design,$*),$(call syn_params,$*)) $(call syn_rtlil,$*) \
-	  >$(SYN_BUILD)/$*/elaborate.log 2>&1 || { tail -n 30 $(SYN_BUILD)/$*/elaborate.log; exit 1; }
+	$(call syn_elaborate,$*)
 	@if cmp -s $(call syn_rtlil,$(call syn_base,$*)) $(call syn_rtlil,$*); then \
 	  echo "$*: elaborates exactly as $(call syn_base,$*), so the netlist of $(call syn_base,$*) serves"; \
-	  source=$(call syn_base,$*); \
+	  source=$$(cat $(SYN_BUILD)/$(call syn_base,$*)/source); \
 	else \
 	  $(MAKE) --no-print-directory syn-netlist-$* || exit 1; \
-	  source=$*; \
+	  source=$$(cat $(SYN_BUILD)/$*/source); \
 	fi; \
 	$(call syn_unit_copy,$*,$$source)
 
