@@ -50,6 +50,9 @@ include dv/mutants/mutants.mk
 # Synthesis and timing on ASAP7: syn-<unit> for each rtl/am_<unit>.f, synth for the whole block
 include syn/syn.mk
 
+# Gate-level checks of the netlist at 8 contexts, outside CI
+include dv/gls/gls.mk
+
 .PHONY: all ci lint lint-verilator lint-slang test coverage elab synth clean
 .PHONY: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
 
