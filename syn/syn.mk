@@ -89,6 +89,11 @@ syn_full = $(SYN_ROOT)/build/syn/$(1)
 syn_full_rtlil = $(syn_full)/results/asap7/$(call syn_design,$(1))/base/1_1_yosys_canonicalize.rtlil
 syn_full_netlist = $(syn_full)/results/asap7/$(call syn_design,$(1))/base/1_2_yosys.v
 
+# syn_same_rtlil A, B: the two elaborations are equal up to their source line attributes, which
+# move with any edit of the shared package
+syn_same_rtlil = { [ -s $(1) ] && [ -s $(2) ] && \
+  cmp -s <(grep -v '^ *attribute .src ' $(1)) <(grep -v '^ *attribute .src ' $(2)); }
+
 # syn_elaborate BUILD: the flow's canonical RTLIL of the build, without synthesis
 define syn_elaborate
 	@mkdir -p $(SYN_BUILD)/$(1)
@@ -102,7 +107,7 @@ $(addprefix syn-netlist-,$(SYNTH_BUILDS)): syn-netlist-%:
 	$(syn_flow_check)
 ifneq ($(SYN_CONTEXTS),)
 	$(call syn_elaborate,$*)
-	@if [ -s $(call syn_full,$*)/commit ] && cmp -s $(call syn_full_rtlil,$*) $(call syn_rtlil,$*) && \
+	@if [ -s $(call syn_full,$*)/commit ] && $(call syn_same_rtlil,$(call syn_full_rtlil,$*),$(call syn_rtlil,$*)) && \
 	  [ $(call syn_full_netlist,$*) -nt $(call syn_full_rtlil,$*) ]; then \
 	  echo "$*: elaborates at $(SYN_CONTEXTS) contexts exactly as at full size, so the full-size netlist serves"; \
 	  echo $(call syn_full,$*) >$(SYN_BUILD)/$*/source; \
@@ -144,7 +149,7 @@ $(foreach variant,$(SYN_VARIANTS),$(eval synth-unit-$(variant): syn-netlist-$(ca
 $(addprefix synth-unit-,$(SYN_VARIANTS)): synth-unit-%:
 	$(syn_flow_check)
 	$(call syn_elaborate,$*)
-	@if cmp -s $(call syn_rtlil,$(call syn_base,$*)) $(call syn_rtlil,$*); then \
+	@if $(call syn_same_rtlil,$(call syn_rtlil,$(call syn_base,$*)),$(call syn_rtlil,$*)); then \
 	  echo "$*: elaborates exactly as $(call syn_base,$*), so the netlist of $(call syn_base,$*) serves"; \
 	  source=$$(cat $(SYN_BUILD)/$(call syn_base,$*)/source); \
 	else \

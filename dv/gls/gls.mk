@@ -37,7 +37,7 @@ GLS_CELLS := $(GLS_BUILD)/asap7_cells.v
 gls-cells:
 	$(syn_flow_check)
 	@mkdir -p $(GLS_BUILD)
-	@libs="$$(printf '%s\n' $(call syn_libs,shell,am_top) | grep -v '/fakeram')"; \
+	@libs="$$(printf '%s\n' $(call syn_libs,shell,am_top) | grep -v '/fakeram' | tr '\n' ' ')"; \
 	  test -n "$$libs" || { echo "FAIL gls-cells: the flow lists no Liberty files"; exit 1; }; \
 	  yosys -q -l $(GLS_BUILD)/cells.log -p "read_liberty -ignore_miss_func $$libs; write_verilog -noattr $(GLS_CELLS)" \
 	  >/dev/null || { tail -n 20 $(GLS_BUILD)/cells.log; echo "FAIL gls-cells"; exit 1; }
