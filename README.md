@@ -108,6 +108,7 @@ make formal-<job>             # one proof
 make mutants-equiv            # equivalence proofs of the mutants that no test can see
 make syn-<unit>               # ORFS synthesis and slow-corner timing of one unit
 make synth                    # every unit netlist, am_top's own logic, one OpenSTA session over the block
+make gls                      # the netlist at 8 contexts, one top-level test on it and its release from reset from X
 ```
 
 `.ci/run` installs ccache and python3-venv with apt where they are missing, the
@@ -118,6 +119,33 @@ ccache in `build/ccache`, which the mutant copies share. Unit benches are built
 with line coverage unless `COVERAGE=0` is given, and the top-level benches
 always without it (see known issues). Checks that fail for a reason listed in
 `dv/known_failures.txt` are reported but do not fail `make ci`.
+
+`make gls` checks the synthesized netlist and runs outside CI. It first
+synthesizes the block bottom-up at 8 contexts on the full 80 slots
+(`make gls-netlist`, the same as `make synth-units SYN_CONTEXTS=8`), which
+leaves one netlist per unit build and one of am_top's own logic in
+`build/synth-c8/netlist`. A unit whose elaboration at 8 contexts equals its
+full-size one, compared without source line attributes, takes the full-size
+netlist from `build/syn` when one exists. Two checks then run on that netlist:
+
+- `make gls-top` runs `test-top-odu0-p0` (`+TEST=odu0 +PORT=0`, seed 3) in the
+  top-level testbench in Verilator, from random initial state. The bench's
+  buffer and protection probes reach into the RTL hierarchy, so they are off.
+  Verilator does not read the UDP tables of the PDK's cell models, so Yosys
+  writes a model of every standard cell from the flow's Liberty files into
+  `build/gls`. The fakeram macros use the models in `rtl/sim`.
+- `make gls-x` runs `dv/gls/tb_gls_reset.sv` in Icarus with the PDK's own cell
+  models and no initial values. It holds `rst_n` low for 10 cycles with the
+  clock running, every valid low, every ready high and all data zero, and then
+  releases it. It fails if any of the 15 control output bits (`tx0_valid`,
+  `tx1_valid`, `egr_tvalid`, `egr_tuser`, `ing_tready`, the three AXI4-Lite
+  readies, `bvalid`, `rvalid`, `bresp`, `rresp` and `irq`) is not 0 or 1 in the last cycle of reset or on any
+  cycle from the 16th to the 512th after release, and prints each such output
+  by name. Unknown bits on the data outputs are counted but do not fail it.
+
+Both checks fail when a netlist file is missing, and at a wall-clock limit of
+4 hours (`gls-top`) or 1 hour (`gls-x`). `make gls` fails when the synthesis or
+either check fails.
 
 ## Measured results
 
