@@ -55,6 +55,9 @@ include syn/syn.mk
 # Layout of every unit, whole, reduced or by sub-module: pnr-<build> for each, pnr for all
 include syn/pnr.mk
 
+# Gate-level checks of the netlist at 8 contexts, outside CI
+include dv/gls/gls.mk
+
 .PHONY: all ci lint lint-verilator lint-slang test coverage elab synth clean
 .PHONY: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
 .PHONY: $(addprefix lint-verilator-c8-,$(BUILDS)) $(addprefix lint-slang-c8-,$(BUILDS))
