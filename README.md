@@ -272,8 +272,9 @@ Not laid out yet:
 | gdm-c8 | 42,408 | 2 |
 | gmx-c8 | 34,861 | 0 |
 | looh-c8 | 55,284 | 19 |
+| pace-c8 | 33,293 | 0 |
 | amp (whole, not laid out) | 161,786 | 0 |
-| pace-c8, tbuf-c8, tbuf-egress-c8 | not measured | |
+| tbuf-c8, tbuf-egress-c8 | not measured | |
 
 ## Known issues
 
