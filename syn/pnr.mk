@@ -7,12 +7,13 @@ PNR_CORES ?= 6
 # context count is laid out with 8 contexts on the full 80 slots (-c8). am_fecd and am_ltx
 # do not shrink with the contexts, and am_amp stays above 160,000 cells at 8 contexts, so
 # each of their sub-modules is laid out alone. The logic of such a unit outside its
-# sub-modules is its own build (ltx-own, amp-own-c8).
+# sub-modules is its own build (ltx-own, amp-own-c8). am_tbuf is still 135,181 cells at 8
+# contexts, more than this machine can route, and has no build until its sub-modules get one.
 PNR_WHOLE := snc lrx ohm
 PNR_FECD := fecd-syn fecd-kes fecd-chien fecd-delay fecd-apply
 PNR_LTX := ltx-fifo ltx-rsenc ltx-scr ltx-own
 PNR_AMP := amp-tbl-c8 amp-mux-c8 amp-dmx-c8 amp-own-c8
-PNR_REDUCED := csr-c8 gdm-c8 gmx-c8 tbuf-c8 tbuf-egress-c8 pace-c8 looh-c8
+PNR_REDUCED := csr-c8 gdm-c8 gmx-c8 pace-c8 looh-c8
 PNR_BUILDS := $(PNR_WHOLE) $(PNR_FECD) $(PNR_LTX) $(PNR_REDUCED) $(PNR_AMP)
 
 # Sub-modules and the unit logic cut out of them
@@ -29,11 +30,8 @@ pnr_top = $(if $(filter $(PNR_SUBMODULE_BUILDS),$(1)),am_$(subst -,_,$(patsubst 
 # File list of each build: a sub-module is read with the file list of its unit
 pnr_filelist = $(PNR_ROOT)/rtl/am_$(call pnr_unit,$(1)).f
 
-# Parameters: the egress buffer, and the skew FIFO as am_ltx sets it (a pull window of
-# GMX_PULL_LATENCY, 12 cycles)
-pnr_params = $(strip \
-  $(if $(filter tbuf-egress-c8,$(1)),VERILOG_TOP_PARAMS="EGRESS 1") \
-  $(if $(filter ltx-fifo,$(1)),VERILOG_TOP_PARAMS="DEPTH 32 PULL_WINDOW 12"))
+# Parameters: the skew FIFO as am_ltx sets it (a pull window of GMX_PULL_LATENCY, 12 cycles)
+pnr_params = $(if $(filter ltx-fifo,$(1)),VERILOG_TOP_PARAMS="DEPTH 32 PULL_WINDOW 12")
 
 # A reduced build takes the netlist of the same build from a reduced synthesis
 # (make synth-units SYN_CONTEXTS=8, in PNR_SYN_BUILD) where one is there, and is synthesized

@@ -265,6 +265,10 @@ Not laid out yet:
   reduced layout can take (`PNR_SYN_BUILD`). The sub-modules of `am_amp`
   (`amp-tbl-c8`, `amp-mux-c8`, `amp-dmx-c8` for one of the two ports,
   `amp-own-c8`) are not measured alone.
+- `am_tbuf` has no layout build. At 8 contexts its ingress build is still
+  135,181 cells, more than a machine here can route, and its sub-modules
+  (tables, head, tails and banks, each with the egress parameter) have no
+  build yet.
 
 | build | cells at 8 contexts | macros |
 |---|---|---|
@@ -274,7 +278,8 @@ Not laid out yet:
 | looh-c8 | 55,284 | 19 |
 | pace-c8 | 33,293 | 0 |
 | amp (whole, not laid out) | 161,786 | 0 |
-| tbuf-c8, tbuf-egress-c8 | not measured | |
+| tbuf (ingress, not laid out) | 135,181 | 8 |
+| tbuf (egress) | not measured | |
 
 ## Known issues
 
