@@ -181,6 +181,7 @@ Timing figures come from synthesis and OpenSTA at the slow (WC) corner with a
 | Formal: table-switch atomicity | proved unbounded (abc pdr) at 4 contexts and 4 slots | `make formal-gmx_switch` |
 | Mutants | 44 rows (M31 left the table when its line left am_snc): 35 killed by the test named in `dv/mutants.tsv`, 8 marked equivalent and 1 waived (M21). Of the 8, M16 and M20 were proved on this tree (miters that start both copies from reset), M28, M40 and M43 earlier on files that have not changed since, and M02, M26 and M30 earlier on files that have changed since (known issues) | `make mutants`, `make mutants-equiv` |
 | Timing at 450 MHz, whole block | **Not finished** on this tree. The bottom-up run timed every unit but am_pace, whose synthesis got no slot and which was linked as a black box, so `make synth` exits 1: worst slack +486.2 ps (TNS 0) over 2,388,696 cells, 322,686 flops and 50 macros, on unit netlists of earlier trees (table below). am_pace alone meets 450 MHz by +179.4 ps (`make syn-pace`) | `make synth` |
+| Gate level: the synthesized netlist passes one top-level test and leaves reset from X with every control output known | **Not run** to the end. The netlist at 8 contexts was synthesized unit by unit from the RTL at 0de91ba (`make gls-netlist`). am_lrx, am_fecd, am_ltx and am_ohm (both ports) took their full-size netlists, because their elaborations at both sizes compared equal, and am_gdm's port 1 took the netlist of port 0. Without the egress buffer, whose synthesis had not ended, the netlist holds 1,236,774 standard cells for 17 unit instances and am_top's own logic. Neither `gls-top` nor `gls-x` has run on it | `make gls` |
 | CI run time (aims: 60 minutes on two cores, 30 on eight) | eight cores: 1,449 s (24 minutes, 189 CPU minutes) on this tree from a fresh clone with an empty HOME, 154 passed, 0 failed, 2 listed. Two cores: **missed**, 4,444 s (74 minutes) with `taskset -c 0,1` and the rest of the machine kept off those cores, on the tree before the last six merges (138 passed, 0 failed, 5 listed then). Those merges added about 15 tests, and this tree's 189 CPU minutes suggest about 95 minutes on two cores, inside CI's 120-minute limit but not the aim | `.ci/run` |
 
 Slow-corner timing after synthesis. The whole-block figures come from the one
@@ -281,7 +282,8 @@ Unmet targets and open checks:
   two hours two at a time on this machine, and the block's one OpenSTA session
   needs 10 GB.
 - No layout has been run (`make pnr` is not built), and the synthesized
-  netlist has not been simulated (`make gls` is not built).
+  netlist has not been simulated. `make gls` is built, but neither of its
+  checks has run on the netlist at 8 contexts.
 - Coverage is measured on the unit benches only. The top-level benches are
   built without it, so `rtl/am_top.sv` is excluded and the two top-level cover
   points (a table switch during LOF on one port, both ports in LOF) remain
