@@ -23,8 +23,8 @@ at its own rate. The block runs on one 450 MHz clock and targets ASAP7.
 The design is specified in `doc/spec.rst`, the ports and registers in
 `doc/interface.rst`, and the review findings with their tests in
 `doc/design_review.rst`. Software sees the block through `sw/am_regs.h`.
-This is not a release. The layout and the gate-level checks have not run on
-every unit (see Layout results and the known issues).
+This is not a release. Only one unit is laid out, and the gate-level checks
+have not run to the end (see Layout on ASAP7 and the known issues).
 
 ## Features
 
@@ -132,7 +132,7 @@ either check fails.
 
 Figures measured in this tree, each with the make target that produced it.
 Timing figures come from synthesis and OpenSTA at the slow (WC) corner with a
-2,222 ps clock, before placement. No layout has been run.
+2,222 ps clock, before placement. Layout figures are under Layout on ASAP7.
 
 | target (requirement) | measured | make target |
 |---|---|---|
@@ -263,8 +263,9 @@ run on the same results. Its worst setup check at WC is the recovery
 of the reset (944.7 ps), its worst register path has 1,010.7 ps, and hold is
 closest at BC on a write data pin of the macro (20.4 ps).
 
-The run of `am_lrx` on commit c84b55d was terminated in the second iteration
-of detailed routing, so it has no figures and does not count as an attempt.
+The run of `am_lrx` on commit c84b55d was stopped in the second iteration of
+detailed routing, to give the machine to the synthesis of the netlist at 8
+contexts, so it has no figures and does not count as an attempt.
 Its peak memory is the router's own log, because the run's total misses the
 terminated router. Its global route had no overflow, and the first router
 iteration left 10,676 violations, mostly end-of-line keep-out on M2, as the
@@ -379,9 +380,12 @@ Unmet targets and open checks:
   in it. Its best figure is +486.2 ps with no failing path. The units run about
   two hours two at a time on this machine, and the block's one OpenSTA session
   needs 10 GB.
-- No layout has been run (`make pnr` is not built), and the synthesized
-  netlist has not been simulated. `make gls` is built, but neither of its
-  checks has run on the netlist at 8 contexts.
+- `make pnr` is built, but only `am_snc` is laid out (met at both corners).
+  Every other unit, reduced build and sub-module has not run to the end, and
+  `am_tbuf` has no layout build yet (135,181 cells at 8 contexts), as the
+  section Layout on ASAP7 lists.
+- `make gls` is built, but neither of its checks has run to the end on the
+  netlist at 8 contexts (see its row in Measured results).
 - Coverage is measured on the unit benches only. The top-level benches are
   built without it, so `rtl/am_top.sv` is excluded and the two top-level cover
   points (a table switch during LOF on one port, both ports in LOF) remain
@@ -410,7 +414,7 @@ Weaknesses:
   interface's present H frames plus 432 cycles. Every figure measured here
   falls inside both.
 
-## Layout
+## Repository layout
 
 | folder | contents |
 |---|---|
