@@ -171,7 +171,7 @@ Timing figures come from synthesis and OpenSTA at the slow (WC) corner with a
 | Mutants | 44 rows (M31 left the table when its line left am_snc): 35 killed by the test named in `dv/mutants.tsv`, 8 marked equivalent and 1 waived (M21). Of the 8, M02 (eqy, 2,235 partitions, 1,644 s), M26 (Yosys equivalence of the ingress and egress builds, 241 s), M30 (the same for am_gdm, 742 s) and M40 (miter, 34 s) were proved on this tree. M16 and M20 (miters that start both copies from reset), M28 and M43 were proved earlier on files that have not changed since | `make mutants`, `make mutants-equiv` |
 | Timing at 450 MHz, whole block | **Not finished** on this tree. The bottom-up run timed every unit but am_pace, whose synthesis got no slot and which was linked as a black box, so `make synth` exits 1: worst slack +486.2 ps (TNS 0) over 2,388,696 cells, 322,686 flops and 50 macros, on unit netlists of earlier trees (table below). am_pace alone meets 450 MHz by +179.4 ps (`make syn-pace`) | `make synth` |
 | Gate level: the synthesized netlist passes one top-level test and leaves reset from X with every control output known | **Not run** to the end. The netlist at 8 contexts was synthesized unit by unit from the RTL at 0de91ba (`make gls-netlist`). am_lrx, am_fecd, am_ltx and am_ohm (both ports) took their full-size netlists, because their elaborations at both sizes compared equal, and am_gdm's port 1 took the netlist of port 0. Without the egress buffer, whose synthesis had not ended, the netlist holds 1,236,774 standard cells for 17 unit instances and am_top's own logic. Neither `gls-top` nor `gls-x` has run on it | `make gls` |
-| CI run time (aims: 60 minutes on two cores, 30 on eight) | eight cores: 1,449 s (24 minutes, 189 CPU minutes) on this tree from a fresh clone with an empty HOME, 154 passed, 0 failed, 2 listed. Two cores: **missed**, 4,444 s (74 minutes) with `taskset -c 0,1` and the rest of the machine kept off those cores, on the tree before the last six merges (138 passed, 0 failed, 5 listed then). Those merges added about 15 tests. This tree's 189 CPU minutes, less the second run of `test-top-egress-stall` that the pool no longer makes, give about 92 minutes on two cores (half the CPU time, not measured), inside CI's 120-minute limit but not the aim | `.ci/run` |
+| CI run time (aims: 60 minutes on two cores, 30 on eight) | eight cores: 2,088 s (35 minutes) from a fresh clone of 160b47b with an empty HOME, 171 passed, 0 failed, 0 listed, while a synthesis ran on four of the cores; the pool counted 13,459 CPU seconds (224 minutes, raised by that load). Two cores: **missed**, not measured on this tree. Half the pool's CPU time gives about 112 minutes, against 74 minutes measured on an older tree with about 30 fewer tests, inside CI's 120-minute limit by a small margin and not the aim | `.ci/run` |
 
 Slow-corner timing after synthesis. The whole-block figures come from the one
 OpenSTA session of `make synth` (am_top linked from every unit netlist but
@@ -350,9 +350,12 @@ Behaviour to note:
 
 Unmet targets and open checks:
 
-- CI time on two cores misses its aim of 60 minutes. It was 74 minutes on the
-  tree before the last merges, and we expect about 92 minutes on this one, half
-  of its CPU time, because the pool keeps both cores busy. The top-level
+- CI time on two cores misses its aim of 60 minutes, and the margin to CI's
+  limit of 120 minutes is small. It was 74 minutes on an older tree, and half of
+  this tree's pool CPU time (13,459 s, measured on a loaded machine) gives about
+  112 minutes, because the pool keeps both cores busy. The tests added in the
+  last round (the build at 8 contexts, nine top-level tests and the lint and
+  elaboration at 8 contexts) cost about 25 CPU minutes. The top-level
   simulations and their builds take about 80% of that CPU time, and the
   top-level model runs at 3,200 to 3,800 cycles per CPU second. A profile puts
   about 90% of a top-level run in the RTL model, 4 to 5% in the testbench
