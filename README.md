@@ -23,8 +23,8 @@ at its own rate. The block runs on one 450 MHz clock and targets ASAP7.
 The design is specified in `doc/spec.rst`, the ports and registers in
 `doc/interface.rst`, and the review findings with their tests in
 `doc/design_review.rst`. Software sees the block through `sw/am_regs.h`.
-This is not a release. Only one unit is laid out, and the gate-level checks
-have not run to the end (see Layout on ASAP7 and the known issues).
+This is not a release. Only one unit is laid out, and the top-level test on
+the netlist has not run to the end (see Layout on ASAP7 and the known issues).
 
 ## Features
 
@@ -170,7 +170,7 @@ Timing figures come from synthesis and OpenSTA at the slow (WC) corner with a
 | Formal: table-switch atomicity | proved unbounded (abc pdr) at 4 contexts and 4 slots | `make formal-gmx_switch` |
 | Mutants | 44 rows (M31 left the table when its line left am_snc): 35 killed by the test named in `dv/mutants.tsv`, 8 marked equivalent and 1 waived (M21). Of the 8, M02 (eqy, 2,235 partitions, 1,644 s), M26 (Yosys equivalence of the ingress and egress builds, 241 s), M30 (the same for am_gdm, 742 s) and M40 (miter, 34 s) were proved on this tree. M16 and M20 (miters that start both copies from reset), M28 and M43 were proved earlier on files that have not changed since | `make mutants`, `make mutants-equiv` |
 | Timing at 450 MHz, whole block | **Not finished** on this tree. The bottom-up run timed every unit but am_pace, whose synthesis got no slot and which was linked as a black box, so `make synth` exits 1: worst slack +486.2 ps (TNS 0) over 2,388,696 cells, 322,686 flops and 50 macros, on unit netlists of earlier trees (table below). am_pace alone meets 450 MHz by +179.4 ps (`make syn-pace`) | `make synth` |
-| Gate level: the synthesized netlist passes one top-level test and leaves reset from X with every control output known | **Not run** to the end. The netlist at 8 contexts was synthesized unit by unit from the RTL at 0de91ba (`make gls-netlist`). am_lrx, am_fecd, am_ltx and am_ohm (both ports) took their full-size netlists, because their elaborations at both sizes compared equal, and am_gdm's port 1 took the netlist of port 0. Without the egress buffer, whose synthesis had not ended, the netlist holds 1,236,774 standard cells for 17 unit instances and am_top's own logic. Neither `gls-top` nor `gls-x` has run on it | `make gls` |
+| Gate level: the synthesized netlist passes one top-level test and leaves reset from X with every control output known | Reset from X **passes**: in Icarus with the PDK's cell models and no initial values, all 15 control output bits of am_top are known in the last reset cycle and on every cycle from the 16th to the 512th after release, and no data output bit is unknown either (938 s, 15.9 GB peak). The top-level test on the netlist (`gls-top`) was still building when this tree was written, so it has **no result**. The netlist at 8 contexts was synthesized unit by unit from the RTL at 0de91ba in 61 minutes (`make gls-netlist`); am_lrx, am_fecd, am_ltx and am_ohm (both ports) took their full-size netlists, because their elaborations at both sizes compared equal, and am_gdm's port 1 took the netlist of port 0. Without the egress buffer it holds 1,236,774 standard cells for 17 unit instances and am_top's own logic. The fixes merged after 0de91ba (pacer, AMP start-up, LO egress, transmit enable, idle count) are not in it | `make gls-x`, `make gls-top`, `make gls-netlist` |
 | CI run time (aims: 60 minutes on two cores, 30 on eight) | eight cores: 2,088 s (35 minutes) from a fresh clone of 160b47b with an empty HOME, 171 passed, 0 failed, 0 listed, while a synthesis ran on four of the cores; the pool counted 13,459 CPU seconds (224 minutes, raised by that load). Two cores: **missed**, not measured on this tree. Half the pool's CPU time gives about 112 minutes, against 74 minutes measured on an older tree with about 30 fewer tests, inside CI's 120-minute limit by a small margin and not the aim | `.ci/run` |
 
 Slow-corner timing after synthesis. The whole-block figures come from the one
@@ -387,8 +387,9 @@ Unmet targets and open checks:
   Every other unit, reduced build and sub-module has not run to the end, and
   `am_tbuf` has no layout build yet (135,181 cells at 8 contexts), as the
   section Layout on ASAP7 lists.
-- `make gls` is built, but neither of its checks has run to the end on the
-  netlist at 8 contexts (see its row in Measured results).
+- `make gls`: the check from X passes, but the top-level test on the netlist
+  at 8 contexts has not run to the end, and the netlist predates the last RTL
+  fixes (see its row in Measured results).
 - Coverage is measured on the unit benches only. The top-level benches are
   built without it, so `rtl/am_top.sv` is excluded and the two top-level cover
   points (a table switch during LOF on one port, both ports in LOF) remain
