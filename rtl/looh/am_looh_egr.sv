@@ -86,7 +86,7 @@ module am_looh_egr
   assign mode = cfg_ctx[ctx_at].mode;
   assign egr_maint = cfg_ctx[ctx_at].egr_maint;
   assign accept = pace_egr_tvalid && pace_egr_tready;
-  assign enabled = ctx < CTX_W'(CONTEXTS) && ctx_enable[ctx_at];
+  assign enabled = ctx_valid(ctx) && ctx_enable[ctx_at];
   assign frame_start = pace_egr_tuser && !blind_q[ctx_at];
   assign all_ones = &pace_egr_tdata;
 

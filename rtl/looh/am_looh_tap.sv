@@ -43,7 +43,7 @@ module am_looh_tap
 
   assign ctx = src_tap_word.ctx;
   assign ctx_at = ctx_index(ctx);
-  assign in_range = ctx < CTX_W'(CONTEXTS);
+  assign in_range = ctx_valid(ctx);
   assign enabled = in_range && cfg_ctx_enable[ctx_at];
   assign synced = enabled && (src_tap_word.sof || synced_q[ctx_at]);
   assign word_index = src_tap_word.sof ? '0 : index_q[ctx_at];

@@ -239,7 +239,7 @@ module am_pace
         cm_restart_q[ctx_index(cm_ctx)] <= 1'b0;
       end
       for (int unsigned p = 0; p < PORTS; p++) begin
-        if (gdm_pace_cm_valid[p] && gdm_pace_cm[p].ctx < CTX_W'(CONTEXTS)
+        if (gdm_pace_cm_valid[p] && ctx_valid(gdm_pace_cm[p].ctx)
             && sel_pace_port[cm_in_at[p]] == 1'(p)) begin
           cm_pending_q[cm_in_at[p]] <= 1'b1;
           cm_value_q[cm_in_at[p]] <= gdm_pace_cm[p].cm;
