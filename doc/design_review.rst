@@ -183,8 +183,8 @@ Second review
      - major
      - Specified management rule: both banks are loaded after reset, and after
        each change the live table is copied into the idle bank.
-     - test-top-facing (two instances, one reset under traffic after a table
-       change). It fails, see the known issues.
+     - test-top-facing, -s2 and -s3 (two instances, one reset under traffic
+       after a table change)
    * - S5
      - Nine symbols of a weight-16 codeword as the error pattern give register
        length 8 with a degree-7 locator and 7 roots. The degree-equals-roots
