@@ -15,7 +15,10 @@ module am_csr_chk
     input logic [AXIL_DATA_W-1:0] s_axil_rdata,
     input logic csr_gmx_switch_req,
     input logic csr_tti_valid,
-    input am_tti_wr_t csr_tti
+    input am_tti_wr_t csr_tti,
+    input logic csr_snc_wr_valid,
+    input am_snc_wr_t csr_snc_wr,
+    input logic snc_csr_wr_ready
 );
 
   // RESET
@@ -47,6 +50,16 @@ module am_csr_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> !s_axil_arready)
   else $error("read address accepted with a response pending");
+
+  // SELECTOR WRITE HANDSHAKE
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   csr_snc_wr_valid && !snc_csr_wr_ready |=> csr_snc_wr_valid && $stable(
+      csr_snc_wr
+  ))
+  else $error("selector write dropped or changed before it was taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n) csr_snc_wr_valid |-> !s_axil_bvalid)
+  else $error("selector write answered before it was taken");
 
   // BROADCASTS
   assert property (@(posedge clk) disable iff (!rst_n) csr_gmx_switch_req |=> !csr_gmx_switch_req)

@@ -60,7 +60,24 @@ module tb_csr;
   am_snc_wr_t snc_last_wr;
   logic snc_rd_answer = 1'b0;
 
-  always @(posedge clk) if (snc_wr_valid) snc_last_wr <= snc_wr;
+  // SELECTOR STAND-IN
+  // After each write it takes, the selector window stays busy for 1 to 16 cycles, as long as
+  // am_snc can hold a write before its slot comes.
+  logic snc_wr_ready;
+  int unsigned snc_busy = 0;
+  am_snc_wr_t snc_taken[$];
+
+  assign snc_wr_ready = snc_busy == 0;
+
+  always @(posedge clk) begin
+    if (snc_wr_valid && snc_wr_ready) begin
+      snc_last_wr <= snc_wr;
+      snc_taken.push_back(snc_wr);
+      snc_busy <= $urandom_range(1, 16);
+    end else if (snc_busy != 0) begin
+      snc_busy <= snc_busy - 1;
+    end
+  end
 
   // The selector window answers every read with 0 in the next cycle
   always @(posedge clk) snc_rd_answer <= snc_rd_valid;
@@ -107,7 +124,7 @@ module tb_csr;
       .csr_tti               (tti),
       .csr_snc_wr_valid      (snc_wr_valid),
       .csr_snc_wr            (snc_wr),
-      .snc_csr_wr_ready      (1'b1),
+      .snc_csr_wr_ready      (snc_wr_ready),
       .csr_snc_rd_valid      (snc_rd_valid),
       .csr_snc_rd_addr       (snc_rd_addr),
       .lrx_csr_status_0      (lrx_status[0]),
@@ -991,6 +1008,63 @@ module tb_csr;
     end
   endtask
 
+  // Selector writes back to back against the busy stand-in. Every full write to a context below
+  // 80 reaches it once and in order, and its response comes after the handshake, on the 2nd to
+  // 18th rising edge after the address and data handshake. Other writes are answered on the 1st.
+  task automatic test_selector_writes();
+    am_snc_wr_t sent[$];
+    int unsigned edges_min = 1000;
+    int unsigned edges_max = 0;
+    snc_taken.delete();
+    for (int i = 0; i < 60; i++) begin
+      logic [15:0] a;
+      logic [31:0] v;
+      logic full;
+      logic taken;
+      longint unsigned start;
+      int unsigned edges;
+      a = 16'h6000 + 16'(4 * $urandom_range(0, 1023));
+      v = $urandom;
+      full = $urandom_range(0, 3) != 0;
+      taken = full && a[10:4] < 7'(CONTEXTS);
+      @(negedge clk);
+      bus.awaddr  = a;
+      bus.awvalid = 1'b1;
+      bus.wdata   = v;
+      bus.wstrb   = full ? 4'hF : 4'h7;
+      bus.wvalid  = 1'b1;
+      while (!(bus.awready && bus.wready)) @(negedge clk);
+      start = cycle;
+      @(negedge clk);
+      bus.awvalid = 1'b0;
+      bus.wvalid  = 1'b0;
+      bus.bready  = 1'b1;
+      while (!bus.bvalid) @(negedge clk);
+      edges = int'(cycle - start - 1);
+      check("selector write response", 32'(bus.bresp), 0);
+      @(negedge clk);
+      bus.bready = 1'b0;
+      if (taken) begin
+        sent.push_back('{addr: a[SNC_ADDR_W+1:2], data: v});
+        if (edges < edges_min) edges_min = edges;
+        if (edges > edges_max) edges_max = edges;
+      end else begin
+        check("ignored selector write response edge", edges, 1);
+      end
+    end
+    $display("RESULT selector_write_response_edges_min %0d max %0d", edges_min, edges_max);
+    check("selector write response within 2 to 18 edges", 32'(edges_min >= 2 && edges_max <= 18),
+          1);
+    check("selector writes taken", snc_taken.size(), sent.size());
+    foreach (sent[i]) begin
+      if (i < snc_taken.size()) begin
+        check($sformatf("selector write %0d address", i), 32'(snc_taken[i].addr),
+              32'(sent[i].addr));
+        check($sformatf("selector write %0d data", i), snc_taken[i].data, sent[i].data);
+      end
+    end
+  endtask
+
   // Reset between the address and data of a write, and during a read
   task automatic test_reset_mid_access();
     logic [31:0] data;
@@ -1052,6 +1126,8 @@ module tb_csr;
     $display("cycle %0d back to back", cycle);
     test_back_to_back();
     test_same_cycle();
+    $display("cycle %0d selector writes", cycle);
+    test_selector_writes();
     $display("cycle %0d reset in mid-access", cycle);
     test_reset_mid_access();
     test_counters(200);

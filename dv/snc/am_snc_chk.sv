@@ -19,6 +19,7 @@ module am_snc_chk
     input logic                       wr_pending_q,
     input logic                       rd_pending_q,
     input logic                       csr_snc_wr_valid,
+    input am_snc_wr_t                 csr_snc_wr,
     input logic                       snc_csr_wr_ready,
     input logic                       csr_snc_rd_valid,
     input logic                       snc_csr_rd_valid,
@@ -47,8 +48,11 @@ module am_snc_chk
   else $error("read cycle without exactly one operation");
 
   // REGISTER HANDSHAKES
-  assert property (@(posedge clk) disable iff (!rst_n) csr_snc_wr_valid |-> snc_csr_wr_ready)
-  else $error("register write while the holding register is full");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   csr_snc_wr_valid && !snc_csr_wr_ready |=> csr_snc_wr_valid && $stable(
+      csr_snc_wr
+  ))
+  else $error("register write dropped or changed before it was taken");
 
   assert property (@(posedge clk) disable iff (!rst_n) csr_snc_rd_valid |-> !rd_pending_q)
   else $error("register read while another waits");

@@ -92,16 +92,16 @@ module tb_snc;
   endfunction
 
   // REGISTER ACCESS
-  // A write is handed over once the holding register of am_snc is free. A read is one request
-  // cycle, and the address stays until the answer, as am_csr keeps it.
+  // A write is offered at once and held until the holding register of am_snc is free. A read
+  // is one request cycle, and the address stays until the answer, as am_csr keeps it.
   int read_wait_worst = 0;
 
   task automatic write_reg(int ctx, int k, bit [31:0] data);
     @(negedge clk);
-    while (!wr_ready) @(negedge clk);
     wr_valid = 1'b1;
     wr.addr  = {1'b0, 7'(ctx), 2'(k)};
     wr.data  = data;
+    while (!wr_ready) @(negedge clk);
     @(negedge clk);
     wr_valid = 1'b0;
   endtask

@@ -249,23 +249,21 @@ module am_csr
   logic looh_bus_busy;
   logic [LOOH_ADDR_W+1:2] looh_read_addr_q;
 
-  assign s_axil_awready = active_q && !aw_held_q && !bvalid_q && !tti_busy_q && !looh_write_busy_q;
-  assign s_axil_wready  = active_q && !w_held_q && !bvalid_q && !tti_busy_q && !looh_write_busy_q;
-  assign s_axil_bvalid  = bvalid_q;
-  assign s_axil_bresp   = bresp_q;
+  assign s_axil_awready = active_q && !aw_held_q && !bvalid_q && !tti_busy_q && !looh_write_busy_q
+      && !csr_snc_wr_valid;
+  assign s_axil_wready  = active_q && !w_held_q && !bvalid_q && !tti_busy_q && !looh_write_busy_q
+      && !csr_snc_wr_valid;
+  assign s_axil_bvalid = bvalid_q;
+  assign s_axil_bresp = bresp_q;
 
-  // A write to the LO overhead window waits while a read of the window is on its bus, and a
-  // write to the selector window while am_snc still holds the previous one.
+  // A write to the LO overhead window waits while a read of the window is on its bus.
   // A whole context word first reads its entry from the table RAM and executes a cycle later.
   logic write_ready;
   logic ctx_rmw_read;
   logic ctx_old_valid_q;
 
   assign write_ready = aw_held_q && w_held_q
-      && !(write_decode.region == REGION_LOOH && looh_read_busy_q)
-      && !(write_decode.region == REGION_SNC && !snc_csr_wr_ready);
-  // The context region holds neither wait term, so write_ready is left out to keep
-  // snc_csr_wr_ready off the path to s_axil_arready.
+      && !(write_decode.region == REGION_LOOH && looh_read_busy_q);
   assign ctx_rmw_read = aw_held_q && w_held_q && write_full && write_decode.region == REGION_CTX
       && !ctx_old_valid_q && !read_s1;
   assign write_exec = write_ready
@@ -284,6 +282,7 @@ module am_csr
   logic write_global;
   logic write_port;
   logic write_snc;
+  logic snc_write_done;
   logic switch_pending;
 
   assign table_refused = wbank_q == gmx_bank_q || switch_pending;
@@ -295,6 +294,7 @@ module am_csr
   assign write_port = write_exec && write_full && write_decode.region == REGION_PORT;
   assign write_snc = write_exec && write_full && write_decode.region == REGION_SNC;
   assign write_looh = write_exec && write_full && write_decode.region == REGION_LOOH;
+  assign snc_write_done = csr_snc_wr_valid && snc_csr_wr_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -333,7 +333,8 @@ module am_csr
         end
       end
 
-      if ((write_exec && !write_tti && !write_looh) || tti_last || looh_write_done) begin
+      if ((write_exec && !write_tti && !write_looh && !write_snc) || tti_last || looh_write_done
+          || snc_write_done) begin
         bvalid_q <= 1'b1;
         bresp_q  <= (write_slot || write_ctx) && table_refused ? RESP_SLVERR : RESP_OKAY;
       end else if (s_axil_bready) begin
@@ -454,9 +455,22 @@ module am_csr
   assign csr_gmx_cfg.ais_idle_cycles = ais_idle_cycles_q;
 
   // PROTECTION SELECTOR WINDOW
-  assign csr_snc_wr_valid = write_snc;
-  assign csr_snc_wr.addr = aw_addr_q[SNC_ADDR_W+1:2];
-  assign csr_snc_wr.data = w_data_q;
+  // The request stays valid until am_snc takes it, and only then is the write answered, so a
+  // read accepted after the response cannot reach am_snc ahead of the write.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_snc_wr_valid <= 1'b0;
+      csr_snc_wr <= '0;
+    end else begin
+      if (write_snc) begin
+        csr_snc_wr_valid <= 1'b1;
+        csr_snc_wr.addr  <= aw_addr_q[SNC_ADDR_W+1:2];
+        csr_snc_wr.data  <= w_data_q;
+      end else if (snc_write_done) begin
+        csr_snc_wr_valid <= 1'b0;
+      end
+    end
+  end
 
   // PER-PORT REGISTERS
   port_regs_t [PORTS-1:0] port_regs_q;

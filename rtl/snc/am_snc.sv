@@ -100,6 +100,7 @@ module am_snc
   assign rd_in_range = csr_snc_rd_valid && ctx_valid(rd_ctx);
   assign rd_blank = csr_snc_rd_valid && !ctx_valid(rd_ctx);
 
+  logic wr_take;
   logic wr_pending_q;
   logic [CTX_W-1:0] wr_ctx_q;
   logic [1:0] wr_reg_q;
@@ -112,6 +113,7 @@ module am_snc
   logic reg_write_slot;
 
   assign snc_csr_wr_ready = !wr_pending_q;
+  assign wr_take = wr_in_range && snc_csr_wr_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -124,7 +126,7 @@ module am_snc
       rd_word_q <= '0;
       read_first_q <= 1'b0;
     end else begin
-      if (wr_in_range) begin
+      if (wr_take) begin
         wr_pending_q <= 1'b1;
         wr_ctx_q <= wr_ctx;
         wr_reg_q <= wr_reg;
@@ -137,7 +139,7 @@ module am_snc
         rd_pending_q <= 1'b1;
         rd_ctx_q <= rd_ctx;
         rd_word_q <= {rd_status_half, rd_reg};
-        read_first_q <= !(wr_pending_q && !reg_write_slot) && !wr_in_range;
+        read_first_q <= !(wr_pending_q && !reg_write_slot) && !wr_take;
       end else if (reg_slot && !reg_write_slot) begin
         rd_pending_q <= 1'b0;
       end else if (reg_write_slot) begin
