@@ -204,7 +204,10 @@ waits for a RAM and returns its data between the 6th and the 16th rising edge,
 a read of the other selector registers (0x6000 to 0x6FFF), which waits for the
 selector RAM and returns its data between the 7th and the 22nd rising edge, and
 a read of the LO overhead window (see below). A write to the selector registers
-can wait up to 16 cycles for the previous one before it is taken.
+of contexts 0 to 79 is answered only after it has been handed to the selectors.
+Its response is raised between the 2nd and the 18th rising edge after the later
+of its address and data handshakes, and it is later than the 2nd edge only while
+the previous selector write still waits for its slot.
 
 * A register is written only when all four ``wstrb`` bits are set. Otherwise
   the write is ignored with an OKAY response.
@@ -1039,9 +1042,6 @@ Unit              Outputs                               Input                   
 am_ohm            ``ohm_csr_status``, ``ohm_csr_evt``,  ``csr_ohm_cfg``                 The level modes and TIM enables come from
                   ``ohm_ltx_back``, ``ohm_port_sf``                                     registers in am_csr and mask the defects
                                                                                         without a register, so a write applies at once.
-am_csr            ``csr_snc_wr_valid``                  ``snc_csr_wr_ready``            A selector write is held in the AXI4-Lite
-                                                                                        registers until am_snc has taken the previous
-                                                                                        one, and is sent in the cycle that it is free.
 am_looh           ``looh_pace_tready``                  ``egr_tready``                  The egress output register takes a new word
                                                                                         whenever it is empty or the port takes its
                                                                                         word, as in a one-stage pipeline.

@@ -1235,12 +1235,16 @@ the order they are served.
 Registers and state
 ~~~~~~~~~~~~~~~~~~~
 
-am_csr decodes the window 0x6000 to 0x6FFF. It hands am_snc each write as a
-word address and data (``csr_snc_wr_valid``), and holds the next write to the
-window while ``snc_csr_wr_ready`` is low. It passes each read as a request in
-its read stage 2 (``csr_snc_rd_valid`` with ``csr_snc_rd_addr``) and waits
-there until ``snc_csr_rd_valid`` returns the word. Reads of contexts 80 to 127
-are answered with 0 in the next cycle without a slot. The switch counters are
+am_csr decodes the window 0x6000 to 0x6FFF. It places each write in a request
+register as a word address and data (``csr_snc_wr_valid`` with
+``csr_snc_wr``), which stays valid until am_snc takes it with
+``snc_csr_wr_ready`` high. The write is answered in the cycle after that
+handshake, and the write channel takes no new write while the request waits.
+A read accepted after the response therefore reaches am_snc behind the write.
+am_csr passes each read as a request in its read stage 2
+(``csr_snc_rd_valid`` with ``csr_snc_rd_addr``) and waits there until
+``snc_csr_rd_valid`` returns the word. Reads of contexts 80 to 127 are
+answered with 0 in the next cycle without a slot. The switch counters are
 not in am_snc. am_csr keeps them in its own per-context counter scheme as
 column 4. Every switch is one event, and at most one visit ends in a cycle, so
 one source per counter is enough.

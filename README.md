@@ -462,9 +462,6 @@ Behaviour to note:
 - A context can hold 20n + 67 words, because the pool cap is checked only when
   a new page is taken. The interface and the switch rule of the bench use this
   figure.
-- `csr_snc_wr_valid` depends on `snc_csr_wr_ready`, against the usual valid and
-  ready rule. The interface lists it with the other unit outputs that follow a
-  unit input in the same cycle (Paths between units).
 
 Unmet targets and open checks:
 
