@@ -194,8 +194,6 @@ runs. No other build has run to the end.
   demapper keeps the LO frame phase of the data before it.
 - A context can hold 20n + 67 words, because the pool cap is checked only when
   a new page is taken.
-- `csr_snc_wr_valid` depends on `snc_csr_wr_ready`, because a selector write
-  is sent in the cycle that am_snc is free (interface, Paths between units).
 - A touched context may jump forward and miss frame starts for up to about
   seven LO frames after a recenter, because LO delineation hunts again only
   after 5 misses.
