@@ -3,7 +3,7 @@ package am_top_verify2_tests;
   import am_tb_pkg::*;
   import am_top_tests::*;
   import am_top_prot_tests::*;
-  import am_top_verify_tests::*;
+  import am_top_maint_tests::*;
 
   // REGISTERS
   localparam bit [15:0] REG_IRQ_MASK = 16'h0014;

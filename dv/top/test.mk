@@ -7,9 +7,9 @@ TOP_RTL := -f rtl/am_top.f $(wildcard rtl/sim/*.sv) +define+AM_TB_TBUF_PROBE +de
 TOP_TESTS := dv/top/am_top_tests.sv dv/top/am_top_line_tests.sv dv/top/am_top_prot_tests.sv
 TOP_TESTS += dv/top/am_top_amp_tests.sv dv/top/am_top_looh_amp_tests.sv dv/top/am_top_egress_tests.sv
 TOP_TESTS += dv/top/am_top_fault_tests.sv
-TOP_TESTS += dv/top/am_top_verify_tests.sv dv/top/am_top_verify2_tests.sv
-TOP_TESTS += dv/top/am_top_verify3_tests.sv
-TOP_TESTS += dv/top/am_top_verify4_tests.sv
+TOP_TESTS += dv/top/am_top_maint_tests.sv dv/top/am_top_verify2_tests.sv
+TOP_TESTS += dv/top/am_top_irq_tests.sv
+TOP_TESTS += dv/top/am_top_prot_amp_tests.sv
 TOP_BENCH := $(TOP_RTL) $(TOP_TB) $(TOP_TESTS) dv/tb/tb_top.sv
 TOP_SIM := tb_top $(TOP_BENCH)
 

@@ -1,10 +1,10 @@
-package am_top_verify4_tests;
+package am_top_prot_amp_tests;
   import am_pkg::*;
   import am_tb_pkg::*;
   import am_top_tests::*;
   import am_top_amp_tests::*;
   import am_top_fault_tests::*;
-  import am_top_verify_tests::*;
+  import am_top_maint_tests::*;
 
   // REGISTERS
   localparam bit [15:0] REG_IRQ_MASK = 16'h0014;

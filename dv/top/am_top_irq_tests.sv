@@ -1,8 +1,8 @@
-package am_top_verify3_tests;
+package am_top_irq_tests;
   import am_pkg::*;
   import am_tb_pkg::*;
   import am_top_tests::*;
-  import am_top_verify_tests::*;
+  import am_top_maint_tests::*;
 
   // REGISTERS
   localparam bit [15:0] REG_IRQ_ENABLE = 16'h0014;

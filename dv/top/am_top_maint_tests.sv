@@ -1,4 +1,4 @@
-package am_top_verify_tests;
+package am_top_maint_tests;
   import am_pkg::*;
   import am_tb_pkg::*;
   import am_top_tests::*;
