@@ -125,7 +125,7 @@ module tb_top;
     else if (am_top_amp_tests::owns()) am_top_amp_tests::run(env);
     else if (am_top_fault_tests::owns()) am_top_fault_tests::run(env);
     else if (am_top_maint_tests::owns()) am_top_maint_tests::run(env);
-    else if (am_top_verify2_tests::owns()) am_top_verify2_tests::run(env);
+    else if (am_top_reset_tests::owns()) am_top_reset_tests::run(env);
     else if (am_top_irq_tests::owns()) am_top_irq_tests::run(env);
     else if (am_top_prot_amp_tests::owns()) am_top_prot_amp_tests::run(env);
     else am_top_line_tests::run(env);

@@ -1254,10 +1254,121 @@ package am_top_amp_tests;
     endtask
   endclass
 
+  // START-UP OF AMP SUB-TRIBUTARIES
+  // A sub-tributary starts as ODU-AIS, carries data from its first frame
+  // start (its client's word 0), and its receive framer follows the AIS
+  // frames, so the first data frame keeps its start flag at egress. Egress
+  // must therefore deliver every sub-tributary from word 0, as it does a
+  // direct context. The first clients start once every carrier is in force on
+  // both ports. Later, sub-tributaries on carrier slots 0 and 1 of both
+  // carriers are added to the running carriers by a table switch, and their
+  // clients start once the new bank is in force on both ports.
+  class am_amp_startup_test extends am_amp_test;
+    localparam int unsigned RUN_FRAMES = 60;
+    localparam int unsigned ADDED_FRAMES = 160;
+
+    function new(am_tb_env env);
+      super.new(env);
+    endfunction
+
+    function am_amp_sub add_sub_at(am_amp_carrier carrier, am_odu_kind_e kind, int first);
+      am_amp_sub sub;
+      int count;
+      sub = new();
+      sub.carrier = carrier;
+      sub.ppm = pick_ppm(subs.size());
+      sub.untouched = 1;
+      sub.present = 1;
+      count = (kind == ODU2) ? 4 : 1;
+      for (int s = first; s < first + count; s++) begin
+        if (carrier.used[s]) $fatal(1, "carrier slot %0d of ctx %0d taken twice", s, carrier.ctx);
+        carrier.used[s] = 1;
+        sub.carrier_slots.push_back(s);
+      end
+      sub.entry = new();
+      sub.entry.ctx = free_context();
+      sub.entry.kind = kind;
+      sub.entry.slots = sub.carrier_slots;
+      sub.entry.port = 0;
+      sub.entry.client = env.add_client(sub.entry.ctx, kind, sub.ppm);
+      jc.target[sub.entry.ctx] = am_tb_amp_geometry::target(kind, carrier.kind);
+      subs.push_back(sub);
+      $display("RESULT sub ctx %0d kind %s carrier %0d carrier_slots %p ppm %0.0f", sub.entry.ctx,
+               kind.name(), carrier.ctx, sub.carrier_slots, sub.ppm);
+      return sub;
+    endfunction
+
+    // Words lost at egress before the first one delivered, against none
+    function void check_start(am_top_context entry, string what, int unsigned carrier_slot);
+      am_tb_scoreboard sb;
+      longint unsigned lost;
+      sb = env.scoreboard;
+      lost = sb.skipped_frames[entry.ctx] * ODU_WORDS + sb.lost_words[am_tb_scoreboard::EGRESS][entry.ctx];
+      $display("RESULT startup %s ctx %0d carrier_slot %0d egress_words %0d lost_at_start %0d",
+               what, entry.ctx, carrier_slot, sb.words[am_tb_scoreboard::EGRESS][entry.ctx], lost);
+      if (sb.words[am_tb_scoreboard::EGRESS][entry.ctx] == 0) begin
+        sb.error($sformatf("%s ctx %0d: no egress word", what, entry.ctx));
+      end else if (lost != 0) begin
+        sb.error($sformatf("%s ctx %0d (carrier slot %0d): egress starts at seq %0d, %0d words lost at start-up",
+                           what, entry.ctx, carrier_slot, lost, lost));
+      end
+    endfunction
+
+    task run();
+      am_amp_carrier big;
+      am_amp_carrier compact;
+      int first_added;
+      env.watchdog_cycles = longint'((SETTLE_FRAMES + ADDED_FRAMES + RUN_FRAMES + 900) * OTU_BEATS /
+                                     LINE_RATE);
+      big = add_carrier(ODU3);
+      compact = add_carrier(ODU2);
+      void'(add_sub_at(big, ODU1, 0));
+      void'(add_sub_at(big, ODU1, 2));
+      void'(add_sub_at(big, ODU2, 4));
+      void'(add_sub_at(big, ODU1, 9));
+      void'(add_sub_at(compact, ODU1, 0));
+      void'(add_sub_at(compact, ODU1, 3));
+      void'(add_direct(ODU0, 1, pick_ppm(0), 0));
+      void'(add_direct(ODU1, 2, pick_ppm(1), 0));
+      void'(add_direct(ODU2, 8, pick_ppm(2), 0));
+      bring_up_amp(REG_ID, ID_VALUE);
+
+      // The clients have just started and no word has left yet
+      foreach (subs[i]) begin
+        for (int s = 0; s < am_tb_scoreboard::SINKS; s++) env.scoreboard.expect_zero[s][subs[i].entry.ctx] = 1;
+      end
+      foreach (directs[i]) begin
+        for (int s = 0; s < am_tb_scoreboard::SINKS; s++) env.scoreboard.expect_zero[s][directs[i].ctx] = 1;
+      end
+      env.wait_frames(SETTLE_FRAMES);
+
+      // ADDED TO RUNNING CARRIERS
+      first_added = subs.size();
+      void'(add_sub_at(big, ODU1, 1));
+      void'(add_sub_at(big, ODU1, 3));
+      void'(add_sub_at(compact, ODU1, 1));
+      note("sub-tributaries added on carrier slots 1 and 3 of the ODU3 and 1 of the ODU2");
+      change_tables(2'b11);
+      for (int i = first_added; i < subs.size(); i++) begin
+        env.scoreboard.lenient[subs[i].entry.ctx] = 1;
+        start(subs[i].entry);
+      end
+      env.wait_frames(ADDED_FRAMES);
+      pm_tick();
+      begin_measure();
+      env.wait_frames(RUN_FRAMES);
+      pm_tick();
+      env.wait_cycles(4000);
+      foreach (subs[i]) check_start(subs[i].entry, "sub", subs[i].carrier_slots[0]);
+      foreach (directs[i]) check_start(directs[i], "direct", 0);
+      finish_amp();
+    endtask
+  endclass
+
   function automatic bit owns();
     string name;
     if (!$value$plusargs("TEST=%s", name)) return 0;
-    return name.substr(0, 3) == "amp_";
+    return name.substr(0, 3) == "amp_" || name == "sub_startup";
   endfunction
 
   task automatic run(am_tb_env env);
@@ -1271,6 +1382,7 @@ package am_top_amp_tests;
     am_amp_sub_ais_test sub_ais;
     am_amp_protection_test protection;
     am_amp_regs_test regs;
+    am_amp_startup_test startup;
     void'($value$plusargs("TEST=%s", name));
     if (!$value$plusargs("FRAMES=%d", frames)) frames = 400;
     case (name)
@@ -1305,6 +1417,10 @@ package am_top_amp_tests;
       "amp_regs": begin
         regs = new(env);
         regs.run();
+      end
+      "sub_startup": begin
+        startup = new(env);
+        startup.run();
       end
       default: $fatal(1, "unknown test %s", name);
     endcase

@@ -13,10 +13,18 @@ package am_top_line_tests;
   localparam bit [15:0] REG_TTI_BASE = 16'h3000;
   localparam bit [15:0] REG_IRQ_STATUS_ADDRESS = 16'h0010;
 
+  // Interrupts and transmit enables
+  localparam bit [15:0] REG_IRQ_MASK = 16'h0014;
+  localparam bit [31:0] IRQ_ALL = 32'h1F_FFFF;
+  localparam int unsigned IRQ_TX_FIFO = 13;  // + port
+  localparam bit [31:0] CTRL_RESET = 32'h3;
+
   // Counter numbers of a port
   localparam int unsigned COUNTER_SM_BEI = 5;
   localparam int unsigned COUNTER_LEVEL_BIP = 6;
   localparam int unsigned COUNTER_LEVEL_BEI = 13;
+  localparam int unsigned COUNTER_TX_UNDERRUNS = 20;
+  localparam int unsigned COUNTER_TX_OVERRUNS = 21;
 
   // Defect byte bits
   localparam int unsigned DEFECT_TIM = 7;
@@ -26,6 +34,7 @@ package am_top_line_tests;
   localparam int unsigned DEFECT_LCK = 3;
   localparam int unsigned DEFECT_LTC = 2;
   localparam int unsigned DEFECT_IAE = 1;
+  localparam int unsigned DEFECT_BIAE = 0;
 
   localparam int unsigned INDICES = LEVELS + 1;
 
@@ -599,6 +608,218 @@ package am_top_line_tests;
       $display("RESULT persistence_window_errors %0d", window_errors);
       for (int p = 0; p < PORTS; p++) tx_view[p].report_overhead($sformatf("end_line%0d", p));
       env.scoreboard.report_switches("egress");
+      finish();
+    endtask
+  endclass
+
+  // BIAE AND IAE ON ODU4 TCM LEVELS OF PORT 0
+  // Port 0 sources and sinks PM, TCM2 and TCM4, with PERSIST_FRAMES 4 and the
+  // decoder bypassed, so that the channel's changes reach the sink. The
+  // channel writes BEI 1011 into TCM4 frames, and STAT 010 with BIP-8 errors
+  // into TCM2 frames. The model behind the channel keeps IAE and BIAE through
+  // the persistence and counts the BIP-8 errors and BEI that the sink must
+  // count. The frame that declares a defect is the first not counted and the
+  // frame that clears it is counted again. Port 0 sends the counted BIP-8
+  // errors of TCM2 back as BEI, so the BEI sent on line 0 must add up to them.
+  class am_odu4_biae_test extends am_channel_test;
+    localparam int unsigned PERSIST = 4;
+    localparam int unsigned TCM_IAE = 2;
+    localparam int unsigned TCM_BIAE = 4;
+    am_tb_ohm_monitor tx_view;
+    am_tb_odu4_sink_model model;
+    int unsigned window_errors;
+
+    function new(am_tb_env env);
+      am_tb_scoreboard spare;
+      super.new(env);
+      spare = new();
+      tx_view = new(0, env.tables, env.scoreboard);
+      env.monitor[0] = tx_view;
+      model = new(0, env.tables, spare);
+      model.persist = PERSIST;
+      faults[0] = new(faults[0].delay, tx_view);
+      faults[0].rx_view = model;
+      env.channel[0] = faults[0];
+      window_errors = 0;
+    endfunction
+
+    function void add_frames(int unsigned count, int level, bit set_bei, bit [3:0] bei,
+                             bit set_stat, bit [2:0] stat, bit [7:0] bip_mask);
+      repeat (count) begin
+        am_tb_frame_fault fault;
+        fault = new();
+        fault.level = level;
+        fault.set_bei = set_bei;
+        fault.bei = bei;
+        fault.set_stat = set_stat;
+        fault.stat = stat;
+        fault.bip_mask = bip_mask;
+        faults[0].plan.push_back(fault);
+      end
+    endfunction
+
+    // Polls the defect bit of a level while the channel runs its plan, and
+    // returns the model's frame count at each change seen
+    task watch_defect(int level, int unsigned bit_index, output longint unsigned changes[$]);
+      bit [31:0] value;
+      bit last;
+      longint unsigned quiet;
+      last = 0;
+      quiet = 0;
+      changes.delete();
+      while (quiet < 12) begin
+        read_port(0, REG_LEVEL_STATUS + 16'(4 * level), value);
+        if (value[bit_index] != last) begin
+          last = value[bit_index];
+          changes.push_back(model.frames_seen);
+        end
+        if (faults[0].idle()) quiet++;
+        env.wait_cycles(OTU_BEATS / 4);
+      end
+    endtask
+
+    function void judge_changes(string name, longint unsigned seen[$], longint unsigned due[$]);
+      $display("RESULT %s changes_seen %0d due %0d", name, seen.size(), due.size());
+      if (seen.size() != due.size()) begin
+        window_errors++;
+        env.scoreboard.error($sformatf("%s: %0d changes seen, %0d due", name, seen.size(), due.size()));
+        return;
+      end
+      foreach (due[i]) begin
+        int offset;
+        offset = int'(seen[i]) - int'(due[i]);
+        $display("RESULT %s_change%0d frame %0d due %0d", name, i, seen[i], due[i]);
+        if (offset < -1 || offset > 2) begin
+          window_errors++;
+          env.scoreboard.error($sformatf("%s: change %0d seen at frame %0d, due at %0d", name, i,
+                                         seen[i], due[i]));
+        end
+      end
+    endfunction
+
+    task read_level_counters(output bit [31:0] value[24]);
+      for (int k = 0; k < 24; k++) read_counter(0, k, value[k]);
+    endtask
+
+    function void expect_delta(string name, bit [31:0] prior, bit [31:0] later,
+                               longint unsigned due);
+      $display("RESULT %s counted %0d due %0d", name, later - prior, due);
+      if (longint'(later - prior) != due) begin
+        env.scoreboard.error($sformatf("%s: %0d counted, %0d due", name, later - prior, due));
+      end
+    endfunction
+
+    task biae_phase();
+      bit [31:0] prior[24];
+      bit [31:0] later[24];
+      longint unsigned seen[$];
+      int unsigned v;
+      v = TCM_BIAE + 1;
+      read_level_counters(prior);
+      note("BEI 1011 on TCM4 of port 0");
+      add_frames(6, TCM_BIAE, 1, 4'd5, 0, 0, 0);
+      add_frames(PERSIST - 1, TCM_BIAE, 1, 4'b1011, 0, 0, 0);
+      add_frames(2, TCM_BIAE, 1, 4'd2, 0, 0, 0);
+      add_frames(PERSIST + 3, TCM_BIAE, 1, 4'b1011, 0, 0, 0);
+      add_frames(PERSIST + 2, TCM_BIAE, 1, 4'd6, 0, 0, 0);
+      repeat (4) begin
+        add_frames(1, TCM_BIAE, 1, 4'b1011, 0, 0, 0);
+        add_frames(1, TCM_BIAE, 1, 4'd7, 0, 0, 0);
+      end
+      watch_defect(TCM_BIAE, DEFECT_BIAE, seen);
+      env.wait_frames(4);
+      read_level_counters(later);
+      judge_changes("tcm4_biae", seen, model.biae_changes[v]);
+      $display("RESULT tcm4_bei suppressed_by_biae %0d", model.bei_suppressed[v]);
+      if (model.bei_suppressed[v] == 0) env.scoreboard.error("the model suppressed no TCM4 BEI");
+      expect_delta("tcm4_bei", prior[COUNTER_LEVEL_BEI+TCM_BIAE], later[COUNTER_LEVEL_BEI+TCM_BIAE],
+                   model.bei_counted[v]);
+      expect_delta("tcm4_bip", prior[COUNTER_LEVEL_BIP+TCM_BIAE], later[COUNTER_LEVEL_BIP+TCM_BIAE],
+                   model.bip_counted[v]);
+      expect_delta("tcm2_bip_in_biae_phase", prior[COUNTER_LEVEL_BIP+TCM_IAE],
+                   later[COUNTER_LEVEL_BIP+TCM_IAE], 0);
+      expect_delta("pm_bei_in_biae_phase", prior[COUNTER_LEVEL_BEI], later[COUNTER_LEVEL_BEI], 0);
+    endtask
+
+    task iae_phase();
+      bit [31:0] prior[24];
+      bit [31:0] later[24];
+      longint unsigned seen[$];
+      longint unsigned bei_sent;
+      int unsigned v;
+      v = TCM_IAE + 1;
+      read_level_counters(prior);
+      bei_sent = tx_view.bei_sum[v];
+      note("STAT 010 and BIP-8 errors on TCM2 of port 0");
+      add_frames(4, TCM_IAE, 0, 0, 0, 0, 8'h07);
+      add_frames(10, -1, 0, 0, 0, 0, 0);
+      add_frames(PERSIST - 1, TCM_IAE, 0, 0, 1, STAT_IAE, 8'h00);
+      add_frames(5, TCM_IAE, 0, 0, 1, STAT_IAE, 8'h0F);
+      add_frames(PERSIST + 1, TCM_IAE, 0, 0, 0, 0, 8'h01);
+      watch_defect(TCM_IAE, DEFECT_IAE, seen);
+      env.wait_frames(10);
+      read_level_counters(later);
+      judge_changes("tcm2_iae", seen, model.iae_changes[v]);
+      $display("RESULT tcm2_bip suppressed_by_iae %0d", model.bip_suppressed[v]);
+      if (model.bip_suppressed[v] == 0) env.scoreboard.error("the model suppressed no TCM2 BIP-8 error");
+      expect_delta("tcm2_bip", prior[COUNTER_LEVEL_BIP+TCM_IAE], later[COUNTER_LEVEL_BIP+TCM_IAE],
+                   model.bip_counted[v]);
+      expect_delta("tcm2_bei_sent_back", 32'(bei_sent), 32'(tx_view.bei_sum[v]), model.bip_counted[v]);
+      expect_delta("tcm2_bei", prior[COUNTER_LEVEL_BEI+TCM_IAE], later[COUNTER_LEVEL_BEI+TCM_IAE],
+                   model.bei_counted[v]);
+      expect_delta("tcm4_bip_in_iae_phase", prior[COUNTER_LEVEL_BIP+TCM_BIAE],
+                   later[COUNTER_LEVEL_BIP+TCM_BIAE], 0);
+    endtask
+
+    task run();
+      bit [31:0] modes;
+      bit [31:0] stats;
+      bit [31:0] value;
+      env.watchdog_cycles = 500_000;
+      env.sink.stall_percent = 2;
+      reset_first();
+      void'(add_plain(ODUFLEX, 20, 0, flex_nominal(20)));
+      void'(add_plain(ODUFLEX, 12, 1, flex_nominal(12)));
+      bring_up_flex(60);
+
+      // LEVELS OF PORT 0
+      modes = '0;
+      stats = '0;
+      foreach (tx_view.mode[l]) begin
+        bit [1:0] mode;
+        mode = (l == LEVEL_PM || l == TCM_IAE || l == TCM_BIAE) ? MODE_BOTH : MODE_TRANSPARENT;
+        modes[2*l+:2] = mode;
+        stats[3*l+:3] = STAT_NORMAL;
+        tx_view.mode[l] = mode;
+        model.mode[l] = mode;
+      end
+      write_port(0, REG_LEVEL_MODE, modes);
+      write_port(0, REG_LTX_STAT, stats);
+      write_port(0, REG_OHM_CFG, 32'(PERSIST));
+      write_port(0, REG_FECD_CFG, 32'd1);
+      env.wait_frames(PERSIST + 8);
+      for (int l = 0; l < LEVELS; l++) begin
+        read_port(0, REG_LEVEL_STATUS + 16'(4 * l), value);
+        if (value[7:0] != 0) env.scoreboard.error($sformatf("level %0d defects %02h before", l, value[7:0]));
+      end
+      model.clear_model();
+      model.armed = 1;
+
+      biae_phase();
+      iae_phase();
+
+      // BACK TO CLEAN
+      write_port(0, REG_FECD_CFG, 32'd0);
+      env.wait_frames(PERSIST + 6);
+      for (int l = 0; l < LEVELS; l++) begin
+        read_port(0, REG_LEVEL_STATUS + 16'(4 * l), value);
+        if (value[7:0] != 0) env.scoreboard.error($sformatf("level %0d defects %02h after", l, value[7:0]));
+      end
+      read_port(0, REG_OHM_STATUS, value);
+      if (value[0]) env.scoreboard.error("port 0 in server failure");
+      $display("RESULT biae_window_errors %0d", window_errors);
+      tx_view.report_overhead("line0");
+      check_defects("end");
       finish();
     endtask
   endclass
@@ -1456,6 +1677,290 @@ package am_top_line_tests;
     endtask
   endclass
 
+  // TX0_EN AND TX1_EN
+  // One context is selected on each port. While a transmitter is disabled,
+  // the context on the other port must lose nothing on its line or at
+  // egress, and the other transmitter must count no underrun or overrun.
+  // The disabled line is not judged, because what a disabled port sends is
+  // not specified. Once enabled again, that port must count an overrun,
+  // lock again with a clean line and carry its context back to egress.
+  class am_tx_enable_test extends am_direct_test;
+    am_top_context on_port[PORTS];
+
+    function new(am_tb_env env);
+      super.new(env);
+    endfunction
+
+    task disable_port(int port);
+      bit [31:0] value;
+      bit [31:0] overruns;
+      bit [31:0] underruns;
+      bit [31:0] other_before[2];
+      bit [31:0] other_after[2];
+      longint unsigned beats;
+      int other;
+      am_top_context victim;
+      other  = 1 - port;
+      victim = on_port[port];
+      read_counter(other, COUNTER_TX_UNDERRUNS, other_before[0]);
+      read_counter(other, COUNTER_TX_OVERRUNS, other_before[1]);
+      env.reg_write(REG_IRQ_STATUS, 32'h1F_FFFF);
+      env.reg_write(REG_IRQ_MASK, 32'h1 << (IRQ_TX_FIFO + port));
+
+      // DISABLED
+      // The loop brings the disabled line back to the port's own receiver, so
+      // the context selected there fails and may send ODU-AIS
+      env.scoreboard.ais_allowed[victim.ctx] = 1;
+      env.scoreboard.lenient[victim.ctx] = 1;
+      env.starve_check[port] = 0;
+      env.monitor[port].demap_enable = 0;
+      env.reg_write(REG_CTRL, CTRL_RESET & ~(32'h1 << port));
+      env.reg_read(REG_CTRL, value);
+      if (value != (CTRL_RESET & ~(32'h1 << port))) begin
+        env.scoreboard.error($sformatf("CTRL reads %08h with TX%0d_EN cleared", value, port));
+      end
+      note($sformatf("TX%0d_EN cleared", port));
+      beats = env.tx_beats[port];
+      env.wait_frames(60);
+      $display("RESULT tx%0d_disabled_beats_in_60_frames %0d", port, env.tx_beats[port] - beats);
+
+      // ENABLED AGAIN
+      env.reg_write(REG_CTRL, CTRL_RESET);
+      note($sformatf("TX%0d_EN set", port));
+      env.wait_frames(8);
+      // The line may show one realignment, and its monitor starts afresh
+      // after it, with a new frame lock and a new Cm for every context
+      begin
+        am_tb_line_monitor m;
+        m = env.monitor[port];
+        $display("RESULT tx%0d_enable_realignment fas_errors %0d bad_codewords %0d bip_errors %0d",
+                 port, m.fas_errors, m.fec_bad_codewords, m.sm_bip_errors + m.pm_bip_errors);
+        $display("RESULT tx%0d_enable_realignment jc_crc_errors %0d stuff_errors %0d bank_errors %0d",
+                 port, m.jc_crc_errors, m.stuff_errors, m.bank_errors);
+        m.restart();
+        m.fec_bad_codewords = 0;
+        m.sm_bip_errors = 0;
+        m.pm_bip_errors = 0;
+        m.jc_crc_errors = 0;
+        m.jc_range_errors = 0;
+        m.stuff_errors = 0;
+        m.bank_errors = 0;
+      end
+      env.scoreboard.resync_sink(port);
+      env.monitor[port].demap_enable = 1;
+      env.starve_check[port] = 1;
+      wait_port_bank(port);
+      wait_relock($sformatf("TX%0d_EN set", port));
+      env.wait_frames(20 + int'(4.0 * lo_frame_cycles(victim) / 525.5));
+      env.scoreboard.lenient[victim.ctx] = 0;
+      for (int s = 0; s < am_tb_scoreboard::SINKS; s++) env.scoreboard.resync_context(s, victim.ctx);
+      env.wait_frames(20);
+      env.scoreboard.ais_allowed[victim.ctx] = 0;
+      env.wait_frames(30);
+      check_defects($sformatf("TX%0d_EN back", port));
+
+      // COUNTERS
+      read_counter(port, COUNTER_TX_OVERRUNS, overruns);
+      read_counter(port, COUNTER_TX_UNDERRUNS, underruns);
+      read_counter(other, COUNTER_TX_UNDERRUNS, other_after[0]);
+      read_counter(other, COUNTER_TX_OVERRUNS, other_after[1]);
+      $display("RESULT tx%0d_disable overruns %0d underruns %0d other_port_underruns %0d overruns %0d",
+               port, overruns, underruns, other_after[0] - other_before[0],
+               other_after[1] - other_before[1]);
+      if (overruns == 0) env.scoreboard.error($sformatf("port %0d counted no overrun", port));
+
+      // EVENT BITS
+      // The transmit FIFO event of the disabled port is set and drives irq
+      // through its mask, that of the other port is not, and a write of one
+      // clears the bit
+      env.reg_read(REG_IRQ_STATUS, value);
+      $display("RESULT tx%0d_disable irq_status %08h irq %0b", port, value, env.ctl_vif.irq);
+      if (!value[IRQ_TX_FIFO+port] || value[IRQ_TX_FIFO+other] || env.ctl_vif.irq !== 1'b1) begin
+        env.scoreboard.error($sformatf("IRQ_STATUS %08h irq %0b after TX%0d_EN was cleared", value,
+                                       env.ctl_vif.irq, port));
+      end
+      env.reg_write(REG_IRQ_STATUS, 32'h1 << (IRQ_TX_FIFO + port));
+      env.wait_cycles(4);
+      env.reg_read(REG_IRQ_STATUS, value);
+      if (value[IRQ_TX_FIFO+port] || env.ctl_vif.irq !== 1'b0) begin
+        env.scoreboard.error($sformatf("IRQ_STATUS %08h irq %0b after the clear", value,
+                                       env.ctl_vif.irq));
+      end
+      env.reg_write(REG_IRQ_MASK, 32'h0);
+      if (other_after[0] != other_before[0] || other_after[1] != other_before[1]) begin
+        env.scoreboard.error($sformatf("port %0d counted transmit underruns or overruns", other));
+      end
+    endtask
+
+    task run();
+      bit [31:0] value;
+      env.watchdog_cycles = 1_200_000;
+      env.wait_cycles(3);
+      env.reset_dut(20, REG_CTRL, CTRL_RESET);
+      on_port[0] = add_plain(ODUFLEX, 10, 0, flex_nominal(10));
+      on_port[1] = add_plain(ODUFLEX, 10, 1, flex_nominal(10));
+      bring_up();
+      foreach (plan[i]) start(plan[i]);
+      set_lenient(1);
+      env.wait_frames(80);
+      set_ais_allowed(0);
+      set_lenient(0);
+      env.wait_frames(10);
+      check_defects("before");
+      disable_port(1);
+      disable_port(0);
+      env.reg_read(REG_CTRL, value);
+      if (value != CTRL_RESET) env.scoreboard.error($sformatf("CTRL reads %08h at the end", value));
+      finish();
+    endtask
+  endclass
+
+  // LINE TRANSMIT UNDERRUNS
+  // Each port in turn holds tx ready low for 45,000 cycles (100 us) while the
+  // other carries its context. The interface gives no stimulus that runs a
+  // transmit FIFO empty in a legal configuration, so the underrun counter can
+  // only be held to what the pins show: a port whose line was never left
+  // without a beat while it was ready counts no underrun. The port that kept
+  // running must count neither underrun nor overrun and keep its IRQ_STATUS
+  // bit clear, because it carries on without loss. The stalled port counts
+  // its overruns and sets its bit. Both counters read 0 after reset, and a
+  // pm_tick moves them to the snapshot.
+  class am_tx_underrun_test extends am_channel_test;
+    am_top_context on_port[PORTS];
+    longint unsigned starved[PORTS];
+    bit watching;
+
+    function new(am_tb_env env);
+      super.new(env);
+      foreach (starved[p]) starved[p] = 0;
+    endfunction
+
+    task watch_lines();
+      while (watching) begin
+        @(posedge env.ctl_vif.clk);
+        for (int p = 0; p < PORTS; p++) begin
+          if (env.line_vif[p].tx_ready && !env.line_vif[p].tx_valid) starved[p]++;
+        end
+      end
+    endtask
+
+    task stall(int port);
+      bit [31:0] prior[PORTS][2];
+      bit [31:0] later[PORTS][2];
+      bit [31:0] events;
+      longint unsigned starved_before[PORTS];
+      int other;
+      other = 1 - port;
+      for (int p = 0; p < PORTS; p++) begin
+        read_counter(p, COUNTER_TX_UNDERRUNS, prior[p][0]);
+        read_counter(p, COUNTER_TX_OVERRUNS, prior[p][1]);
+        starved_before[p] = starved[p];
+      end
+      env.reg_write(REG_IRQ_STATUS, IRQ_ALL);
+
+      // STALL
+      env.starve_check[port] = 0;
+      env.monitor[port].demap_enable = 0;
+      loosen_port(port);
+      note($sformatf("port %0d transmit stalls", port));
+      env.tx_gearbox[port].stall_left = 45000;
+      env.wait_cycles(45000);
+      note($sformatf("port %0d transmit resumes", port));
+      env.wait_frames(8);
+      begin
+        am_tb_line_monitor m;
+        m = env.monitor[port];
+        $display("RESULT stall%0d_line_realignment fas_errors %0d bad_codewords %0d", port,
+                 m.fas_errors, m.fec_bad_codewords);
+        m.restart();
+        m.fec_bad_codewords = 0;
+        m.sm_bip_errors = 0;
+        m.pm_bip_errors = 0;
+        m.jc_crc_errors = 0;
+        m.jc_range_errors = 0;
+        m.stuff_errors = 0;
+        m.bank_errors = 0;
+      end
+      env.scoreboard.resync_sink(port);
+      env.monitor[port].demap_enable = 1;
+      env.starve_check[port] = 1;
+      wait_port_bank(port);
+      wait_relock($sformatf("port %0d stall", port));
+      env.wait_frames(30);
+      tighten_port(port);
+      env.wait_frames(30);
+
+      // COUNTERS AND EVENT BITS
+      for (int p = 0; p < PORTS; p++) begin
+        read_counter(p, COUNTER_TX_UNDERRUNS, later[p][0]);
+        read_counter(p, COUNTER_TX_OVERRUNS, later[p][1]);
+        $display("RESULT stall%0d_port%0d underruns %0d overruns %0d starved_beats %0d", port, p,
+                 later[p][0] - prior[p][0], later[p][1] - prior[p][1], starved[p] - starved_before[p]);
+        if (starved[p] == starved_before[p] && later[p][0] != prior[p][0]) begin
+          env.scoreboard.error($sformatf("port %0d counted %0d underruns with no beat missing", p,
+                                         later[p][0] - prior[p][0]));
+        end
+      end
+      if (later[other][0] != prior[other][0] || later[other][1] != prior[other][1]) begin
+        env.scoreboard.error($sformatf("port %0d counted underruns or overruns while port %0d stalled",
+                                       other, port));
+      end
+      if (later[port][1] == prior[port][1]) env.scoreboard.error($sformatf("port %0d counted no overrun", port));
+      env.reg_read(REG_IRQ_STATUS, events);
+      $display("RESULT stall%0d_irq_status %08h", port, events);
+      if (!events[IRQ_TX_FIFO+port] || events[IRQ_TX_FIFO+other]) begin
+        env.scoreboard.error($sformatf("IRQ_STATUS %08h after the stall of port %0d", events, port));
+      end
+      check_defects($sformatf("after the stall of port %0d", port));
+    endtask
+
+    task run();
+      bit [31:0] value;
+      bit [31:0] snapshot;
+      env.watchdog_cycles = 600_000;
+      env.sink.stall_percent = 2;
+      reset_first();
+      on_port[0] = add_plain(ODUFLEX, 10, 0, flex_nominal(10));
+      on_port[1] = add_plain(ODUFLEX, 10, 1, flex_nominal(10));
+      for (int p = 0; p < PORTS; p++) begin
+        read_counter(p, COUNTER_TX_UNDERRUNS, value);
+        if (value != 0) env.scoreboard.error($sformatf("port %0d underruns %0d after reset", p, value));
+      end
+      bring_up();
+      foreach (plan[i]) start(plan[i]);
+      set_lenient(1);
+      env.wait_frames(80);
+      set_ais_allowed(0);
+      set_lenient(0);
+      env.wait_frames(10);
+      watching = 1;
+      fork
+        watch_lines();
+      join_none
+      stall(1);
+      stall(0);
+      watching = 0;
+
+      // SNAPSHOT
+      for (int p = 0; p < PORTS; p++) read_counter(p, COUNTER_TX_OVERRUNS, value);
+      env.pulse_pm_tick();
+      env.wait_cycles(10);
+      for (int p = 0; p < PORTS; p++) begin
+        read_counter(p, COUNTER_TX_UNDERRUNS, value);
+        read_port(p, 16'h0080 + 16'(4 * COUNTER_TX_UNDERRUNS), snapshot);
+        $display("RESULT port%0d_underruns snapshot %0d live %0d", p, snapshot, value);
+        read_port(p, 16'h0080 + 16'(4 * COUNTER_TX_OVERRUNS), snapshot);
+        read_counter(p, COUNTER_TX_OVERRUNS, value);
+        $display("RESULT port%0d_overruns snapshot %0d live %0d", p, snapshot, value);
+        if (snapshot == 0 || value != 0) begin
+          env.scoreboard.error($sformatf("port %0d overruns: snapshot %0d live %0d after pm_tick", p,
+                                         snapshot, value));
+        end
+      end
+      finish();
+    endtask
+  endclass
+
   task automatic run_facing(am_tb_env a, am_tb_env b);
     am_top_facing_test facing;
     facing = new(a, b);
@@ -1466,6 +1971,9 @@ package am_top_line_tests;
     string name;
     am_top_ohm_test ohm;
     am_top_full_isolation_test isolation;
+    am_odu4_biae_test biae;
+    am_tx_enable_test enable;
+    am_tx_underrun_test underrun;
     int unsigned frames;
     if (!$value$plusargs("TEST=%s", name)) name = "";
     if (!$value$plusargs("FRAMES=%d", frames)) frames = 2000;
@@ -1477,6 +1985,18 @@ package am_top_line_tests;
       "isolation_odu0", "isolation_mix": begin
         isolation = new(env, frames, name == "isolation_odu0");
         isolation.run();
+      end
+      "odu4_biae": begin
+        biae = new(env);
+        biae.run();
+      end
+      "tx_enable": begin
+        enable = new(env);
+        enable.run();
+      end
+      "tx_underrun": begin
+        underrun = new(env);
+        underrun.run();
       end
       default: am_top_tests::run(env);
     endcase

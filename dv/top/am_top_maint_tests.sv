@@ -5,11 +5,11 @@ package am_top_maint_tests;
   import am_top_amp_tests::*;
 
   // REGISTERS
-  localparam bit [15:0] REG_IRQ_MASK = 16'h0014;
-  localparam bit [15:0] REG_SNC_STATUS = 16'h6800;
   localparam bit [15:0] REG_LOOH_CFG = 16'h8000;
   localparam bit [15:0] REG_LOOH_CTX_CFG = 16'h8400;
   localparam bit [15:0] REG_LOOH_CTX_STATUS = 16'h8800;
+  localparam bit [15:0] REG_GMX_CFG = 16'h0030;
+  localparam bit [31:0] GMX_CFG_RESET = 32'd4096;
 
   // CTX_CFG fields
   localparam bit [31:0] CFG_ENABLE = 32'h1;
@@ -23,6 +23,9 @@ package am_top_maint_tests;
   localparam int unsigned DEF_LCK = 3;
 
   localparam int unsigned SETTLE_FRAMES = 250;
+
+  // One multiframe of 80 ODU4 frames at the nominal line rate, in cycles
+  localparam real MULTIFRAME_CYCLES = 80.0 * 525.5;
 
   function automatic string code_name(int unsigned code);
     case (code)
@@ -40,89 +43,6 @@ package am_top_maint_tests;
       default: return DEF_LCK;
     endcase
   endfunction
-
-  // COMMON STEPS
-  class am_verify_test extends am_top_test;
-    function new(am_tb_env env);
-      super.new(env);
-    endfunction
-
-    // A context of the kind on random free slots, selected on the port
-    function am_top_context add_plain(am_odu_kind_e kind, int unsigned slot_count, int port,
-                                      bit [31:0] nominal = 0);
-      am_top_context entry;
-      real ppm;
-      int c;
-      int s;
-      entry = new();
-      do c = $urandom_range(CONTEXTS - 1); while (used_ctx[c]);
-      used_ctx[c] = 1;
-      entry.ctx = c;
-      entry.kind = kind;
-      entry.nominal = nominal;
-      repeat (slot_count) begin
-        do s = $urandom_range(SLOTS - 1); while (used_slot[s]);
-        used_slot[s] = 1;
-        entry.slots.push_back(s);
-      end
-      entry.port = port;
-      ppm = real'($urandom_range(200)) - 100.0;
-      entry.client = env.add_client(c, kind, ppm, nominal);
-      plan.push_back(entry);
-      $display("RESULT ctx %0d kind %s slots %0d first %0d port %0d ppm %0.0f", c, kind.name(),
-               slot_count, entry.lowest_slot(), port, ppm);
-      return entry;
-    endfunction
-
-    static function bit [31:0] flex_nominal(int unsigned slot_count);
-      return 32'(longint'(real'(PAYLOAD_WORDS * slot_count) * 0.95 * 65536.0));
-    endfunction
-
-    // Cycles of one LO frame of a context at its client's rate
-    function real lo_frame_cycles(am_top_context entry);
-      return real'(ODU_WORDS) / entry.client.words_per_cycle;
-    endfunction
-
-    function void set_lenient(bit value);
-      foreach (plan[i]) begin
-        env.scoreboard.lenient[plan[i].ctx] = value;
-        if (!value) begin
-          for (int s = 0; s < am_tb_scoreboard::SINKS; s++) begin
-            env.scoreboard.resync_context(s, plan[i].ctx);
-          end
-        end
-      end
-    endfunction
-
-    // Bring-up on the plan's ports, then strict checks once every context has settled
-    task bring_up_settled();
-      env.wait_cycles(3);
-      env.reset_dut(20, REG_ID, ID_VALUE);
-      bring_up();
-      foreach (plan[i]) start(plan[i]);
-      set_lenient(1);
-      env.wait_frames(SETTLE_FRAMES);
-      set_ais_allowed(0);
-      set_lenient(0);
-      env.wait_frames(10);
-    endtask
-
-    // Until the sink has carried the context's word within the given span of its frame
-    task wait_frame_position(int sink, am_top_context entry, int unsigned low, int unsigned high);
-      longint unsigned limit;
-      int unsigned w;
-      limit = env.cycle_count + longint'(4 * lo_frame_cycles(entry));
-      forever begin
-        w = env.scoreboard.next_seq[sink][entry.ctx] % ODU_WORDS;
-        if (w >= low && w <= high) return;
-        if (env.cycle_count > limit) begin
-          abort($sformatf("%s ctx %0d never reached word %0d to %0d of a frame",
-                          env.scoreboard.sink_name(sink), entry.ctx, low, high));
-        end
-        @(posedge env.ctl_vif.clk);
-      end
-    endtask
-  endclass
 
   // TX_MAINT ROUNDS ON ONE CONTEXT
   // Each round writes the signal while line 0 carries the middle of one of
@@ -332,7 +252,7 @@ package am_top_maint_tests;
   // TX_MAINT ON A DIRECT CONTEXT, WRITTEN AND REMOVED MID-FRAME
   // An ODU3 with PM sink and the other levels transparent sends LCK, then OCI,
   // then AIS, among other direct contexts that run strict.
-  class am_maint_direct_test extends am_verify_test;
+  class am_maint_direct_test extends am_direct_test;
     am_tb_maint_scoreboard msb;
     am_maint_rounds rounds;
     am_top_context target;
@@ -426,7 +346,7 @@ package am_top_maint_tests;
   // EFFECT_CYCLES of the write and ends within as many of its removal, and
   // nothing between is data. A frame that mixes data and pattern is an error
   // (+FRAME_RULE=0 only counts them).
-  class am_egr_maint_test extends am_verify_test;
+  class am_egr_maint_test extends am_direct_test;
     localparam int unsigned EFFECT_CYCLES = 2000;
     localparam int unsigned HOLD_FRAMES = 4;
     am_tb_maint_scoreboard msb;
@@ -547,431 +467,174 @@ package am_top_maint_tests;
     endtask
   endclass
 
-  // START-UP OF AMP SUB-TRIBUTARIES
-  // A sub-tributary starts as ODU-AIS, carries data from its first frame
-  // start (its client's word 0), and its receive framer follows the AIS
-  // frames, so the first data frame keeps its start flag at egress. Egress
-  // must therefore deliver every sub-tributary from word 0, as it does a
-  // direct context. The first clients start once every carrier is in force on
-  // both ports. Later, sub-tributaries on carrier slots 0 and 1 of both
-  // carriers are added to the running carriers by a table switch, and their
-  // clients start once the new bank is in force on both ports.
-  class am_amp_startup_test extends am_amp_test;
-    localparam int unsigned RUN_FRAMES = 60;
-    localparam int unsigned ADDED_FRAMES = 160;
+  // A SCOREBOARD THAT NOTES THE FIRST ODU-AIS FRAME OF ONE CONTEXT
+  // The frame-start word of ODU-AIS keeps its FAS and MFAS, so it is the one
+  // AIS word that an all-ones fill word can't imitate.
+  class am_idle_scoreboard extends am_tb_scoreboard;
+    am_tb_env env;
+    int watch_ctx;
+    longint unsigned ais_frame_cycle[PORTS];
 
     function new(am_tb_env env);
-      super.new(env);
+      super.new();
+      this.env  = env;
+      watch_ctx = -1;
+      foreach (ais_frame_cycle[p]) ais_frame_cycle[p] = 0;
     endfunction
 
-    function am_amp_sub add_sub_at(am_amp_carrier carrier, am_odu_kind_e kind, int first);
-      am_amp_sub sub;
-      int count;
-      sub = new();
-      sub.carrier = carrier;
-      sub.ppm = pick_ppm(subs.size());
-      sub.untouched = 1;
-      sub.present = 1;
-      count = (kind == ODU2) ? 4 : 1;
-      for (int s = first; s < first + count; s++) begin
-        if (carrier.used[s]) $fatal(1, "carrier slot %0d of ctx %0d taken twice", s, carrier.ctx);
-        carrier.used[s] = 1;
-        sub.carrier_slots.push_back(s);
-      end
-      sub.entry = new();
-      sub.entry.ctx = free_context();
-      sub.entry.kind = kind;
-      sub.entry.slots = sub.carrier_slots;
-      sub.entry.port = 0;
-      sub.entry.client = env.add_client(sub.entry.ctx, kind, sub.ppm);
-      jc.target[sub.entry.ctx] = am_tb_amp_geometry::target(kind, carrier.kind);
-      subs.push_back(sub);
-      $display("RESULT sub ctx %0d kind %s carrier %0d carrier_slots %p ppm %0.0f", sub.entry.ctx,
-               kind.name(), carrier.ctx, sub.carrier_slots, sub.ppm);
-      return sub;
+    function void watch(int c);
+      watch_ctx = c;
+      foreach (ais_frame_cycle[p]) ais_frame_cycle[p] = 0;
     endfunction
 
-    // Words lost at egress before the first one delivered, against none
-    function void check_start(am_top_context entry, string what, int unsigned carrier_slot);
-      am_tb_scoreboard sb;
-      longint unsigned lost;
-      sb = env.scoreboard;
-      lost = sb.skipped_frames[entry.ctx] * ODU_WORDS + sb.lost_words[am_tb_scoreboard::EGRESS][entry.ctx];
-      $display("RESULT startup %s ctx %0d carrier_slot %0d egress_words %0d lost_at_start %0d",
-               what, entry.ctx, carrier_slot, sb.words[am_tb_scoreboard::EGRESS][entry.ctx], lost);
-      if (sb.words[am_tb_scoreboard::EGRESS][entry.ctx] == 0) begin
-        sb.error($sformatf("%s ctx %0d: no egress word", what, entry.ctx));
-      end else if (lost != 0) begin
-        sb.error($sformatf("%s ctx %0d (carrier slot %0d): egress starts at seq %0d, %0d words lost at start-up",
-                           what, entry.ctx, carrier_slot, lost, lost));
+    virtual function void check_word(int sink, int unsigned ctx, logic [WORD_BITS-1:0] data,
+                                     bit sof_known, bit sof, longint unsigned now);
+      if (sink < PORTS && int'(ctx) == watch_ctx && ais_frame_cycle[sink] == 0 && is_ais(data) &&
+          data !== '1) begin
+        ais_frame_cycle[sink] = env.cycle_count;
       end
+      super.check_word(sink, ctx, data, sof_known, sof, now);
     endfunction
-
-    task run();
-      am_amp_carrier big;
-      am_amp_carrier compact;
-      int first_added;
-      env.watchdog_cycles = longint'((SETTLE_FRAMES + ADDED_FRAMES + RUN_FRAMES + 900) * OTU_BEATS /
-                                     LINE_RATE);
-      big = add_carrier(ODU3);
-      compact = add_carrier(ODU2);
-      void'(add_sub_at(big, ODU1, 0));
-      void'(add_sub_at(big, ODU1, 2));
-      void'(add_sub_at(big, ODU2, 4));
-      void'(add_sub_at(big, ODU1, 9));
-      void'(add_sub_at(compact, ODU1, 0));
-      void'(add_sub_at(compact, ODU1, 3));
-      void'(add_direct(ODU0, 1, pick_ppm(0), 0));
-      void'(add_direct(ODU1, 2, pick_ppm(1), 0));
-      void'(add_direct(ODU2, 8, pick_ppm(2), 0));
-      bring_up_amp(REG_ID, ID_VALUE);
-
-      // The clients have just started and no word has left yet
-      foreach (subs[i]) begin
-        for (int s = 0; s < am_tb_scoreboard::SINKS; s++) env.scoreboard.expect_zero[s][subs[i].entry.ctx] = 1;
-      end
-      foreach (directs[i]) begin
-        for (int s = 0; s < am_tb_scoreboard::SINKS; s++) env.scoreboard.expect_zero[s][directs[i].ctx] = 1;
-      end
-      env.wait_frames(SETTLE_FRAMES);
-
-      // ADDED TO RUNNING CARRIERS
-      first_added = subs.size();
-      void'(add_sub_at(big, ODU1, 1));
-      void'(add_sub_at(big, ODU1, 3));
-      void'(add_sub_at(compact, ODU1, 1));
-      note("sub-tributaries added on carrier slots 1 and 3 of the ODU3 and 1 of the ODU2");
-      change_tables(2'b11);
-      for (int i = first_added; i < subs.size(); i++) begin
-        env.scoreboard.lenient[subs[i].entry.ctx] = 1;
-        start(subs[i].entry);
-      end
-      env.wait_frames(ADDED_FRAMES);
-      pm_tick();
-      begin_measure();
-      env.wait_frames(RUN_FRAMES);
-      pm_tick();
-      env.wait_cycles(4000);
-      foreach (subs[i]) check_start(subs[i].entry, "sub", subs[i].carrier_slots[0]);
-      foreach (directs[i]) check_start(directs[i], "direct", 0);
-      finish_amp();
-    endtask
   endclass
 
-  // RANDOM DATA ON THE SELECTED PORT, AGAINST THE MISSED-FRAME RULE
-  // Every context is forced onto port 1, which then receives random words
-  // three times. Each random frame is a missed frame, so neither it nor the
-  // frame before reaches egress. The one residual is a first random frame
-  // whose MFAS matches by chance, after which up to one ODU4 frame of the
-  // restart frame's words of each context can reach egress. Foreign words
-  // are therefore bounded per context and round by one ODU4 frame's share of
-  // its slots, and a word of another context is never allowed.
-  class am_prot_random_test extends am_verify_test;
-    localparam int unsigned ROUNDS = 3;
+  // AIS_IDLE_CYCLES AT THREE VALUES
+  // The target's client stops. The first ODU-AIS frame start of the target on
+  // each line must come no earlier than AIS_IDLE_CYCLES after its last
+  // ingress word, and no later than that plus two multiframes and two LO
+  // frames (the first AIS frame start may trail the turn to AIS by up to a
+  // frame). The other context is checked strictly throughout.
+  class am_ais_idle_test extends am_direct_test;
+    am_idle_scoreboard idle_sb;
+    am_top_context target;
+    am_top_context other;
+    int unsigned late;
 
     function new(am_tb_env env);
       super.new(env);
+      idle_sb = new(env);
+      env.scoreboard = idle_sb;
+      for (int p = 0; p < PORTS; p++) env.monitor[p].scoreboard = idle_sb;
+      late = 0;
     endfunction
 
-    function int unsigned frame_share(am_top_context entry);
-      return (entry.slots.size() * PAYLOAD_WORDS + SLOTS - 1) / SLOTS;
-    endfunction
-
-    task force_all(int unsigned command);
-      foreach (plan[i]) env.reg_write(REG_SNC_COMMAND + 16'(16 * plan[i].ctx), 32'(command));
-    endtask
-
-    task selected_all(int port, string when);
-      bit [31:0] status;
-      foreach (plan[i]) begin
-        env.reg_read(REG_SNC_STATUS + 16'(16 * plan[i].ctx), status);
-        if (status[4] != port[0]) begin
-          env.scoreboard.error($sformatf("%s: ctx %0d SNC_STATUS %08h, expected port %0d", when,
-                                         plan[i].ctx, status, port));
-        end
-      end
-    endtask
-
-    // Until no selector shows a defect or SF on either port, because SF-P
-    // refuses FS. A context's copy on a recovered port fails until its LO
-    // frame is found again, which CTX_SF does not show for the other port.
-    task wait_both_clean(string when);
-      bit [31:0] status;
-      bit pending;
-      for (int f = 0; f < 400; f++) begin
-        pending = 0;
-        foreach (plan[i]) begin
-          env.reg_read(REG_SNC_STATUS + 16'(16 * plan[i].ctx), status);
-          if (status[9:6] != 0) pending = 1;
-        end
-        if (!pending) return;
-        env.wait_frames(1);
-      end
-      abort($sformatf("%s: a selector still shows a defect 400 frames on", when));
-    endtask
-
-    // Every egress may jump once or carry AIS while selectors move
-    task allow_moves(bit allowed);
-      set_ais_allowed(allowed);
-      if (allowed) begin
-        foreach (plan[i]) env.scoreboard.resync_context(am_tb_scoreboard::EGRESS, plan[i].ctx);
-      end
-    endtask
-
-    task one_round(int round);
-      longint unsigned start_words[CONTEXTS];
-      int unsigned total;
-
-      // ALL ON PORT 1
-      wait_both_clean($sformatf("round %0d", round));
-      // A command is refused while SNC_STATUS still shows the request of the
-      // command cleared, so FS waits for the next visit of every selector.
-      allow_moves(1);
-      force_all(0);
-      env.wait_cycles(500);
-      force_all(2);
-      env.wait_frames(60);
-      selected_all(1, $sformatf("round %0d forced", round));
-      allow_moves(0);
-      env.wait_frames(20);
-
-      // RANDOM DATA ON PORT 1
-      env.wait_cycles($urandom_range(600));
-      note($sformatf("round %0d: port 1 receives random data", round));
-      foreach (plan[i]) begin
-        start_words[plan[i].ctx] = env.scoreboard.foreign_words[plan[i].ctx];
-        env.scoreboard.foreign_allowed[plan[i].ctx] = 1;
-      end
-      allow_moves(1);
-      set_link(1, LINK_GARBAGE);
-      env.wait_frames(60);
-      foreach (plan[i]) env.scoreboard.foreign_allowed[plan[i].ctx] = 0;
-      selected_all(0, $sformatf("round %0d random data", round));
-      total = 0;
-      foreach (plan[i]) begin
-        longint unsigned words;
-        words = env.scoreboard.foreign_words[plan[i].ctx] - start_words[plan[i].ctx];
-        total += int'(words);
-        $display("RESULT round%0d ctx %0d foreign_words %0d bound %0d", round, plan[i].ctx, words,
-                 frame_share(plan[i]));
-        if (words > frame_share(plan[i])) begin
-          env.scoreboard.error($sformatf(
-                               "round %0d ctx %0d: %0d foreign words at egress, the residual allows %0d",
-                               round, plan[i].ctx, words, frame_share(plan[i])));
-        end
-      end
-      $display("RESULT round%0d foreign_words_total %0d", round, total);
-
-      // PORT 1 BACK, SELECTORS KEPT ON PORT 0
-      force_all(1);
-      set_link(1, LINK_CLEAN);
-      wait_port_bank(1);
-      wait_relock($sformatf("round %0d", round));
-      env.wait_frames(40);
-      allow_moves(0);
-      env.wait_frames(20);
-    endtask
-
-    task run();
-      env.watchdog_cycles = 2_000_000;
-      void'(add_plain(ODU3, 31, 0));
-      void'(add_plain(ODU2, 8, 0));
-      void'(add_plain(ODU2E, 8, 0));
-      void'(add_plain(ODUFLEX, 12, 0, flex_nominal(12)));
-      void'(add_plain(ODU1, 2, 0));
-      repeat (2) void'(add_odu0(0));
-      bring_up_settled();
-      for (int r = 0; r < int'(ROUNDS); r++) one_round(r);
-      force_all(0);
-      finish();
-    endtask
-  endclass
-
-  // RESET IN MID-TRAFFIC
-  // rst_n falls between clock edges while the lines and both LO streams carry
-  // traffic and an ingress word is on offer. It is held for one edge in the
-  // first round and a random number in the second. The AXI4-Lite master keeps
-  // its valids low in reset, as the protocol asks. From the first edge of
-  // reset to the second edge after rst_n rises, no ready of ingress or
-  // AXI4-Lite and no line transmit valid may be high. In the first cycle after
-  // rst_n rises an AXI4-Lite write (IRQ_MASK), a read (ID) and the ingress
-  // word are on offer, and each must complete normally: the write lands, the
-  // read returns ID, the ingress word is taken. The tables are then loaded
-  // again and every context must run strict.
-  class am_reset_test extends am_verify_test;
-    localparam int unsigned RESETTLE_FRAMES = 150;
-    int unsigned active_edges;
-    int unsigned egress_valid_edges;
-    int unsigned reset_edges;
-    bit in_reset;
-    int unsigned synchronizer_edges;
-
-    function new(am_tb_env env);
-      super.new(env);
-      active_edges = 0;
-      egress_valid_edges = 0;
-      reset_edges = 0;
-      in_reset = 0;
-      synchronizer_edges = 0;
-    endfunction
-
-    // The two-stage synchronizer keeps the logic in reset for the first two
-    // edges after rst_n rises, so those edges are checked too.
-    task watch_reset();
-      forever begin
-        @(posedge env.ctl_vif.clk);
-        if (!in_reset && synchronizer_edges == 0) continue;
-        if (!in_reset) synchronizer_edges--;
-        reset_edges++;
-        if (env.ing_vif.tready || env.axil.vif.awready || env.axil.vif.wready ||
-            env.axil.vif.arready || env.line_vif[0].tx_valid || env.line_vif[1].tx_valid) begin
-          active_edges++;
-          if (active_edges <= 3) begin
-            env.scoreboard.error($sformatf(
-                                 "edge %0d of reset or synchronizer: ing_tready %0b awready %0b wready %0b arready %0b tx_valid %0b%0b",
-                                 reset_edges, env.ing_vif.tready, env.axil.vif.awready,
-                                 env.axil.vif.wready, env.axil.vif.arready,
-                                 env.line_vif[1].tx_valid, env.line_vif[0].tx_valid));
-          end
-        end
-        if (env.egr_vif.tvalid) egress_valid_edges++;
-      end
-    endtask
-
-    task one_reset(int round, int unsigned edges, bit [31:0] mask_value);
+    task round(int unsigned idle_cycles);
       bit [31:0] value;
-      bit aw_done;
-      bit w_done;
-      bit ar_done;
-      bit b_done;
-      bit r_done;
-      bit ing_done;
-      bit ing_offered;
-      int unsigned cycles;
-      int unsigned aw_at;
-      int unsigned ar_at;
-      int unsigned ing_at;
-      bit [31:0] read_data;
-      note($sformatf("reset %0d: %0d edges in mid-traffic", round, edges));
-
-      // ASSERTED BETWEEN EDGES, WITH AN INGRESS WORD ON OFFER
-      // The word is not taken in reset, so it is still on offer when rst_n rises.
-      do @(negedge env.ctl_vif.clk); while (!env.ing_vif.tvalid);
-      env.ctl_vif.rst_n = 1'b0;
-      in_reset = 1;
-      for (int p = 0; p < PORTS; p++) begin
-        env.starve_check[p] = 0;
-        env.monitor[p].restart();
+      longint unsigned last_word;
+      longint unsigned limit;
+      int unsigned accepted;
+      real bound;
+      int c;
+      c = target.ctx;
+      env.reg_write(REG_GMX_CFG, idle_cycles);
+      env.reg_read(REG_GMX_CFG, value);
+      if (value != idle_cycles) begin
+        env.scoreboard.error($sformatf("GMX_CFG reads %0d after writing %0d", value, idle_cycles));
       end
-      env.scoreboard.resync_all();
-      env.tables.clear();
-      set_ais_allowed(1);
-      repeat (edges) @(posedge env.ctl_vif.clk);
 
-      // RELEASED, THE FIRST CYCLE AFTER CARRIES A WRITE, A READ AND AN INGRESS WORD
-      @(negedge env.ctl_vif.clk);
-      env.ctl_vif.rst_n = 1'b1;
-      in_reset = 0;
-      synchronizer_edges = 2;
-      ing_offered = env.ing_vif.tvalid;
-      env.axil.vif.awaddr <= REG_IRQ_MASK;
-      env.axil.vif.awvalid <= 1'b1;
-      env.axil.vif.wdata <= mask_value;
-      env.axil.vif.wstrb <= 4'hF;
-      env.axil.vif.wvalid <= 1'b1;
-      env.axil.vif.bready <= 1'b1;
-      env.axil.vif.araddr <= REG_ID;
-      env.axil.vif.arvalid <= 1'b1;
-      env.axil.vif.rready <= 1'b1;
-      aw_done = 0;
-      w_done = 0;
-      ar_done = 0;
-      b_done = 0;
-      r_done = 0;
-      ing_done = !ing_offered;
-      aw_at = 0;
-      ar_at = 0;
-      ing_at = 0;
-      cycles = 0;
-      while (!(aw_done && w_done && ar_done && b_done && r_done && ing_done) && cycles < 2000) begin
+      // CLIENT STOPS
+      // An offer already on the bus still completes, so the last word is the
+      // last one that ingress accepted
+      env.scoreboard.ais_allowed[c] = 1;
+      env.scoreboard.lenient[c] = 1;
+      idle_sb.watch(c);
+      target.client.running = 0;
+      last_word = env.cycle_count;
+      accepted  = env.ingress.accepted[c];
+      repeat (64) begin
         @(posedge env.ctl_vif.clk);
-        cycles++;
-        if (!aw_done && env.axil.vif.awready) begin
-          aw_done = 1;
-          aw_at = cycles;
-          env.axil.vif.awvalid <= 1'b0;
-        end
-        if (!w_done && env.axil.vif.wready) begin
-          w_done = 1;
-          env.axil.vif.wvalid <= 1'b0;
-        end
-        if (!ar_done && env.axil.vif.arready) begin
-          ar_done = 1;
-          ar_at = cycles;
-          env.axil.vif.arvalid <= 1'b0;
-        end
-        if (aw_done && w_done && !b_done && env.axil.vif.bvalid) begin
-          b_done = 1;
-          if (env.axil.vif.bresp != 2'b00) begin
-            env.scoreboard.error($sformatf("reset %0d: first write response %0d", round,
-                                           env.axil.vif.bresp));
-          end
-          env.axil.vif.bready <= 1'b0;
-        end
-        if (ar_done && !r_done && env.axil.vif.rvalid) begin
-          r_done = 1;
-          read_data = env.axil.vif.rdata;
-          env.axil.vif.rready <= 1'b0;
-        end
-        if (!ing_done && env.ing_vif.tvalid && env.ing_vif.tready) begin
-          ing_done = 1;
-          ing_at = cycles;
+        if (env.ingress.accepted[c] != accepted) begin
+          accepted  = env.ingress.accepted[c];
+          last_word = env.cycle_count;
         end
       end
-      $display("RESULT reset%0d_edges %0d first_access_aw_taken %0d ar_taken %0d ingress_taken %0d (edges after rst_n rose)",
-               round, edges, aw_at, ar_at, ing_at);
-      if (!(aw_done && w_done && b_done)) abort($sformatf("reset %0d: first write not done", round));
-      if (!(ar_done && r_done)) abort($sformatf("reset %0d: first read not done", round));
-      if (!ing_offered) abort($sformatf("reset %0d: no ingress word on offer", round));
-      if (!ing_done) abort($sformatf("reset %0d: first ingress word never taken", round));
-      if (read_data != ID_VALUE) begin
-        env.scoreboard.error($sformatf("reset %0d: first read of ID gave %08h", round, read_data));
-      end
-      env.reg_read(REG_IRQ_MASK, value);
-      $display("RESULT reset%0d_irq_mask %08h written %08h", round, value, mask_value);
-      if (value != (mask_value & 32'h001F_FFFF)) begin
-        env.scoreboard.error($sformatf("reset %0d: IRQ_MASK reads %08h after the first write of %08h",
-                                       round, value, mask_value));
-      end
-      env.reg_write(REG_IRQ_MASK, 32'd0);
+      note($sformatf("ctx %0d client stops, AIS_IDLE_CYCLES %0d", c, idle_cycles));
 
-      // TABLES AGAIN, THEN STRICT
-      set_lenient(1);
+      bound = real'(idle_cycles) + 2.0 * MULTIFRAME_CYCLES + 2.0 * lo_frame_cycles(target);
+      limit = last_word + longint'(bound) + 4000;
+      while ((idle_sb.ais_frame_cycle[0] == 0 || idle_sb.ais_frame_cycle[1] == 0) &&
+             env.cycle_count < limit) begin
+        env.wait_cycles(100);
+      end
+      // A late frame is still timed, for the record, up to two more multiframes
+      if (idle_sb.ais_frame_cycle[0] == 0 || idle_sb.ais_frame_cycle[1] == 0) begin
+        while ((idle_sb.ais_frame_cycle[0] == 0 || idle_sb.ais_frame_cycle[1] == 0) &&
+               env.cycle_count < limit + longint'(2.0 * MULTIFRAME_CYCLES)) begin
+          env.wait_cycles(100);
+        end
+        for (int p = 0; p < PORTS; p++) begin
+          $display("RESULT idle_%0d_line%0d_late_ais_frame_after_cycles %0d (0 is none)",
+                   idle_cycles, p,
+                   (idle_sb.ais_frame_cycle[p] == 0) ? 0 : idle_sb.ais_frame_cycle[p] - last_word);
+          if (idle_sb.ais_frame_cycle[p] > limit) idle_sb.ais_frame_cycle[p] = 0;
+        end
+      end
+      for (int p = 0; p < PORTS; p++) begin
+        longint unsigned delay;
+        if (idle_sb.ais_frame_cycle[p] == 0) begin
+          late++;
+          env.scoreboard.error($sformatf("idle %0d: line %0d shows no ODU-AIS frame of ctx %0d within %0d cycles",
+                                         idle_cycles, p, c, limit - last_word));
+          continue;
+        end
+        delay = idle_sb.ais_frame_cycle[p] - last_word;
+        $display("RESULT idle_%0d_line%0d_ais_frame_after_cycles %0d bound %0d to %0d", idle_cycles,
+                 p, delay, idle_cycles, longint'(bound));
+        if (delay < idle_cycles) begin
+          env.scoreboard.error($sformatf(
+                               "idle %0d: line %0d ODU-AIS frame of ctx %0d %0d cycles after its last word",
+                               idle_cycles,
+                               p,
+                               c,
+                               delay
+                               ));
+        end else if (delay > longint'(bound)) begin
+          late++;
+          env.scoreboard.error($sformatf(
+                               "idle %0d: line %0d ODU-AIS frame of ctx %0d only %0d cycles after its last word",
+                               idle_cycles,
+                               p,
+                               c,
+                               delay
+                               ));
+        end
+      end
+
+      // CLIENT RESUMES
+      // Data returns at a frame boundary, after which the target is strict again
+      target.client.running = 1;
+      env.wait_frames(10 + int'(4.0 * lo_frame_cycles(target) / 525.5));
+      env.scoreboard.lenient[c] = 0;
+      for (int s = 0; s < am_tb_scoreboard::SINKS; s++) env.scoreboard.resync_context(s, c);
+      env.wait_frames(10);
+      env.scoreboard.ais_allowed[c] = 0;
+      env.wait_frames(5);
+    endtask
+
+    task run();
+      bit [31:0] value;
+      int unsigned first_idle;
+      env.watchdog_cycles = 1_200_000;
+      env.wait_cycles(3);
+      env.reset_dut(20, REG_GMX_CFG, GMX_CFG_RESET);
+      env.reg_read(REG_GMX_CFG, value);
+      $display("RESULT gmx_cfg_reset %0d", value);
+      target = add_plain(ODUFLEX, 40, 0, flex_nominal(40));
+      other  = add_plain(ODUFLEX, 20, 0, flex_nominal(20));
       bring_up();
-      env.wait_frames(RESETTLE_FRAMES);
-      wait_relock($sformatf("reset %0d", round));
+      foreach (plan[i]) start(plan[i]);
+      set_lenient(1);
+      env.wait_frames(60);
       set_ais_allowed(0);
       set_lenient(0);
-      env.wait_frames(40);
-      check_defects($sformatf("after reset %0d", round));
-    endtask
+      env.wait_frames(10);
 
-    task run();
-      env.watchdog_cycles = 1_800_000;
-      fork
-        watch_reset();
-      join_none
-      void'(add_plain(ODU2, 8, 0));
-      void'(add_plain(ODUFLEX, 12, 1, flex_nominal(12)));
-      void'(add_plain(ODU1, 2, 0));
-      void'(add_odu0(0));
-      bring_up_settled();
-      env.wait_frames(30);
-      one_reset(0, 1, 32'h0015_5555);
-      env.wait_frames($urandom_range(40, 5));
-      one_reset(1, $urandom_range(60, 8), 32'h000A_AAAA);
-      $display("RESULT reset_edges %0d active_during_reset %0d egress_valid_during_reset %0d",
-               reset_edges, active_edges, egress_valid_edges);
+      // +IDLE_FIRST gives the first round another value
+      if (!$value$plusargs("IDLE_FIRST=%d", first_idle)) first_idle = 65535;
+      round(first_idle);
+      round(30000);
+      round(1500);
+      check_defects("after the idle rounds");
+      $display("RESULT ais_idle_late_or_missing %0d", late);
       finish();
     endtask
   endclass
@@ -980,8 +643,7 @@ package am_top_maint_tests;
   function automatic bit owns();
     string name;
     if (!$value$plusargs("TEST=%s", name)) return 0;
-    return name == "maint_direct" || name == "maint_sub" || name == "egr_maint" ||
-        name == "sub_startup" || name == "random_select" || name == "reset";
+    return name == "maint_direct" || name == "maint_sub" || name == "egr_maint" || name == "ais_idle";
   endfunction
 
   task automatic run(am_tb_env env);
@@ -989,9 +651,7 @@ package am_top_maint_tests;
     am_maint_direct_test maint_test;
     am_maint_sub_test maint_sub_test;
     am_egr_maint_test egr_test;
-    am_amp_startup_test startup_test;
-    am_prot_random_test random_test;
-    am_reset_test reset_test;
+    am_ais_idle_test idle_test;
     void'($value$plusargs("TEST=%s", name));
     case (name)
       "maint_direct": begin
@@ -1006,17 +666,9 @@ package am_top_maint_tests;
         egr_test = new(env);
         egr_test.run();
       end
-      "sub_startup": begin
-        startup_test = new(env);
-        startup_test.run();
-      end
-      "random_select": begin
-        random_test = new(env);
-        random_test.run();
-      end
-      "reset": begin
-        reset_test = new(env);
-        reset_test.run();
+      "ais_idle": begin
+        idle_test = new(env);
+        idle_test.run();
       end
       default: $fatal(1, "unknown test %s", name);
     endcase

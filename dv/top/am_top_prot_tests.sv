@@ -17,12 +17,17 @@ package am_top_prot_tests;
   localparam bit [15:0] REG_SNC_SWITCHES = 16'h680C;
   localparam bit [15:0] REG_LOOH_CFG = 16'h8000;
   localparam bit [15:0] REG_LOOH_ERR = 16'h8004;
+  localparam bit [15:0] REG_LOOH_BANK = 16'h8008;
   localparam bit [15:0] REG_TTI_SEL = 16'h8010;
   localparam bit [15:0] REG_TTI_DATA = 16'h8014;
+  localparam bit [15:0] REG_CAP_SEL = 16'h8020;
+  localparam bit [15:0] REG_CAP_STATUS = 16'h8024;
+  localparam bit [15:0] REG_CAP_DATA = 16'h8040;
   localparam bit [15:0] REG_LOOH_CTX_CFG = 16'h8400;
   localparam bit [15:0] REG_LOOH_CTX_STATUS = 16'h8800;
   localparam bit [15:0] REG_BIP_SNAP = 16'h9000;
   localparam bit [15:0] REG_BEI_SNAP = 16'h9020;
+  localparam int unsigned IRQ_PM_TICK = 16;
   localparam int unsigned IRQ_PROT_SWITCH = 17;
   localparam int unsigned IRQ_LO_DEFECT = 19;
   localparam int unsigned IRQ_LO_QUEUE = 20;
@@ -1265,6 +1270,135 @@ package am_top_prot_tests;
     endtask
   endclass
 
+  // RANDOM DATA ON THE SELECTED PORT, AGAINST THE MISSED-FRAME RULE
+  // Every context is forced onto port 1, which then receives random words
+  // three times. Each random frame is a missed frame, so neither it nor the
+  // frame before reaches egress. The one residual is a first random frame
+  // whose MFAS matches by chance, after which up to one ODU4 frame of the
+  // restart frame's words of each context can reach egress. Foreign words
+  // are therefore bounded per context and round by one ODU4 frame's share of
+  // its slots, and a word of another context is never allowed.
+  class am_prot_random_test extends am_direct_test;
+    localparam int unsigned ROUNDS = 3;
+
+    function new(am_tb_env env);
+      super.new(env);
+    endfunction
+
+    function int unsigned frame_share(am_top_context entry);
+      return (entry.slots.size() * PAYLOAD_WORDS + SLOTS - 1) / SLOTS;
+    endfunction
+
+    task force_all(int unsigned command);
+      foreach (plan[i]) env.reg_write(REG_SNC_COMMAND + 16'(16 * plan[i].ctx), 32'(command));
+    endtask
+
+    task selected_all(int port, string when);
+      bit [31:0] status;
+      foreach (plan[i]) begin
+        env.reg_read(REG_SNC_STATUS + 16'(16 * plan[i].ctx), status);
+        if (status[4] != port[0]) begin
+          env.scoreboard.error($sformatf("%s: ctx %0d SNC_STATUS %08h, expected port %0d", when,
+                                         plan[i].ctx, status, port));
+        end
+      end
+    endtask
+
+    // Until no selector shows a defect or SF on either port, because SF-P
+    // refuses FS. A context's copy on a recovered port fails until its LO
+    // frame is found again, which CTX_SF does not show for the other port.
+    task wait_both_clean(string when);
+      bit [31:0] status;
+      bit pending;
+      for (int f = 0; f < 400; f++) begin
+        pending = 0;
+        foreach (plan[i]) begin
+          env.reg_read(REG_SNC_STATUS + 16'(16 * plan[i].ctx), status);
+          if (status[9:6] != 0) pending = 1;
+        end
+        if (!pending) return;
+        env.wait_frames(1);
+      end
+      abort($sformatf("%s: a selector still shows a defect 400 frames on", when));
+    endtask
+
+    // Every egress may jump once or carry AIS while selectors move
+    task allow_moves(bit allowed);
+      set_ais_allowed(allowed);
+      if (allowed) begin
+        foreach (plan[i]) env.scoreboard.resync_context(am_tb_scoreboard::EGRESS, plan[i].ctx);
+      end
+    endtask
+
+    task one_round(int round);
+      longint unsigned start_words[CONTEXTS];
+      int unsigned total;
+
+      // ALL ON PORT 1
+      wait_both_clean($sformatf("round %0d", round));
+      // A command is refused while SNC_STATUS still shows the request of the
+      // command cleared, so FS waits for the next visit of every selector.
+      allow_moves(1);
+      force_all(0);
+      env.wait_cycles(500);
+      force_all(2);
+      env.wait_frames(60);
+      selected_all(1, $sformatf("round %0d forced", round));
+      allow_moves(0);
+      env.wait_frames(20);
+
+      // RANDOM DATA ON PORT 1
+      env.wait_cycles($urandom_range(600));
+      note($sformatf("round %0d: port 1 receives random data", round));
+      foreach (plan[i]) begin
+        start_words[plan[i].ctx] = env.scoreboard.foreign_words[plan[i].ctx];
+        env.scoreboard.foreign_allowed[plan[i].ctx] = 1;
+      end
+      allow_moves(1);
+      set_link(1, LINK_GARBAGE);
+      env.wait_frames(60);
+      foreach (plan[i]) env.scoreboard.foreign_allowed[plan[i].ctx] = 0;
+      selected_all(0, $sformatf("round %0d random data", round));
+      total = 0;
+      foreach (plan[i]) begin
+        longint unsigned words;
+        words = env.scoreboard.foreign_words[plan[i].ctx] - start_words[plan[i].ctx];
+        total += int'(words);
+        $display("RESULT round%0d ctx %0d foreign_words %0d bound %0d", round, plan[i].ctx, words,
+                 frame_share(plan[i]));
+        if (words > frame_share(plan[i])) begin
+          env.scoreboard.error($sformatf(
+                               "round %0d ctx %0d: %0d foreign words at egress, the residual allows %0d",
+                               round, plan[i].ctx, words, frame_share(plan[i])));
+        end
+      end
+      $display("RESULT round%0d foreign_words_total %0d", round, total);
+
+      // PORT 1 BACK, SELECTORS KEPT ON PORT 0
+      force_all(1);
+      set_link(1, LINK_CLEAN);
+      wait_port_bank(1);
+      wait_relock($sformatf("round %0d", round));
+      env.wait_frames(40);
+      allow_moves(0);
+      env.wait_frames(20);
+    endtask
+
+    task run();
+      env.watchdog_cycles = 2_000_000;
+      void'(add_plain(ODU3, 31, 0));
+      void'(add_plain(ODU2, 8, 0));
+      void'(add_plain(ODU2E, 8, 0));
+      void'(add_plain(ODUFLEX, 12, 0, flex_nominal(12)));
+      void'(add_plain(ODU1, 2, 0));
+      repeat (2) void'(add_odu0(0));
+      bring_up_settled();
+      for (int r = 0; r < int'(ROUNDS); r++) one_round(r);
+      force_all(0);
+      finish();
+    endtask
+  endclass
+
   // LO OVERHEAD: COMMON STEPS
   // Every level of every context in both mode unless a test says otherwise.
   // Lockout keeps each selector on working where the selectors exist, so a
@@ -1840,6 +1974,189 @@ package am_top_prot_tests;
     endtask
   endclass
 
+  // LO TTI CAPTURE
+  // Each capture names a context, a port and a level. The expected 64 bytes
+  // are the chip's own transmit TTI on a level that it sources, and the
+  // client's TTI on a level in sink or transparent mode. A capture of a
+  // context number above the build's contexts never completes.
+  class am_tti_capture_test extends am_looh_test;
+    int unsigned mismatches;
+    int unsigned captures;
+
+    function new(am_tb_env env);
+      super.new(env);
+      mismatches = 0;
+      captures   = 0;
+    endfunction
+
+    function bit [7:0] expected_byte(int c, int level, int unsigned index);
+      if (settings[c].sources(level)) return settings[c].tx_tti[level][index];
+      return streams[c].tti[level][index];
+    endfunction
+
+    task capture(am_top_context entry, int port, int level);
+      bit [31:0] select;
+      bit [31:0] value;
+      int unsigned first_frame;
+      int unsigned frames;
+      longint unsigned start;
+      longint unsigned limit;
+      int unsigned wrong;
+      int c;
+      c = entry.ctx;
+      select = 32'(c) | (32'(port) << 8) | (32'(level) << 16);
+      env.reg_write(REG_CAP_SEL, select);
+      start = env.cycle_count;
+      first_frame = streams[c].next_frame();
+      env.reg_read(REG_CAP_SEL, value);
+      if (value != select) begin
+        env.scoreboard.error($sformatf("CAP_SEL reads %08h after writing %08h", value, select));
+      end
+      env.reg_read(REG_CAP_STATUS, value);
+      if (value[0]) begin
+        env.scoreboard.error($sformatf("ctx %0d port %0d level %0d: COMPLETE set right after CAP_SEL",
+                                       c, port, level));
+      end
+
+      // Until COMPLETE, within 64 frames of the context and a few in flight
+      limit = start + longint'(lo_frame_cycles(entry) * (TTI_BYTES + 6));
+      do begin
+        env.wait_frames(1);
+        if (env.cycle_count > limit) begin
+          abort($sformatf("ctx %0d port %0d level %0d: capture not complete after %0d LO frames", c,
+                          port, level, streams[c].next_frame() - first_frame));
+        end
+        env.reg_read(REG_CAP_STATUS, value);
+      end while (!value[0]);
+      frames = streams[c].next_frame() - first_frame;
+      $display("RESULT capture_ctx%0d_port%0d_level%0d complete_after_frames %0d cycles %0d", c,
+               port, level, frames, env.cycle_count - start);
+
+      // The 64 frames received since the write were all written after it,
+      // less the one or two that the buffers and the loop hold
+      if (frames < TTI_BYTES - 2) begin
+        env.scoreboard.error($sformatf(
+                             "ctx %0d port %0d level %0d: COMPLETE after only %0d LO frames",
+                             c,
+                             port,
+                             level,
+                             frames
+                             ));
+      end
+
+      // Bytes against the model
+      wrong = 0;
+      for (int w = 0; w < TTI_BYTES / 4; w++) begin
+        env.reg_read(REG_CAP_DATA + 16'(4 * w), value);
+        for (int k = 0; k < 4; k++) begin
+          bit [7:0] want;
+          want = expected_byte(c, level, 4 * w + k);
+          if (value[31-8*k-:8] != want) begin
+            wrong++;
+            if (wrong <= 4) begin
+              env.scoreboard.error($sformatf(
+                                   "ctx %0d port %0d level %0d: captured byte %0d is %02h, expected %02h",
+                                   c,
+                                   port,
+                                   level,
+                                   4 * w + k,
+                                   value[31-8*k-:8],
+                                   want
+                                   ));
+            end
+          end
+        end
+      end
+      captures++;
+      mismatches += wrong;
+      $display("RESULT capture_ctx%0d_port%0d_level%0d wrong_bytes %0d", c, port, level, wrong);
+    endtask
+
+    // A context number that no build has, watched for as long as a capture takes
+    task capture_unmapped(am_top_context pace);
+      bit [31:0] value;
+      int unsigned goal;
+      env.reg_write(REG_CAP_SEL, 32'd100);
+      goal = streams[pace.ctx].next_frame() + TTI_BYTES + 4;
+      while (streams[pace.ctx].next_frame() < goal) begin
+        env.wait_frames(4);
+        env.reg_read(REG_CAP_STATUS, value);
+        if (value[0]) begin
+          env.scoreboard.error("capture of context 100 completed");
+          return;
+        end
+      end
+      $display("RESULT capture_ctx100 complete 0 after_frames %0d", TTI_BYTES + 4);
+    endtask
+
+    task run();
+      am_top_context first;
+      am_top_context second;
+      am_level_mode_e first_modes[LEVELS];
+      env.watchdog_cycles = 1_500_000;
+      env.sink.stall_percent = 2;
+      env.sink.burst_percent_x10 = 0;
+      env.wait_cycles(3);
+      env.reset_dut(20, REG_ID, ID_VALUE);
+      first  = add_context(ODUFLEX, 44, flex_nominal(44));
+      second = add_context(ODUFLEX, 36, flex_nominal(36));
+
+      // Level modes of the first context: PM both, TCM3 sink, TCM6
+      // transparent, TCM1 source, the others both
+      first_modes = '{MODE_BOTH, MODE_SOURCE, MODE_BOTH, MODE_SINK, MODE_BOTH, MODE_BOTH,
+                      MODE_TRANSPARENT};
+      for (int l = 0; l < LEVELS; l++) begin
+        settings[first.ctx].mode[l]  = first_modes[l];
+        settings[second.ctx].mode[l] = MODE_BOTH;
+      end
+      foreach (plan[i]) looh_enable(plan[i].ctx);
+      bring_up();
+      foreach (plan[i]) snc_command(plan[i].ctx, PROT_CMD_LO);
+      start_all();
+      wait_lo_frames(6);
+      allow_gaps(0);
+      env.wait_frames(4);
+
+      // CAPTURES
+      note("capture of a sourced PM on port 0");
+      capture(first, 0, LEVEL_PM);
+      note("capture of a sink TCM3 on port 1");
+      capture(first, 1, 3);
+      note("capture of a transparent TCM6 on port 0");
+      capture(first, 0, 6);
+      note("capture of the other context, TCM5 on port 1");
+      capture(second, 1, 5);
+      note("capture of context 100");
+      capture_unmapped(first);
+
+      // PM TICK
+      // The tick flips the live counter bank and sets its event bit
+      begin
+        bit [31:0] bank_before;
+        bit [31:0] bank_after;
+        bit [31:0] events;
+        env.reg_write(REG_IRQ_STATUS, 32'h1F_FFFF);
+        env.reg_read(REG_LOOH_BANK, bank_before);
+        env.pulse_pm_tick();
+        env.wait_cycles(40);
+        env.reg_read(REG_LOOH_BANK, bank_after);
+        env.reg_read(REG_IRQ_STATUS, events);
+        $display("RESULT looh_bank %0d then %0d irq_status %08h", bank_before, bank_after, events);
+        if (bank_after[0] == bank_before[0] || bank_after[31:1] != 0) begin
+          env.scoreboard.error($sformatf("LOOH_BANK %08h before pm_tick and %08h after",
+                                         bank_before, bank_after));
+        end
+        if (!events[IRQ_PM_TICK]) begin
+          env.scoreboard.error($sformatf("IRQ_STATUS %08h after pm_tick", events));
+        end
+      end
+      $display("RESULT captures %0d wrong_bytes %0d", captures, mismatches);
+      check_defects_all("after the captures");
+      check_overhead("captures");
+      report_prot();
+    endtask
+  endclass
+
   // MODEL SELF-CHECK
   // The selector and overhead models against hand-worked cases, with no
   // traffic, so that a test failure can be told apart from a model fault.
@@ -2047,7 +2364,8 @@ package am_top_prot_tests;
   function automatic bit owns();
     string name;
     if (!$value$plusargs("TEST=%s", name)) return 0;
-    return name.substr(0, 4) == "prot_" || name.substr(0, 4) == "looh_";
+    return name.substr(0, 4) == "prot_" || name.substr(0, 4) == "looh_" || name == "random_select" ||
+        name == "tti_capture";
   endfunction
 
   task automatic run(am_tb_env env);
@@ -2060,10 +2378,12 @@ package am_top_prot_tests;
     am_prot_both_test both_test;
     am_prot_isolation_test isolation_test;
     am_prot_defect_test defect_test;
+    am_prot_random_test random_test;
     am_looh_clean_test clean_test;
     am_looh_bip_test bip_test;
     am_looh_defects_test defects_test;
     am_looh_counters_test counters_test;
+    am_tti_capture_test capture_test;
     string mix;
     void'($value$plusargs("TEST=%s", name));
     case (name)
@@ -2099,6 +2419,10 @@ package am_top_prot_tests;
         defect_test = new(env);
         defect_test.run();
       end
+      "random_select": begin
+        random_test = new(env);
+        random_test.run();
+      end
       "looh_clean": begin
         if (!$value$plusargs("MIX=%s", mix)) mix = "full";
         clean_test = new(env, mix);
@@ -2115,6 +2439,10 @@ package am_top_prot_tests;
       "looh_counters": begin
         counters_test = new(env);
         counters_test.run();
+      end
+      "tti_capture": begin
+        capture_test = new(env);
+        capture_test.run();
       end
       default: $fatal(1, "unknown test %s", name);
     endcase

@@ -1559,6 +1559,180 @@ package am_top_tests;
     endtask
   endclass
 
+  // COMMON STEPS ON DIRECT CONTEXTS
+  class am_direct_test extends am_top_test;
+    localparam int unsigned SETTLE_FRAMES = 250;
+
+    function new(am_tb_env env);
+      super.new(env);
+    endfunction
+
+    // A context of the kind on random free slots, selected on the port
+    function am_top_context add_plain(am_odu_kind_e kind, int unsigned slot_count, int port,
+                                      bit [31:0] nominal = 0);
+      am_top_context entry;
+      real ppm;
+      int c;
+      int s;
+      entry = new();
+      do c = $urandom_range(CONTEXTS - 1); while (used_ctx[c]);
+      used_ctx[c] = 1;
+      entry.ctx = c;
+      entry.kind = kind;
+      entry.nominal = nominal;
+      repeat (slot_count) begin
+        do s = $urandom_range(SLOTS - 1); while (used_slot[s]);
+        used_slot[s] = 1;
+        entry.slots.push_back(s);
+      end
+      entry.port = port;
+      ppm = real'($urandom_range(200)) - 100.0;
+      entry.client = env.add_client(c, kind, ppm, nominal);
+      plan.push_back(entry);
+      $display("RESULT ctx %0d kind %s slots %0d first %0d port %0d ppm %0.0f", c, kind.name(),
+               slot_count, entry.lowest_slot(), port, ppm);
+      return entry;
+    endfunction
+
+    static function bit [31:0] flex_nominal(int unsigned slot_count);
+      return 32'(longint'(real'(PAYLOAD_WORDS * slot_count) * 0.95 * 65536.0));
+    endfunction
+
+    // Cycles of one LO frame of a context at its client's rate
+    function real lo_frame_cycles(am_top_context entry);
+      return real'(ODU_WORDS) / entry.client.words_per_cycle;
+    endfunction
+
+    function void set_lenient(bit value);
+      foreach (plan[i]) begin
+        env.scoreboard.lenient[plan[i].ctx] = value;
+        if (!value) begin
+          for (int s = 0; s < am_tb_scoreboard::SINKS; s++) begin
+            env.scoreboard.resync_context(s, plan[i].ctx);
+          end
+        end
+      end
+    endfunction
+
+    // Bring-up on the plan's ports, then strict checks once every context has settled
+    task bring_up_settled();
+      env.wait_cycles(3);
+      env.reset_dut(20, REG_ID, ID_VALUE);
+      bring_up();
+      foreach (plan[i]) start(plan[i]);
+      set_lenient(1);
+      env.wait_frames(SETTLE_FRAMES);
+      set_ais_allowed(0);
+      set_lenient(0);
+      env.wait_frames(10);
+    endtask
+
+    // Until the sink has carried the context's word within the given span of its frame
+    task wait_frame_position(int sink, am_top_context entry, int unsigned low, int unsigned high);
+      longint unsigned limit;
+      int unsigned w;
+      limit = env.cycle_count + longint'(4 * lo_frame_cycles(entry));
+      forever begin
+        w = env.scoreboard.next_seq[sink][entry.ctx] % ODU_WORDS;
+        if (w >= low && w <= high) return;
+        if (env.cycle_count > limit) begin
+          abort($sformatf("%s ctx %0d never reached word %0d to %0d of a frame",
+                          env.scoreboard.sink_name(sink), entry.ctx, low, high));
+        end
+        @(posedge env.ctl_vif.clk);
+      end
+    endtask
+  endclass
+
+  // AN OVERHEAD CHANNEL ON EACH PORT, AHEAD OF THE RECEIVE GEARBOX
+  class am_channel_test extends am_direct_test;
+    am_tb_overhead_channel faults[PORTS];
+    time clock_start;
+    time clock_period;
+
+    function new(am_tb_env env);
+      super.new(env);
+      for (int p = 0; p < PORTS; p++) begin
+        faults[p] = new(env.channel[p].delay, env.monitor[p]);
+        env.channel[p] = faults[p];
+      end
+      clock_start  = 0;
+      clock_period = 1;
+    endfunction
+
+    // Edges are counted from the time of one edge and the measured period
+    task measure_clock();
+      @(posedge env.ctl_vif.clk);
+      clock_start = $time;
+      @(posedge env.ctl_vif.clk);
+      clock_period = $time - clock_start;
+    endtask
+
+    function longint unsigned edge_now();
+      return longint'(($time - clock_start) / clock_period);
+    endfunction
+
+    task read_port(int p, bit [15:0] offset, output bit [31:0] value);
+      env.reg_read(env.port_reg(p, offset), value);
+    endtask
+
+    task write_port(int p, bit [15:0] offset, bit [31:0] value);
+      env.reg_write(env.port_reg(p, offset), value);
+    endtask
+
+    task wait_channel(int p);
+      while (!faults[p].idle()) env.wait_frames(1);
+    endtask
+
+    // Contexts of one port may lose words and send ODU-AIS, never carry a foreign word
+    function void loosen_port(int p);
+      foreach (plan[i]) begin
+        if (plan[i].port != p) continue;
+        env.scoreboard.lenient[plan[i].ctx] = 1;
+        env.scoreboard.ais_allowed[plan[i].ctx] = 1;
+      end
+    endfunction
+
+    function void tighten_port(int p);
+      foreach (plan[i]) begin
+        if (plan[i].port != p) continue;
+        env.scoreboard.lenient[plan[i].ctx] = 0;
+        env.scoreboard.ais_allowed[plan[i].ctx] = 0;
+        for (int s = 0; s < am_tb_scoreboard::SINKS; s++) begin
+          env.scoreboard.resync_context(s, plan[i].ctx);
+        end
+      end
+    endfunction
+
+    function void plan_mfas(int p, int unsigned frames);
+      repeat (frames) begin
+        am_tb_frame_fault fault;
+        fault = new();
+        fault.mfas = 1;
+        faults[p].plan.push_back(fault);
+      end
+    endfunction
+
+    task reset_first();
+      env.wait_cycles(3);
+      env.reset_dut(20, REG_ID, ID_VALUE);
+    endtask
+
+    // Bring-up with ODUflex contexts, whose short LO frames relock quickly
+    task bring_up_flex(int unsigned settle_frames);
+      bring_up();
+      foreach (plan[i]) start(plan[i]);
+      set_lenient(1);
+      env.wait_frames(settle_frames);
+      set_ais_allowed(0);
+      set_lenient(0);
+      env.wait_frames(10);
+      for (int p = 0; p < PORTS; p++) begin
+        if (env.monitor[p].offset != 0) abort($sformatf("line %0d monitor is not at bit offset 0", p));
+      end
+    endtask
+  endclass
+
   task automatic run(am_tb_env env);
     string name;
     int port;

@@ -6,16 +6,15 @@ TOP_RTL := -f rtl/am_top.f $(wildcard rtl/sim/*.sv) +define+AM_TB_TBUF_PROBE +de
 
 TOP_TESTS := dv/top/am_top_tests.sv dv/top/am_top_line_tests.sv dv/top/am_top_prot_tests.sv
 TOP_TESTS += dv/top/am_top_amp_tests.sv dv/top/am_top_looh_amp_tests.sv dv/top/am_top_egress_tests.sv
-TOP_TESTS += dv/top/am_top_fault_tests.sv
-TOP_TESTS += dv/top/am_top_maint_tests.sv dv/top/am_top_verify2_tests.sv
-TOP_TESTS += dv/top/am_top_irq_tests.sv
-TOP_TESTS += dv/top/am_top_prot_amp_tests.sv
+TOP_TESTS += dv/top/am_top_fault_tests.sv dv/top/am_top_maint_tests.sv dv/top/am_top_reset_tests.sv
+TOP_TESTS += dv/top/am_top_irq_tests.sv dv/top/am_top_prot_amp_tests.sv
 TOP_BENCH := $(TOP_RTL) $(TOP_TB) $(TOP_TESTS) dv/tb/tb_top.sv
 TOP_SIM := tb_top $(TOP_BENCH)
 
 TESTS += test-top-tb-selftest test-top-odu0-p0 test-top-odu0-p1 test-top-tx-stall test-top-failures
 TESTS += test-top-isolation test-top-cm-range test-top-protection
 TESTS += test-top-ohm test-top-isolation-odu0 test-top-isolation-mix
+TESTS += test-top-odu4-biae test-top-tx-enable test-top-tx-underrun
 TESTS += test-top-facing test-top-facing-s2 test-top-facing-s3
 
 # Two chips facing each other need their own build. Verilator writes the scheduled code of am_top
@@ -61,6 +60,15 @@ test-top-cm-range:
 test-top-ohm:
 	@SEED=23 scripts/vsim top-ohm $(TOP_SIM) -- +TEST=ohm
 
+test-top-odu4-biae:
+	@SEED=199 scripts/vsim top-odu4-biae $(TOP_SIM) -- +TEST=odu4_biae
+
+test-top-tx-enable:
+	@SEED=191 scripts/vsim top-tx-enable $(TOP_SIM) -- +TEST=tx_enable
+
+test-top-tx-underrun:
+	@SEED=223 scripts/vsim top-tx-underrun $(TOP_SIM) -- +TEST=tx_underrun
+
 test-top-isolation-odu0:
 	@SEED=29 scripts/vsim top-isolation-odu0 $(TOP_SIM) -- +TEST=isolation_odu0 +FRAMES=2000
 
@@ -85,12 +93,13 @@ test-top-protection:
 
 .PHONY: test-top-ohm test-top-isolation-odu0 test-top-isolation-mix test-top-facing
 .PHONY: test-top-facing-s2 test-top-facing-s3
+.PHONY: test-top-odu4-biae test-top-tx-enable test-top-tx-underrun
 
 # Protection and LO overhead
 PROT_TESTS := test-top-prot-switch test-top-prot-holdoff test-top-prot-wtr test-top-prot-commands
-PROT_TESTS += test-top-prot-both test-top-prot-isolation test-top-prot-defect
+PROT_TESTS += test-top-prot-both test-top-prot-isolation test-top-prot-defect test-top-prot-random
 LOOH_TESTS := test-top-looh-clean test-top-looh-clean-mix test-top-looh-bip test-top-looh-defects
-LOOH_TESTS += test-top-looh-counters
+LOOH_TESTS += test-top-looh-counters test-top-tti-capture
 
 TESTS += test-top-prot-model $(PROT_TESTS) $(LOOH_TESTS)
 
@@ -118,6 +127,9 @@ test-top-prot-isolation:
 test-top-prot-defect:
 	@SEED=53 scripts/vsim top-prot-defect $(TOP_SIM) -- +TEST=prot_defect
 
+test-top-prot-random:
+	@SEED=167 scripts/vsim top-prot-random $(TOP_SIM) -- +TEST=random_select
+
 test-top-looh-clean:
 	@SEED=59 scripts/vsim top-looh-clean $(TOP_SIM) -- +TEST=looh_clean +MIX=full
 
@@ -133,12 +145,15 @@ test-top-looh-defects:
 test-top-looh-counters:
 	@SEED=73 scripts/vsim top-looh-counters $(TOP_SIM) -- +TEST=looh_counters
 
+test-top-tti-capture:
+	@SEED=181 scripts/vsim top-tti-capture $(TOP_SIM) -- +TEST=tti_capture
+
 .PHONY: test-top-prot-model test-top-prot-defect $(PROT_TESTS) $(LOOH_TESTS)
 
 # AMP carriers
 AMP_TESTS := test-top-amp-carriers test-top-amp-reconfig test-top-amp-r4 test-top-amp-r5
 AMP_TESTS += test-top-amp-r6-maint test-top-amp-r6-lof test-top-amp-sub-ais
-AMP_TESTS += test-top-amp-protection test-top-amp-regs
+AMP_TESTS += test-top-amp-protection test-top-amp-regs test-top-amp-startup
 
 TESTS += $(AMP_TESTS)
 
@@ -169,6 +184,9 @@ test-top-amp-protection:
 test-top-amp-regs:
 	@SEED=113 scripts/vsim top-amp-regs $(TOP_SIM) -- +TEST=amp_regs
 
+test-top-amp-startup:
+	@SEED=163 scripts/vsim top-amp-startup $(TOP_SIM) -- +TEST=sub_startup
+
 .PHONY: $(AMP_TESTS)
 
 # LO overhead on AMP carriers and sub-tributaries
@@ -193,8 +211,9 @@ TESTS += test-top-egress-stall
 test-top-egress-stall:
 	@SEED=11 scripts/vsim top-egress-stall $(TOP_SIM) -- +TEST=egress_stall
 
-# Frame overhead errors and short failures of the selected port
-FAULT_TESTS := test-top-oh-errors test-top-short-fail
+# Frame overhead errors, short failures of the selected port, loss of multiframe and a far-end
+# restart with a matching MFAS
+FAULT_TESTS := test-top-oh-errors test-top-short-fail test-top-oom-lom test-top-restart-match
 
 TESTS += $(FAULT_TESTS)
 
@@ -203,6 +222,12 @@ test-top-oh-errors:
 
 test-top-short-fail:
 	@SEED=149 scripts/vsim top-short-fail $(TOP_SIM) -- +TEST=short_fail
+
+test-top-oom-lom:
+	@SEED=197 scripts/vsim top-oom-lom $(TOP_SIM) -- +TEST=oom_lom
+
+test-top-restart-match:
+	@SEED=199 scripts/vsim top-restart-match $(TOP_SIM) -- +TEST=restart_match
 
 .PHONY: $(FAULT_TESTS)
 
@@ -227,11 +252,10 @@ sim-top-c8:
 test-top-odu0-p0-c8: sim-top-c8
 	@SEED=3 scripts/vsim top-odu0-p0-c8 $(TOP_C8_SIM) -- +TEST=odu0 +PORT=0
 
-# Maintenance signals by command, AMP start-up, random data on the selected port and reset in traffic
-VERIFY_TESTS := test-top-maint-direct test-top-maint-sub test-top-egr-maint test-top-amp-startup
-VERIFY_TESTS += test-top-prot-random test-top-reset-rst_n
+# Maintenance signals by command and ODU-AIS after the ingress idle time
+MAINT_TESTS := test-top-maint-direct test-top-maint-sub test-top-egr-maint test-top-ais-idle
 
-TESTS += $(VERIFY_TESTS)
+TESTS += $(MAINT_TESTS)
 
 test-top-maint-direct:
 	@SEED=151 scripts/vsim top-maint-direct $(TOP_SIM) -- +TEST=maint_direct
@@ -243,68 +267,44 @@ test-top-maint-sub:
 test-top-egr-maint:
 	@SEED=157 scripts/vsim top-egr-maint $(TOP_SIM) -- +TEST=egr_maint
 
-test-top-amp-startup:
-	@SEED=163 scripts/vsim top-amp-startup $(TOP_SIM) -- +TEST=sub_startup
+test-top-ais-idle:
+	@SEED=193 scripts/vsim top-ais-idle $(TOP_SIM) -- +TEST=ais_idle
 
-test-top-prot-random:
-	@SEED=167 scripts/vsim top-prot-random $(TOP_SIM) -- +TEST=random_select
+.PHONY: $(MAINT_TESTS)
+$(MAINT_TESTS): sim-top
+
+# Reset in traffic, the state it leaves and the first access after it
+RESET_TESTS := test-top-reset-rst_n test-top-reset-access
+
+TESTS += $(RESET_TESTS)
 
 test-top-reset-rst_n:
 	@SEED=173 scripts/vsim top-reset-rst_n $(TOP_SIM) -- +TEST=reset
 
-.PHONY: $(VERIFY_TESTS)
-$(VERIFY_TESTS): sim-top
+test-top-reset-access:
+	@SEED=211 scripts/vsim top-reset-access $(TOP_SIM) -- +TEST=reset_access
 
-# LO TTI capture, the transmit enables and the ingress idle time
-VERIFY2_TESTS := test-top-tti-capture test-top-tx-enable test-top-ais-idle
+.PHONY: $(RESET_TESTS)
+$(RESET_TESTS): sim-top
 
-TESTS += $(VERIFY2_TESTS)
+# Interrupt events
+IRQ_TESTS := test-top-irq-events
 
-test-top-tti-capture:
-	@SEED=181 scripts/vsim top-tti-capture $(TOP_SIM) -- +TEST=tti_capture
-
-test-top-tx-enable:
-	@SEED=191 scripts/vsim top-tx-enable $(TOP_SIM) -- +TEST=tx_enable
-
-test-top-ais-idle:
-	@SEED=193 scripts/vsim top-ais-idle $(TOP_SIM) -- +TEST=ais_idle
-
-.PHONY: $(VERIFY2_TESTS)
-$(VERIFY2_TESTS): sim-top
-
-# Multiframe alignment, ODU4 BIAE and IAE, the interrupt events and transmit underruns
-VERIFY3_TESTS := test-top-oom-lom test-top-odu4-biae test-top-irq-events test-top-tx-underrun
-
-TESTS += $(VERIFY3_TESTS)
-
-test-top-oom-lom:
-	@SEED=197 scripts/vsim top-oom-lom $(TOP_SIM) -- +TEST=oom_lom
-
-test-top-odu4-biae:
-	@SEED=199 scripts/vsim top-odu4-biae $(TOP_SIM) -- +TEST=odu4_biae
+TESTS += $(IRQ_TESTS)
 
 test-top-irq-events:
 	@SEED=211 scripts/vsim top-irq-events $(TOP_SIM) -- +TEST=irq_events
 
-test-top-tx-underrun:
-	@SEED=223 scripts/vsim top-tx-underrun $(TOP_SIM) -- +TEST=tx_underrun
+.PHONY: $(IRQ_TESTS)
+$(IRQ_TESTS): sim-top
 
-.PHONY: $(VERIFY3_TESTS)
-$(VERIFY3_TESTS): sim-top
+# Random protection with AMP carriers over all 80 slots
+PROT_AMP_TESTS := test-top-prot-wide
 
-# Random protection over all 80 slots, a far-end restart with a matching MFAS and reset state
-VERIFY4_TESTS := test-top-prot-wide test-top-restart-match test-top-reset-access
-
-TESTS += $(VERIFY4_TESTS)
+TESTS += $(PROT_AMP_TESTS)
 
 test-top-prot-wide:
 	@SEED=197 scripts/vsim top-prot-wide $(TOP_SIM) -- +TEST=wide_protection
 
-test-top-restart-match:
-	@SEED=199 scripts/vsim top-restart-match $(TOP_SIM) -- +TEST=restart_match
-
-test-top-reset-access:
-	@SEED=211 scripts/vsim top-reset-access $(TOP_SIM) -- +TEST=reset_access
-
-.PHONY: $(VERIFY4_TESTS)
-$(VERIFY4_TESTS): sim-top
+.PHONY: $(PROT_AMP_TESTS)
+$(PROT_AMP_TESTS): sim-top
