@@ -1595,7 +1595,7 @@ package am_top_tests;
     endfunction
 
     static function bit [31:0] flex_nominal(int unsigned slot_count);
-      return 32'(longint'(real'(PAYLOAD_WORDS * slot_count) * 0.95 * 65536.0));
+      return am_top_isolation_test::flex_nominal(slot_count);
     endfunction
 
     // Cycles of one LO frame of a context at its client's rate
