@@ -6,6 +6,19 @@ create_clock -name clk -period $clk_period [get_ports clk]
 set_clock_uncertainty -setup 50 [get_clocks clk]
 set_clock_uncertainty -hold 10 [get_clocks clk]
 
+# RAM macro clock pins
+# Hold at a macro input is checked with 40 ps more uncertainty than at a flop. The macros ask
+# for 50 ps of hold, and after routing their clock pins have arrived about 10 ps after the flops
+# that drive them, which left hold at the fast corner short even where the repair after the
+# clock tree had met its margin. OpenSTA takes the uncertainty of a check from the clock pin
+# only, and a pin value replaces that of the clock, so the setup figure is given again.
+set macros [get_cells -quiet -hierarchical -filter "is_memory == 1"]
+if {[llength $macros] > 0} {
+  set macro_clock_pins [get_pins -of_objects $macros -filter "is_clock == 1"]
+  set_clock_uncertainty -setup 50 $macro_clock_pins
+  set_clock_uncertainty -hold 50 $macro_clock_pins
+}
+
 set data_inputs [all_inputs -no_clocks]
 
 # Port delays are taken from the clock at one flop of this unit (the reference pin). A
