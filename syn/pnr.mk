@@ -10,14 +10,18 @@ PNR_CORES ?= 6
 # contexts, so each of their sub-modules is laid out alone. The logic of such a unit outside
 # its sub-modules is its own build (ltx-own, amp-own-c8, tbuf-own-c8). The egress am_tbuf has
 # two writers, so its banks, its pool and its own logic have builds of their own (-egress).
+# am_tbuf is also laid out whole in each direction at a reduced size (tbuf-small,
+# tbuf-small-egress).
 PNR_WHOLE := snc lrx ohm
 PNR_FECD := fecd-syn fecd-kes fecd-chien fecd-delay fecd-apply
 PNR_LTX := ltx-fifo ltx-rsenc ltx-scr ltx-own
 PNR_AMP := amp-tbl-c8 amp-mux-c8 amp-dmx-c8 amp-own-c8
 PNR_TBUF := tbuf-tables-c8 tbuf-bank-c8 tbuf-bank-egress-c8 tbuf-pool-c8 tbuf-pool-egress-c8
 PNR_TBUF += tbuf-own-c8 tbuf-own-egress-c8
+PNR_TBUF_SMALL := tbuf-small tbuf-small-egress
 PNR_REDUCED := csr-c8 gdm-c8 gmx-c8 pace-c8 looh-c8
 PNR_BUILDS := $(PNR_WHOLE) $(PNR_FECD) $(PNR_LTX) $(PNR_REDUCED) $(PNR_AMP) $(PNR_TBUF)
+PNR_BUILDS += $(PNR_TBUF_SMALL)
 
 # Sub-modules and the unit logic cut out of them. The head and tail steps of am_tbuf have no
 # clock and sit inside its pointer step, so they stay in tbuf-own-c8.
@@ -50,9 +54,18 @@ PNR_INSTANCE_tbuf-own-c8 := u_tbuf_ing
 PNR_INSTANCE_tbuf-own-egress-c8 := u_tbuf_egr
 PNR_INSTANCE_BUILDS := $(foreach build,$(PNR_BUILDS),$(if $(PNR_INSTANCE_$(build)),$(build)))
 
+# A whole am_tbuf at reduced size has the contexts, slots and pool of the formal harness
+# (4 contexts on 4 slots, 12 pool pages with a cap of 2) but a one-byte word. Its banks are
+# 16 words deep, which the RAM wrapper keeps in flops, and at the 8-byte word of the harness
+# those flops take the builds past 79,000 cells. These builds have no macro.
+PNR_TBUF_SMALL_PARAMS := CTX_COUNT 4 DATA_BITS 8 SLOT_COUNT 4 POOL_PAGES 12 CAP_PAGES 2
+PNR_PARAMS_tbuf-small := EGRESS 0 $(PNR_TBUF_SMALL_PARAMS)
+PNR_PARAMS_tbuf-small-egress := EGRESS 1 $(PNR_TBUF_SMALL_PARAMS)
+
 pnr_param_file = $(PNR_BUILD)/$(1)/params
 pnr_param_text = $(if $(filter $(PNR_INSTANCE_BUILDS),$(1)),$$(cat $(call pnr_param_file,$(1))))
-pnr_params = $(if $(filter $(PNR_INSTANCE_BUILDS),$(filter-out $(PNR_CUT_BUILDS),$(1))),VERILOG_TOP_PARAMS="$(call pnr_param_text,$(1))")
+pnr_instance_params = $(if $(filter $(PNR_INSTANCE_BUILDS),$(filter-out $(PNR_CUT_BUILDS),$(1))),VERILOG_TOP_PARAMS="$(call pnr_param_text,$(1))")
+pnr_params = $(if $(PNR_PARAMS_$(1)),VERILOG_TOP_PARAMS="$(PNR_PARAMS_$(1))",$(call pnr_instance_params,$(1)))
 
 # A reduced build takes the netlist of the same build from a reduced synthesis
 # (make synth-units SYN_CONTEXTS=8, in PNR_SYN_BUILD) where one is there, and is synthesized

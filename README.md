@@ -308,9 +308,12 @@ endpoints it saw with a margin of 20 ps. The second attempt (tree of
 c1ac9a0) repaired hold 60 ps past zero for the whole build and stopped in the
 clock tree step, where hold repair reached its buffer limit after 2,078
 buffers, because the margin applied to every flop as well. The build has
-missed twice, and its best figures are those of the first attempt. A margin
-on the macro's data pins alone (for example a hold margin in the SDC for
-those pins) has not been tried, and the margin of 20 ps is back in force.
+missed twice, and its best figures are those of the first attempt. The SDC
+now gives every macro clock pin a hold uncertainty of 50 ps instead of the
+clock's 10 ps, so the repair after the clock tree leaves 40 ps more on the
+macro inputs and nothing more on the flops. In an OpenSTA session on the
+netlist of `make pnr-size-tbuf-bank-c8`, exactly the 266 macro input checks
+lose 40 ps of hold slack at each corner. No layout has run with it yet.
 
 Not laid out yet:
 
@@ -362,13 +365,27 @@ they stay in the cut builds. The tables are the same in both directions.
   where one net goes to the same pin of every bank (write data, tags and
   context generations). Pin placement has not been tried on either.
 
+The cut builds can be replaced by laying out `am_tbuf` whole at a reduced
+size in each direction (`tbuf-small`, `tbuf-small-egress`). These builds keep
+the contexts, slots and pool of the formal harness (4 contexts on 4 slots, 12
+pool pages with a cap of 2) with a one-byte word. Their banks are 16 words
+deep, which the RAM wrapper keeps in flops, so they have no macro, and the
+macro pins are laid out in `tbuf-bank-c8` and `tbuf-bank-egress-c8` only.
+
+- At the 8-byte word of the harness the same builds have 79,529 and 89,061
+  cells, and at a 2-byte word 36,943 and 43,415, nearly all of the difference
+  in the bank arrays and staging queues (`make pnr-size-tbuf-small` and
+  `make pnr-size-tbuf-small-egress` with `DATA_BITS` changed in
+  `PNR_TBUF_SMALL_PARAMS`).
+- Their 981 port bits need about 45% of the die edge tracks.
+
 The sizes with a make target below come from `make pnr-size-<build>`, one
 build at a time under `nice` on a machine shared with other builds. The
 `tbuf-pool` and `tbuf-own` rows are of the RTL of 4b158db, where the pool moved
-into its own module, and the other rows of 2958cc1. Wall time and peak memory
-are those of the flow's synthesis step (peak memory is that of its largest
-process). The rows without one come from the
-earlier runs named above and have no time or memory figures.
+into its own module, the `tbuf-small` rows of 5fb123a, and the other rows of
+2958cc1. Wall time and peak memory are those of the flow's synthesis step
+(peak memory is that of its largest process). The rows without one come from
+the earlier runs named above and have no time or memory figures.
 
 | build | why this build | cells | macros | wall time | peak memory | make target |
 |---|---|---|---|---|---|---|
@@ -396,6 +413,8 @@ earlier runs named above and have no time or memory figures.
 | tbuf-pool-egress-c8 | sub-module, egress pool | 28,134 | 0 | 7.6 min | 0.4 GB | `make pnr-size-tbuf-pool-egress-c8` |
 | tbuf-own-c8 | ingress logic outside the sub-modules | 29,739 | 0 | 3.7 min | 0.4 GB | `make pnr-size-tbuf-own-c8` |
 | tbuf-own-egress-c8 | egress logic outside the sub-modules | 39,641 | 0 | 8.0 min | 0.5 GB | `make pnr-size-tbuf-own-egress-c8` |
+| tbuf-small | whole ingress unit at reduced size | 29,248 | 0 | 1.5 min | 0.4 GB | `make pnr-size-tbuf-small` |
+| tbuf-small-egress | whole egress unit at reduced size | 36,086 | 0 | 2.7 min | 0.4 GB | `make pnr-size-tbuf-small-egress` |
 
 ## Known issues
 
@@ -570,7 +589,9 @@ Unmet targets and open checks:
   router iteration on the loaded machine and was stopped twice.
 - The `am_tbuf` cut builds (`tbuf-own-c8`, `tbuf-own-egress-c8`) have more
   port bits than their die edge has tracks of M4 and M5 at 40% utilization
-  (115% and 126%). Pin placement has not been tried on them.
+  (115% and 126%). Pin placement has not been tried on them. The whole
+  `am_tbuf` builds at reduced size (`tbuf-small`, `tbuf-small-egress`) have
+  not been laid out.
 - `make gls`: the check from X passes, but the top-level test on the netlist
   at 8 contexts has not run to the end, and the netlist predates the last RTL
   fixes (see its row in Measured results).
