@@ -12,7 +12,14 @@ Constraints
 -----------
 
 The clock is 2,222 ps (450 MHz), with 50 ps of setup and 10 ps of hold
-uncertainty. Every unit input and output has a maximum delay of 0.3 of the
+uncertainty. The clock pin of every RAM macro gets 50 ps of hold uncertainty
+instead, so hold repair leaves the macro inputs 40 ps more than the flops.
+The macro asks for 50 ps of hold on its inputs, and its clock pin can sit a
+few picoseconds after that of the flops that drive them. OpenSTA replaces
+rather than adds a pin's uncertainty, so the setup uncertainty of 50 ps is
+given on that pin as well. On the netlist of ``make pnr-size-tbuf-bank-c8``
+this changes exactly the 266 macro input checks at each corner, by 40 ps of
+hold slack, and no flop check. Every unit input and output has a maximum delay of 0.3 of the
 period and a minimum of 40 ps on inputs and 0 ps on outputs, so a path from an
 input straight to an output has 839 ps.
 
@@ -187,7 +194,7 @@ split.
 
 We split the block into builds as follows:
 
-* A unit of up to about 60,000 cells is laid out whole (``snc``, ``lrx``,
+* A unit of up to about 40,000 cells is laid out whole (``snc``, ``lrx``,
   ``ohm``).
 * A larger unit whose size follows the context count is laid out with 8
   contexts on the full 80 slots (``csr-c8``, ``gdm-c8``, ``gmx-c8``,
@@ -272,13 +279,23 @@ they stay in the cut builds.
   126% of the edge tracks. They need a lower utilization or pins on more
   layers.
 
+am_tbuf can instead be laid out whole at a reduced size in each direction
+(``tbuf-small``, ``tbuf-small-egress``), with the 4 contexts on 4 slots and
+the 12 pool pages with a cap of 2 of the formal harness and a one-byte word.
+Their banks are 16 words deep, which the RAM wrapper keeps in flops, so they
+have no macro, and the macro pins are laid out in ``tbuf-bank-c8`` and
+``tbuf-bank-egress-c8`` only. They have 981 port bits, about 45% of their
+die edge tracks. At the 8-byte word of the harness they have 79,529 and
+89,061 cells, and at a 2-byte word 36,943 and 43,415, nearly all of the
+difference in the bank arrays and staging queues.
+
 Build sizes
 ~~~~~~~~~~~
 
 The rows with a make target come from ``make pnr-size-<build>``, with the wall
 time and peak memory of the flow's synthesis step. The ``tbuf-pool`` and
-``tbuf-own`` rows are of the RTL of 4b158db and the other rows with a make
-target of 2958cc1. The reduced units and the whole am_amp come from
+``tbuf-own`` rows are of the RTL of 4b158db, the ``tbuf-small`` rows of
+5fb123a, and the other rows with a make target of 2958cc1. The reduced units and the whole am_amp come from
 ``make synth-units SYN_CONTEXTS=8`` at f154359, and the whole ingress am_tbuf
 from an earlier synthesis at 8 contexts. The whole egress am_tbuf and the
 sub-modules of am_amp (``amp-tbl-c8``, ``amp-mux-c8``, ``amp-dmx-c8`` for one
@@ -310,6 +327,8 @@ tbuf-pool-c8           sub-module, ingress pool                    22,851   0   
 tbuf-pool-egress-c8    sub-module, egress pool                     28,134   0       7.6 min    0.4 GB  ``make pnr-size-tbuf-pool-egress-c8``
 tbuf-own-c8            ingress logic outside the sub-modules       29,739   0       3.7 min    0.4 GB  ``make pnr-size-tbuf-own-c8``
 tbuf-own-egress-c8     egress logic outside the sub-modules        39,641   0       8.0 min    0.5 GB  ``make pnr-size-tbuf-own-egress-c8``
+tbuf-small             whole ingress unit at reduced size          29,248   0       1.5 min    0.4 GB  ``make pnr-size-tbuf-small``
+tbuf-small-egress      whole egress unit at reduced size           36,086   0       2.7 min    0.4 GB  ``make pnr-size-tbuf-small-egress``
 =====================  ==========================================  =======  ======  =========  ======  ==============================
 
 The port 1 build of am_ohm is not laid out.

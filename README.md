@@ -156,13 +156,21 @@ runs. No other build has run to the end.
   am_pace and the later RTL changes are untimed in the block.
 - `make pnr` is incomplete. Only snc and ltx-scr have met, and no build other
   than these and tbuf-bank-c8 has run to the end.
-- `tbuf-bank-c8` misses hold at BC by 16.9 ps on the write data pins of its
-  RAM macro, because the 20 ps hold margin does not cover the macro's clock
-  arriving after that of the flops that drive those pins.
+- `tbuf-bank-c8` missed hold at BC by 16.9 ps on the write data pins of its
+  RAM macro in both runs, because the 20 ps hold margin did not cover the
+  macro's clock arriving after that of the flops that drive those pins. The
+  SDC now holds the macro inputs to a 40 ps wider margin, and no layout has
+  run with it yet.
 - The cut builds `tbuf-own-c8` and `tbuf-own-egress-c8` need 115% and 126% of
   the M4 and M5 tracks of their die edge for their ports, because the pins of
-  all eight banks become ports. They need a lower utilization or pins on more
-  layers.
+  all eight banks become ports. The whole-unit builds at a reduced size
+  (`tbuf-small`, `tbuf-small-egress`, 29,248 and 36,086 cells) are the
+  alternative, and neither has been laid out.
+- Five builds are above the 40,000-cell size of a whole layout build
+  (`fecd-kes` 46,750, `ltx-fifo` 47,524, `ltx-own` 42,236, `looh-c8` 55,284,
+  and `tbuf-bank` aside, `amp` is split only by its sub-modules), because
+  they are single sub-modules or reduced units that have not been split
+  further. None of them has been laid out.
 - `make gls-top` has no result, and the netlist of 0de91ba that `gls-x` passed
   on predates the last RTL fixes.
 - The two-core CI time is not yet measured.
