@@ -166,11 +166,11 @@ runs. No other build has run to the end.
   all eight banks become ports. The whole-unit builds at a reduced size
   (`tbuf-small`, `tbuf-small-egress`, 29,248 and 36,086 cells) are the
   alternative, and neither has been laid out.
-- Five builds are above the 40,000-cell size of a whole layout build
-  (`fecd-kes` 46,750, `ltx-fifo` 47,524, `ltx-own` 42,236, `looh-c8` 55,284,
-  and `tbuf-bank` aside, `amp` is split only by its sub-modules), because
-  they are single sub-modules or reduced units that have not been split
-  further. None of them has been laid out.
+- Four builds are above the 40,000 cells up to which the requirements lay
+  out a build whole (`fecd-kes` 46,750, `ltx-fifo` 47,524, `ltx-own` 42,236
+  and `looh-c8` 55,284 cells), because they are single sub-modules or
+  reduced units that have not been split further. None of them has been
+  laid out.
 - `make gls-top` has no result, and the netlist of 0de91ba that `gls-x` passed
   on predates the last RTL fixes.
 - The two-core CI time is not yet measured.
