@@ -1004,6 +1004,12 @@ flops.
 * The Cm reports of a port come as a burst of one per cycle, and the rate
   engine takes one every 35 cycles. Each context therefore holds its latest Cm
   and its arrival time until the engine takes them, and no report is lost.
+* A context that restarts at a flip gets its nominal rate from a job that waits
+  behind every Cm. A Cm that is a rate (see the floor below) cancels that job
+  if it has not started, so the nominal rate never replaces a measured one.
+  Before this rule the first Cm of the ODU3 in ``test-pace-full`` came during
+  the nominal jobs of the flip, and its rate was overwritten with the nominal
+  one for a whole multiframe.
 * The multiframe period is one estimate shared by every context. Each Cm
   gives a sample, the time since the last Cm of the same context. A sample
   within 1/8 of the estimate moves it by 1/32 of the difference. Other samples

@@ -231,7 +231,6 @@ module am_pace
       cm_value_q <= '0;
       cm_time_q <= '0;
       cm_restart_q <= '0;
-      nominal_pending_q <= '0;
     end else begin
       time_q <= time_q + 1'b1;
       if (cm_take) begin
@@ -251,11 +250,6 @@ module am_pace
       for (int unsigned c = 0; c < CONTEXTS; c++) begin
         if (reconfig[c] || sel_change[c] || sf_pace_ctx[c]) begin
           cm_restart_q[c] <= 1'b1;
-        end
-        if (reconfig[c] && table_q[gmx_pace_bank][c].enable) begin
-          nominal_pending_q[c] <= 1'b1;
-        end else if (nominal_take && nominal_ctx == CTX_W'(c)) begin
-          nominal_pending_q[c] <= 1'b0;
         end
       end
     end
@@ -305,6 +299,24 @@ module am_pace
       for (int unsigned c = 0; c < CONTEXTS; c++) begin
         if (reconfig[c]) begin
           no_rate_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // NOMINAL RATE JOBS
+  // Cm jobs go ahead of nominal ones, so a Cm that is a rate drops the nominal job still waiting
+  // for its context. Served after it, the nominal rate would replace the measured one.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nominal_pending_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < CONTEXTS; c++) begin
+        if (reconfig[c] && table_q[gmx_pace_bank][c].enable) begin
+          nominal_pending_q[c] <= 1'b1;
+        end else if ((nominal_take && nominal_ctx == CTX_W'(c)) ||
+                     (floor_check_q && floor_fits && floor_ctx_q == CTX_W'(c))) begin
+          nominal_pending_q[c] <= 1'b0;
         end
       end
     end
