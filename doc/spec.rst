@@ -973,13 +973,14 @@ Each context has a fixed-point loop whose input is the words delivered per ODU4
 multiframe (Cm of the selected port, or the demux's word count for an AMP
 sub-tributary) plus its buffer fill, and whose output is a
 credit added every cycle. Each cycle the scheduler sends the context with the
-largest lag that has a word. The selection is pipelined over a few stages, each
-candidate's lag and fill are corrected for the picks still in flight, and a
-cycle stays idle rather than send a word that is not there. A read that misses
-in the egress buffer (the context was flushed while the read was in flight)
-sends no word, and its place in the output queue is returned. The head of the
-output queue is held in a register, so the egress stream leaves am_pace from
-flops.
+largest lag that has a word. Lags are compared in quarter words, and of two
+equal lags the lower context number wins. The selection is pipelined over a
+few stages, each candidate's lag and fill are corrected for the picks still in
+flight, and a cycle stays idle rather than send a word that is not there. A
+read that misses in the egress buffer (the context was flushed while the read
+was in flight) sends no word, and its place in the output queue is returned.
+The head of the output queue is held in a register, so the egress stream
+leaves am_pace from flops.
 
 * The winners of the even and of the odd context groups both reach the last
   stage. The second one is sent when the egress buffer shows the first one's
@@ -1003,7 +1004,9 @@ flops.
   selected port changes. The egress buffer flushes it in each case.
 * The Cm reports of a port come as a burst of one per cycle, and the rate
   engine takes one every 35 cycles. Each context therefore holds its latest Cm
-  and its arrival time until the engine takes them, and no report is lost.
+  and its arrival time until the engine takes them, and no report is lost. The
+  engine takes the waiting Cm of the lowest context first, from the cycle after
+  its arrival, and the new rate enters the loop 35 cycles after that.
 * A context that restarts at a flip gets its nominal rate from a job that waits
   behind every Cm. A Cm that is a rate (see the floor below) cancels that job
   if it has not started, so the nominal rate never replaces a measured one.

@@ -21,6 +21,7 @@ RD_LATENCY = 4
 OUT_DEPTH = 8
 FILL_LAG = 3  # cycles from a committed read to the fill
 REFUSE_LAG = 2  # cycles from a committed read to its refusal
+ENGINE_CYCLES = 35  # rate engine, one Cm per job
 TARGET_PER_SLOT = 8
 MIN_TARGET = 8
 KP = 2.0 ** -12
@@ -350,6 +351,9 @@ def run_model(lines, cycles, ctxs):
     failed = {}
     restart = {}
     rate_ff = [c.cm_nominal / est.period for c in ctxs]
+    waiting = {}
+    rates_due = []
+    engine_free = 0
     running = [False] * m
     lag = [0.0] * m
     rate = [0.0] * m
@@ -389,15 +393,7 @@ def run_model(lines, cycles, ctxs):
             elif f[0] == "C":
                 port, ctx, cm = int(f[1]), int(f[2]), int(f[3])
                 if sel.get(ctx) == port:
-                    # Across a failure of the copy the spacing is no period
-                    if restart.get(ctx):
-                        est.restart(ctx, t)
-                        restart[ctx] = failed[ctx]
-                    else:
-                        est.update(ctx, t)
-                    # Below half the nominal Cm, the last rate stays
-                    if 2 * cm >= ctxs[index[ctx]].cm_nominal:
-                        rate_ff[index[ctx]] = cm / est.period
+                    waiting[ctx] = (cm, t)
             elif f[0] == "F":
                 failed[int(f[1])] = f[2] == "1"
                 if f[2] == "1":
@@ -410,6 +406,26 @@ def run_model(lines, cycles, ctxs):
                 refuse |= int(f[1]) if len(f) > 1 else 0xFF
             elif f[0] == "L":
                 late = True
+
+        # Rate engine. It takes the waiting Cm of the lowest context from the cycle after its
+        # arrival, and the rate is in use one job later.
+        ready_ctx = [ctx for ctx, (_, at) in waiting.items() if at < t]
+        if t >= engine_free and ready_ctx:
+            ctx = min(ready_ctx)
+            cm, at = waiting.pop(ctx)
+            # Across a failure of the copy the spacing is no period
+            if restart.get(ctx):
+                est.restart(ctx, at)
+                restart[ctx] = failed[ctx]
+            else:
+                est.update(ctx, at)
+            # Below half the nominal Cm, the last rate stays
+            if 2 * cm >= ctxs[index[ctx]].cm_nominal:
+                rates_due.append((t + ENGINE_CYCLES, index[ctx], cm / est.period))
+            engine_free = t + ENGINE_CYCLES
+        while rates_due and rates_due[0][0] == t:
+            _, i, value = rates_due.pop(0)
+            rate_ff[i] = value
 
         # Scheduler stages, on the state at the start of the cycle. The alternative goes when
         # the first candidate cannot, for example because its head bank refuses the read.
@@ -453,8 +469,10 @@ def run_model(lines, cycles, ctxs):
                     continue
                 if k >= 4:
                     k -= 4
+            # A tie goes to the lower context number, not to the earlier one in the list
             g = ids[i] >> 3
-            if g not in groups or k > groups[g][2]:
+            if g not in groups or k > groups[g][2] or (k == groups[g][2]
+                                                       and ids[i] < ids[groups[g][0]]):
                 groups[g] = (i, w >= 2 and h >= 2, k)
         group_best = [groups[g] for g in sorted(groups)]
         cand = best[0]
