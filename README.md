@@ -143,7 +143,7 @@ Timing figures come from synthesis and OpenSTA at the slow (WC) corner with a
 | FEC: every pattern of up to 8 byte errors is corrected | 2,879 codewords with 0 to 8 errors (row edges, split beats and parity bytes included), 0 mismatching | `make test-fecd` |
 | FEC: 9 to 16 errors match the reference decoder | 1,473 codewords with 9 to 16 errors, every byte and the uncorrectable count equal to reedsolo's. After index jumps, 4,842 half-rows decoded and 1,288 passed unchanged, as the bench model predicts | `make test-fecd` |
 | Frame alignment at every bit offset | all 256 offsets acquired and descrambled | `make test-lrx` |
-| Pacing: within 2 words of an ideal clock after 200 frames | ODU0 at +100 and -100 ppm: 0.557 words; one 80-slot ODUflex: 1.808 words; an ODU3 among 49 ODU0: 1.444 words; all 80 slots with the top-level mix and 12% of cycles busy per buffer bank: 1.908 words (2.0 words from the NumPy model); a context started 64 words above target and stepped between +100 and -100 ppm: fill and phase error within 1.0 and 1.037 words of the model at every frame (tolerance 2 words), and a copy with the fill gain multiplied by 8 fails it (mutant M45) | `make test-pace-ppm`, `test-pace-flex`, `test-pace-odu3`, `test-pace-full`, `test-pace-transient` |
+| Pacing: within 2 words of an ideal clock after 200 frames | ODU0 at +100 and -100 ppm: 0.557 words; one 80-slot ODUflex: 1.808 words; an ODU3 among 49 ODU0: 1.444 words; all 80 slots with the top-level mix and 12% of cycles busy per buffer bank: 1.622 words (2.0 words from the NumPy model, a difference that the rate's rounding explains, see the test plan); a context started 64 words above target and stepped between +100 and -100 ppm: fill and phase error within 1.0 and 1.0 words of the model at every frame (tolerance 2 words), and a copy with the fill gain multiplied by 8 fails it (mutant M45) | `make test-pace-ppm`, `test-pace-flex`, `test-pace-odu3`, `test-pace-full`, `test-pace-transient` |
 | Egress TREADY stalls up to the specification's bound | five ODU0 at a load of 0.054 words per cycle, bound 6,169 cycles: stalls of 45 to 6,169 cycles move no counter and leave every context within 0.586 words of its ideal clock; a stall of 20,000 cycles costs each context 1 or 2 overflows, 1 underflow and a jump to a frame start per overflow, each counted on its own context, with 0 byte errors | `make test-top-egress-stall` |
 | Cm at both ends of its range in a full ODU4 | Cm = P = 19,080 and Cm = 0 carried and demapped | `make test-gmx-cmrange`, `test-top-cm-range` |
 | One ODU0 end to end through each port | bytes in order and unchanged, 0 BIP-8 or FEC errors on the clean line | `make test-top-odu0-p0`, `test-top-odu0-p1` |
@@ -582,8 +582,10 @@ Unmet targets and open checks:
   check, because a copy without the rule that no write meets a pending switch
   was not disproved within 900 s. The bank tracking of `am_gdm` and the SRAM
   counter bank have no proof.
-- `test-pace-full` stays within its 2-word target (1.908 words) but sits at its
-  2-word tolerance against the NumPy model, as before.
+- `test-pace-full` stays within its 2-word target (1.622 words) but sits at its
+  2-word tolerance against the NumPy model. The two part after 55,534 cycles,
+  once rounding of the pacer's rate moves a pick by a cycle, and their counts
+  then differ by 1 word at 626 and by 2 words at 2 of 8,778 samples.
 - `test-top-protection` accepts any foreign word during its random-data case.
   `test-top-prot-random` checks the far-end restart rule on that case (0
   foreign words in three rounds), and `test-top-prot-wide` does so with AMP
