@@ -1008,8 +1008,10 @@ leaves am_pace from flops.
   engine takes the waiting Cm of the lowest context first, from the cycle after
   its arrival, and the new rate enters the loop 35 cycles after that.
 * A context that restarts at a flip gets its nominal rate from a job that waits
-  behind every Cm. A Cm that is a rate (see the floor below) cancels that job
-  if it has not started, so the nominal rate never replaces a measured one.
+  behind every Cm. A Cm that is a rate (see the floor below) and arrived after
+  the restart cancels that job if it has not started, so the nominal rate never
+  replaces a measured one. A Cm that waited across the flip belongs to the entry
+  before it and cancels nothing.
   Before this rule the first Cm of the ODU3 in ``test-pace-full`` came during
   the nominal jobs of the flip, and its rate was overwritten with the nominal
   one for a whole multiframe.

@@ -161,6 +161,7 @@ module am_pace
   logic [CONTEXTS-1:0][CM_W-1:0] cm_value_q;
   logic [CONTEXTS-1:0][TIME_W-1:0] cm_time_q;
   logic [CONTEXTS-1:0] cm_restart_q;
+  logic [CONTEXTS-1:0] cm_old_q;  // waiting Cm arrived before a restart
   logic [CONTEXTS-1:0] nominal_pending_q;
   logic job_valid;
   logic job_ready;
@@ -231,11 +232,17 @@ module am_pace
       cm_value_q <= '0;
       cm_time_q <= '0;
       cm_restart_q <= '0;
+      cm_old_q <= '0;
     end else begin
       time_q <= time_q + 1'b1;
       if (cm_take) begin
         cm_pending_q[ctx_index(cm_ctx)] <= 1'b0;
         cm_restart_q[ctx_index(cm_ctx)] <= 1'b0;
+      end
+      for (int unsigned c = 0; c < CONTEXTS; c++) begin
+        if (reconfig[c]) begin
+          cm_old_q[c] <= 1'b1;
+        end
       end
       for (int unsigned p = 0; p < PORTS; p++) begin
         if (gdm_pace_cm_valid[p] && ctx_valid(gdm_pace_cm[p].ctx)
@@ -243,6 +250,7 @@ module am_pace
           cm_pending_q[cm_in_at[p]] <= 1'b1;
           cm_value_q[cm_in_at[p]] <= gdm_pace_cm[p].cm;
           cm_time_q[cm_in_at[p]] <= time_q;
+          cm_old_q[cm_in_at[p]] <= 1'b0;
         end
       end
       // The Cm spacing of a context across its own restart or a failure of its copy would upset
@@ -261,6 +269,7 @@ module am_pace
   // until a larger one arrives, so that the context goes on as ODU-AIS instead of falling silent.
   logic floor_check_q;
   logic [CTX_W-1:0] floor_ctx_q;
+  logic floor_old_q;
   logic [CM_W-1:0] floor_cm_q;
   logic [CMQ_W-1:0] floor_nominal_q;
   logic rate_keep_q;
@@ -276,6 +285,7 @@ module am_pace
     if (!rst_n) begin
       floor_check_q <= 1'b0;
       floor_ctx_q <= '0;
+      floor_old_q <= 1'b0;
       floor_cm_q <= '0;
       floor_nominal_q <= '0;
       rate_keep_q <= 1'b1;
@@ -284,6 +294,7 @@ module am_pace
       floor_check_q <= cm_take;
       if (cm_take) begin
         floor_ctx_q <= cm_ctx;
+        floor_old_q <= cm_old_q[ctx_index(cm_ctx)];
         floor_cm_q <= cm_value_q[ctx_index(cm_ctx)];
         floor_nominal_q <= cfg[ctx_index(cm_ctx)].cm_nominal;
       end
@@ -306,7 +317,8 @@ module am_pace
 
   // NOMINAL RATE JOBS
   // Cm jobs go ahead of nominal ones, so a Cm that is a rate drops the nominal job still waiting
-  // for its context. Served after it, the nominal rate would replace the measured one.
+  // for its context. Served after it, the nominal rate would replace the measured one. A Cm that
+  // arrived before the restart leaves the job in place, because it belongs to the entry before.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nominal_pending_q <= '0;
@@ -315,7 +327,8 @@ module am_pace
         if (reconfig[c] && table_q[gmx_pace_bank][c].enable) begin
           nominal_pending_q[c] <= 1'b1;
         end else if ((nominal_take && nominal_ctx == CTX_W'(c)) ||
-                     (floor_check_q && floor_fits && floor_ctx_q == CTX_W'(c))) begin
+                     (floor_check_q && floor_fits && !floor_old_q &&
+                      floor_ctx_q == CTX_W'(c))) begin
           nominal_pending_q[c] <= 1'b0;
         end
       end
