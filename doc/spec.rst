@@ -1010,11 +1010,10 @@ leaves am_pace from flops.
 * A context that restarts at a flip gets its nominal rate from a job that waits
   behind every Cm. A Cm that is a rate (see the floor below) and arrived after
   the restart cancels that job if it has not started, so the nominal rate never
-  replaces a measured one. A Cm that waited across the flip belongs to the entry
-  before it and cancels nothing.
-  Before this rule the first Cm of the ODU3 in ``test-pace-full`` came during
-  the nominal jobs of the flip, and its rate was overwritten with the nominal
-  one for a whole multiframe.
+  replaces a measured one. A Cm that waited across the flip belongs to the
+  entry before it and cancels nothing. Before this rule the first Cm of the
+  ODU3 in ``test-pace-full`` came during the nominal jobs of the flip, and its
+  rate was overwritten with the nominal one for a whole multiframe.
 * The multiframe period is one estimate shared by every context. Each Cm
   gives a sample, the time since the last Cm of the same context. A sample
   within 1/8 of the estimate moves it by 1/32 of the difference. Other samples
