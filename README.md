@@ -108,7 +108,7 @@ unless the row names an older commit.
 | FEC: for 9 to 16 errors, the outcome matches the reference decoder | 1,473 codewords with 9 to 16 errors, every byte and the uncorrectable count equal to reedsolo's | `make test-fecd` |
 | Protection: the selector moves within 3 ODU4 frames of defect declaration | All 80 contexts move on a fibre cut or random data in 162 cycles (0.308 frames). PM LCK 189 and PM AIS 49 cycles (1+1), TCM3 AIS 109 and TCM5 LTC 199 cycles (SNC/P), worst 0.38 frames. Carriers on all 80 slots with random commands: worst 162 cycles (0.31 frames) | `make test-top-protection`, `test-top-prot-defect`, `test-top-prot-wide` |
 | Hold-off, WTR and commands | WTR of 30 frames returns to working 14,645 to 16,003 cycles (27.9 to 30.5 frames) after the reads around the last SF clear. A hold-off of 40 frames declares after 20,904 cycles (39.8 frames). Lockout, forced and manual switches against SF and both ports failing agree with the selector model | `make test-top-prot-wtr`, `test-top-prot-holdoff`, `test-top-prot-commands`, `test-top-prot-both` |
-| Pacing: after 200 frames, within ±2 words of an ideal clock at the true rate | ODU0 at +100 and -100 ppm 0.557 words, an 80-slot ODUflex 1.808, an ODU3 among 49 ODU0 1.444, all 80 slots with 12% of cycles busy per buffer bank 1.908 (2.0 from the NumPy model) | `make test-pace-ppm`, `test-pace-flex`, `test-pace-odu3`, `test-pace-full` |
+| Pacing: after 200 frames, within ±2 words of an ideal clock at the true rate | ODU0 at +100 and -100 ppm 0.557 words, an 80-slot ODUflex 1.808, an ODU3 among 49 ODU0 1.444, all 80 slots with 12% of cycles busy per buffer bank 1.622 (2.0 from the NumPy model) | `make test-pace-ppm`, `test-pace-flex`, `test-pace-odu3`, `test-pace-full` |
 | Frame alignment at every bit offset | All 256 offsets acquired and descrambled | `make test-lrx` |
 | Cm at both ends of its range in a full ODU4 | Cm = P = 19,080 and Cm = 0 carried and demapped | `make test-gmx-cmrange`, `test-top-cm-range` |
 | One of sixteen ODU1 in an ODU3 going to AIS | Declared and cleared after 3 frames on all seven levels, nothing on the others, 0 errors on untouched contexts | `make test-top-amp-sub-ais`, `test-top-looh-amp-ais` |
@@ -181,7 +181,10 @@ runs. No other build has run to the end.
 - The flip half of the table-switch proof has no mutation check, because the
   mutated copy was not disproved within 900 s. The bank tracking of am_gdm and
   the SRAM counter bank have no proof.
-- `test-pace-full` sits at its 2-word tolerance against the NumPy model.
+- `test-pace-full` sits at its 2-word tolerance against the NumPy model. The
+  two part after 55,534 cycles, once the pacer's rounding of a rate to
+  2^-32 words per cycle moves a pick by a cycle, and both orders are valid
+  schedules (test plan, section Egress pacer).
 - `test-top-protection` accepts any foreign word in its random-data case,
   because `test-top-prot-random` and `test-top-prot-wide` check that rule.
 - After a far-end restart, a random frame whose MFAS matches by chance (1 in
