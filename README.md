@@ -184,7 +184,7 @@ runs. No other build has run to the end.
 - `test-pace-full` sits at its 2-word tolerance against the NumPy model. The
   two part after 55,534 cycles, once the pacer's rounding of a rate to
   2^-32 words per cycle moves a pick by a cycle, and both orders are valid
-  schedules (test plan, section Egress pacer).
+  schedules (test plan, section Pacer unit bench).
 - `test-top-protection` accepts any foreign word in its random-data case,
   because `test-top-prot-random` and `test-top-prot-wide` check that rule.
 - After a far-end restart, a random frame whose MFAS matches by chance (1 in
