@@ -154,7 +154,8 @@ enum am_port_counter {
   AM_CNT_LTX_OVERRUN = 21,
   AM_CNT_OOF_ENTRIES = 22,
   AM_CNT_JC_ERRORS = 23,
-  AM_PORT_COUNTERS = 24
+  AM_CNT_JC_CORRECTED = 24,
+  AM_PORT_COUNTERS = 25
 };
 
 /* TTI WINDOW (write only), level v: 0 SM, 1 PM, 2..7 TCM1..TCM6 */

@@ -34,8 +34,8 @@ class csr_model;
   logic [3:0] bank_flags;
 
   // Counters
-  logic [31:0] port_live[2][24];
-  logic [31:0] port_snap[2][24];
+  logic [31:0] port_live[2][25];
+  logic [31:0] port_snap[2][25];
   logic [31:0] ctx_live[80][4];
   logic [31:0] ctx_snap[80][4];
 
@@ -134,9 +134,9 @@ class csr_model;
     for (int p = 0; p < 2; p++) begin
       logic [15:0] b;
       b = 16'h0400 + 16'(p * 'h200);
-      if (addr >= b + 16'h080 && addr < b + 16'h080 + 16'd96)
+      if (addr >= b + 16'h080 && addr < b + 16'h080 + 16'd100)
         return port_snap[p][(addr-b-16'h080)/4];
-      if (addr >= b + 16'h180 && addr < b + 16'h180 + 16'd96)
+      if (addr >= b + 16'h180 && addr < b + 16'h180 + 16'd100)
         return port_live[p][(addr-b-16'h180)/4];
       if (addr == b) return lrx_status_word[p];
       if (addr == b + 16'h020) return ohm_status_word[p];
@@ -216,9 +216,9 @@ class csr_model;
   endfunction
 
   // Counter events of one cycle; pm starts a new interval in the same cycle
-  function void count(logic pm, logic [8:0] port_inc[2][24], int ctx_hits[80][4]);
+  function void count(logic pm, logic [8:0] port_inc[2][25], int ctx_hits[80][4]);
     for (int p = 0; p < 2; p++) begin
-      for (int k = 0; k < 24; k++) begin
+      for (int k = 0; k < 25; k++) begin
         if (pm) begin
           port_snap[p][k] = port_live[p][k];
           port_live[p][k] = 32'(port_inc[p][k]);

@@ -336,7 +336,7 @@ module tb_csr;
   // EVENTS OF ONE CYCLE, APPLIED ON THE FALLING EDGE
   typedef struct {
     logic pm;
-    logic [8:0] port_inc[2][24];
+    logic [8:0] port_inc[2][25];
     int ctx_hits[80][4];
   } cycle_events_t;
 
@@ -357,6 +357,7 @@ module tb_csr;
       lrx_evt[p] = 3'($urandom);
       gdm_evt_valid[p] = $urandom_range(0, 99) < percent;
       gdm_evt[p].jc_error = 1'($urandom);
+      gdm_evt[p].jc_corrected = !gdm_evt[p].jc_error && 1'($urandom);
       gdm_evt[p].ctx = 7'($urandom_range(0, 84));
       if (fecd_evt_valid[p]) begin
         e.port_inc[p][0] = 9'(fecd_evt[p].bytes);
@@ -392,6 +393,7 @@ module tb_csr;
         model.irq_status[10] = 1'b1;
         if (gdm_evt[p].ctx < 80) e.ctx_hits[gdm_evt[p].ctx][2]++;
       end
+      if (gdm_evt_valid[p] && gdm_evt[p].jc_corrected) e.port_inc[p][24] = 9'd1;
     end
     // Force both ports onto one context now and then
     // Port 1's own event is replaced, so its count is taken back first.
@@ -406,6 +408,7 @@ module tb_csr;
         e.port_inc[1][23] = 9'd1;
         if (gdm_evt[1].ctx < 80) e.ctx_hits[gdm_evt[1].ctx][2]++;
       end
+      e.port_inc[1][24] = 9'(gdm_evt[1].jc_corrected);
     end
     tbuf_ing_evt_valid = $urandom_range(0, 99) < percent;
     tbuf_ing_evt = {2'($urandom), 7'($urandom_range(0, 90))};
@@ -432,7 +435,7 @@ module tb_csr;
 
   // Events of chosen counters on one context, from one or both sources of each counter
   task automatic ctx_events(int c, logic [3:0] counters, logic both, logic pm);
-    logic [8:0] port_inc[2][24];
+    logic [8:0] port_inc[2][25];
     int ctx_hits[80][4];
     port_inc = '{default: '0};
     ctx_hits = '{default: 0};
@@ -456,7 +459,7 @@ module tb_csr;
     if (counters[2]) begin
       for (int p = 0; p < (both ? 2 : 1); p++) begin
         gdm_evt_valid[p] = 1'b1;
-        gdm_evt[p] = '{jc_error: 1'b1, ctx: 7'(c)};
+        gdm_evt[p] = '{jc_error: 1'b1, jc_corrected: 1'b0, ctx: 7'(c)};
         port_inc[p][23] = 9'd1;
         ctx_hits[c][2]++;
       end
@@ -742,7 +745,7 @@ module tb_csr;
     quiet_events();
     repeat (3) @(negedge clk);
     for (int p = 0; p < 2; p++) begin
-      for (int k = 0; k < 24; k++) begin
+      for (int k = 0; k < 25; k++) begin
         read_check(16'h0480 + 16'(p * 'h200 + 4 * k));
         read_check(16'h0580 + 16'(p * 'h200 + 4 * k));
       end

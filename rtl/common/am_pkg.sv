@@ -330,6 +330,7 @@ package am_pkg;
 
   typedef struct packed {
     logic jc_error;
+    logic jc_corrected;
     logic [CTX_W-1:0] ctx;
   } am_gdm_evt_t;
   // END am_gdm

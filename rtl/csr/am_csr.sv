@@ -557,6 +557,7 @@ module am_csr
       end
       if (gdm_evt_valid_q[p]) begin
         port_inc[p][23] = INC_W'(gdm_evt_q[p].jc_error);
+        port_inc[p][24] = INC_W'(gdm_evt_q[p].jc_corrected);
       end
     end
   end

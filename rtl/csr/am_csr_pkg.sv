@@ -8,7 +8,7 @@ package am_csr_pkg;
   localparam logic [AXIL_DATA_W-1:0] CHIP_VERSION = 32'h0001_0000;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
-  localparam int unsigned PORT_COUNTERS = 24;
+  localparam int unsigned PORT_COUNTERS = 25;
   localparam int unsigned CTX_COUNTERS = 5;
   localparam int unsigned SNC_SWITCHES = 4;  // context counter column of selector switches
   localparam int unsigned COUNTER_SEL_W = $clog2(CTX_COUNTERS);
