@@ -17,6 +17,9 @@ module am_gdm_cover
       gdm_pace_cm_valid && 32'(gdm_pace_cm.cm) >= HALF_POSITIONS);
   cov_gdm_jc_error :
   cover property (@(posedge clk) disable iff (!rst_n) gdm_csr_evt_valid && gdm_csr_evt.jc_error);
+  cov_gdm_jc_corrected :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      gdm_csr_evt_valid && gdm_csr_evt.jc_corrected);
 
 endmodule
 

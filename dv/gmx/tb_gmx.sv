@@ -291,6 +291,14 @@ module tb_gmx;
   int corrupt_announce[PORTS];  // frames left whose bank bit is inverted
   int corrupt_jc3_frame[PORTS];  // multiframe index whose JC3 is inverted once, or -1
   int force_jc_frame[PORTS];  // multiframe index whose JC carries an oversized Cm once, or -1
+  logic [23:0] jc_flip[PORTS][int];  // error pattern on {JC1, JC2, JC3} by multiframe index, once
+  bit oof_frame[PORTS][int];  // multiframe indexes whose words all come flagged unaligned, once
+  int model_frame = -1;  // multiframe index of the frame on the line, from the last index sent
+  int model_next_frame = -1;
+  logic [23:0] rx_jc[PORTS];  // JC bytes as the port receives them
+  bit jc_touched[PORTS];  // a JC or OOF knob hit this frame
+  bit oof_now[PORTS];
+  bit oof_before[PORTS];  // the frame before was flagged unaligned
   bit row4_ais[PORTS];  // ODU4 AIS in the row 4 overhead lane of frames 3 to 79
   int drop_left[PORTS];  // whole frames still to be removed from the line, from the next frame
   bit dropping[PORTS];
@@ -323,6 +331,11 @@ module tb_gmx;
       if (gmx_ltx_valid) begin
         w = gmx_ltx_word;
         if (w.index == 0) begin
+          if (p == 0) model_frame = model_next_frame;
+          oof_before[p] = oof_now[p];
+          oof_now[p] = oof_frame[p].exists(model_frame);
+          if (oof_now[p]) oof_frame[p].delete(model_frame);
+          jc_touched[p] = oof_now[p] || oof_before[p];
           dropping[p] = drop_left[p] > 0;
           if (dropping[p]) drop_left[p]--;
           garbling[p]  = !dropping[p] && garble_left[p] > 0;
@@ -347,8 +360,10 @@ module tb_gmx;
             && line_mf_of_frame() == corrupt_jc3_frame[p]) begin
           w.data[199:192] = ~w.data[199:192];
           corrupt_jc3_frame[p] = -1;
+          jc_touched[p] = 1'b1;
         end
         if (force_jc_frame[p] >= 0 && line_mf_of_frame() == force_jc_frame[p]) begin
+          jc_touched[p] = 1'b1;
           if (w.index == 0) w.data[199:192] = 8'hFF;
           if (w.index == ODU_ROW_WORD[1]) w.data[71:64] = 8'hF0;
           if (w.index == ODU_ROW_WORD[2]) begin
@@ -356,6 +371,16 @@ module tb_gmx;
             force_jc_frame[p] = -1;
           end
         end
+        if (model_frame >= 0 && jc_flip[p].exists(model_frame)) begin
+          jc_touched[p] = 1'b1;
+          if (w.index == 0) w.data[199:192] = w.data[199:192] ^ jc_flip[p][model_frame][23:16];
+          if (w.index == ODU_ROW_WORD[1]) w.data[71:64] = w.data[71:64] ^ jc_flip[p][model_frame][15:8];
+          if (w.index == ODU_ROW_WORD[2]) begin
+            w.data[199:192] = w.data[199:192] ^ jc_flip[p][model_frame][7:0];
+            jc_flip[p].delete(model_frame);
+          end
+        end
+        if (oof_now[p]) w.unaligned = 1'b1;
         if (w.index == ODU_ROW_WORD[3] && row4_ais[p] && line_mf_of_frame() > 2) begin
           w.data[127:64] = {8{AIS_BYTE}};
         end
@@ -384,6 +409,15 @@ module tb_gmx;
         end
         w.mfas = w.mfas + mfas_offset[p];
         if (mfas_erroring[p]) w.mfas = w.mfas ^ 8'h24;
+        if (w.index == 0) rx_jc[p][23:16] = w.data[199:192];
+        if (w.index == ODU_ROW_WORD[1]) rx_jc[p][15:8] = w.data[71:64];
+        if (w.index == ODU_ROW_WORD[2]) rx_jc[p][7:0] = w.data[199:192];
+        if (w.index == ODU_ROW_WORD[3] && jc_touched[p] && model_frame >= 0) begin
+          model_port_jc(p, model_frame, gmx_ltx_word.data[71], rx_jc[p], !oof_now[p] && !oof_before[p]);
+        end
+        if (p == PORTS - 1 && w.index == ODU_ROW_WORD[3]) begin
+          model_next_frame = (int'(gmx_ltx_word.data[70:64]) + 1) % MF_FRAMES;
+        end
         if (!dropping[p]) line_word_q[p].push_back(w);
       end
       ohm_gdm_sf[p] <= sf_force[p];
@@ -489,6 +523,53 @@ module tb_gmx;
   int unsigned cm_checks = 0;
   int unsigned cm_report_checks = 0;
 
+  // RECEIVED JC MODEL
+  // A JC whose CRC fails is corrected when exactly one bit flip of the 24 makes the CRC good. A
+  // context without a good JC on a port delivers nothing there in the multiframe it governs.
+  bit jc_lost[int][int][int];  // [port][context][multiframe serial]
+  int unsigned exp_jc_errors[PORTS][CONTEXTS];
+  int unsigned exp_jc_fixes[PORTS][CONTEXTS];
+  int unsigned lost_checks = 0;
+
+  function automatic int jc_decode(input logic [23:0] jc, output logic [15:0] cm);
+    logic [23:0] trial;
+    cm = jc[23:8];
+    if (crc8_model(jc[23:8]) == jc[7:0]) return 0;
+    for (int b = 0; b < 24; b++) begin
+      trial = jc ^ (24'd1 << b);
+      if (crc8_model(trial[23:8]) == trial[7:0]) begin
+        cm = trial[23:8];
+        return 1;
+      end
+    end
+    return 2;
+  endfunction
+
+  function automatic bit lost_jc(input int p, input int c, input int serial);
+    return jc_lost.exists(p) && jc_lost[p].exists(c) && jc_lost[p][c].exists(serial);
+  endfunction
+
+  // Called at row 4 of a frame whose JC or alignment a knob touched on port p
+  task automatic model_port_jc(input int p, input int f, input bit bank, input logic [23:0] jc,
+                               input bit stored);
+    int owner;
+    int outcome;
+    logic [15:0] cm;
+    owner = tb_slot_ctx[bank][f];
+    if (owner < 0 || !tb_enable[bank][owner] || tb_first[bank][owner] != f) return;
+    if (!stored) begin
+      jc_lost[p][owner][mf_serial+1] = 1'b1;
+      return;
+    end
+    outcome = jc_decode(jc, cm);
+    if (outcome == 2 || int'(cm) > 477 * tb_slots[bank][owner]) begin
+      jc_lost[p][owner][mf_serial+1] = 1'b1;
+      exp_jc_errors[p][owner]++;
+    end else if (outcome == 1) begin
+      exp_jc_fixes[p][owner]++;
+    end
+  endtask
+
   // JC and multiframe byte, read as soon as row 4 starts
   task automatic process_jc();
     logic [7:0] jc1, jc2, jc3, mf_byte;
@@ -544,6 +625,10 @@ module tb_gmx;
           line_stream_word(c, data);
           for (int p = 0; p < PORTS; p++) begin
             tagged_word_t t;
+            if (lost_jc(p, c, mf_serial)) begin
+              flag_gap[p][c] = -1;
+              continue;
+            end
             t.data   = data;
             t.serial = mf_serial;
             expect_q[p][c].push_back(t);
@@ -602,6 +687,14 @@ module tb_gmx;
         if (cm > cm_max[c]) cm_max[c] = cm;
       end
       for (int p = 0; p < PORTS; p++) begin
+        if (lost_jc(p, c, s)) begin
+          lost_checks++;
+          if (delivered.exists(p) && delivered[p].exists(c) && delivered[p][c].exists(s)) begin
+            fail_check($sformatf("port %0d context %0d: words in multiframe %0d without a JC", p,
+                                 c, s));
+          end
+          continue;
+        end
         if (port_first_serial[p][c] < 0 || port_first_serial[p][c] >= s) continue;
         if (port_fail_serial[p] >= s - 1) continue;
         if (!cm_of.exists(c) || !cm_of[c].exists(s)) continue;
@@ -742,6 +835,10 @@ module tb_gmx;
         end
         if (gdm_pace_cm_valid[p]) begin
           cm_report_checks++;
+          if (lost_jc(p, gdm_pace_cm[p].ctx, mf_serial + 1)) begin
+            fail_check($sformatf("port %0d context %0d: Cm report without a good JC", p,
+                                 gdm_pace_cm[p].ctx));
+          end
           if (gdm_pace_cm[p].cm != latest_cm[gdm_pace_cm[p].ctx]) begin
             fail_check($sformatf(
                        "port %0d context %0d: Cm report %0d, line carries %0d",
@@ -779,16 +876,40 @@ module tb_gmx;
     end
   end
 
-  // JC error events
+  // JC error and correction events
   int unsigned jc_events[PORTS][CONTEXTS];
+  int unsigned jc_fixes[PORTS][CONTEXTS];
 
   always @(posedge clk) begin
     for (int p = 0; p < PORTS; p++) begin
       if (rst_n && gdm_csr_evt_valid[p] && gdm_csr_evt[p].jc_error) begin
         jc_events[p][gdm_csr_evt[p].ctx]++;
       end
+      if (rst_n && gdm_csr_evt_valid[p] && gdm_csr_evt[p].jc_corrected) begin
+        jc_fixes[p][gdm_csr_evt[p].ctx]++;
+      end
     end
   end
+
+  task automatic check_jc_counts();
+    int unsigned errors_seen;
+    int unsigned fixes_seen;
+    errors_seen = 0;
+    fixes_seen  = 0;
+    for (int p = 0; p < PORTS; p++) begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        errors_seen += jc_events[p][c];
+        fixes_seen += jc_fixes[p][c];
+        if (jc_events[p][c] != exp_jc_errors[p][c] || jc_fixes[p][c] != exp_jc_fixes[p][c]) begin
+          fail_check($sformatf("port %0d context %0d: %0d JC errors and %0d corrected, expected %0d and %0d",
+                               p, c, jc_events[p][c], jc_fixes[p][c], exp_jc_errors[p][c],
+                               exp_jc_fixes[p][c]));
+        end
+      end
+    end
+    $display("RESULT JC errors %0d, corrected JC %0d, multiframes without a JC checked %0d",
+             errors_seen, fixes_seen, lost_checks);
+  endtask
 
   // SEQUENCES
   task automatic reset_model();
@@ -813,6 +934,7 @@ module tb_gmx;
     cm_of.delete();
     bank_of_serial.delete();
     delivered.delete();
+    jc_lost.delete();
     for (int p = 0; p < PORTS; p++) port_fail_serial[p] = -1;
   endtask
 
@@ -1097,7 +1219,111 @@ module tb_gmx;
     if (jc_events[1][0] != 1) fail_check("no JC error for a bad CRC");
     if (jc_events[0][1] != 1) fail_check("no JC error for Cm above P");
     if (jc_events[0][0] + jc_events[1][1] != 0) fail_check("JC error on a clean context");
+    wait_multiframes(2);
     check_running(0);
+    check_jc_counts();
+  endtask
+
+  // JC ERRORS
+  // Sixteen contexts in two groups. The errors of one multiframe hit one group on port 1, so a
+  // context that loses its JC has a clean one in the next multiframe, and port 0 stays clean.
+  int jc_group[2][$];
+
+  task automatic map_jc_contexts();
+    int odu0_slots[$];
+    int odu2_slots[$];
+    int all[$];
+    odu0_slots = '{0, 5, 11, 17, 23, 29, 34, 47, 53, 59, 64, 70, 76, 79};
+    for (int s = 36; s < 44; s++) odu2_slots.push_back(s);
+    foreach (odu0_slots[i]) begin
+      map_context(0, 20 + i, '{odu0_slots[i]}, 454.0);
+      set_rate(20 + i, ppm(454.0, -100.0 + 15.0 * i));
+      all.push_back(20 + i);
+    end
+    map_context(0, 40, odu2_slots, 3662.65);
+    set_rate(40, ppm(3662.65, 50.0));
+    all.push_back(40);
+    map_context(0, 41, '{44, 45}, 911.82);
+    set_rate(41, ppm(911.82, -80.0));
+    all.push_back(41);
+    jc_group[0].delete();
+    jc_group[1].delete();
+    foreach (all[i]) jc_group[i%2].push_back(all[i]);
+    wait_multiframes(4);
+    foreach (all[i]) check_running(all[i]);
+  endtask
+
+  // One multiframe of JC errors on port 1, mask i on context i of the group
+  task automatic jc_flip_multiframe(input int group, input logic [23:0] masks[$]);
+    @(posedge clk iff (gmx_ltx_valid && gmx_ltx_word.index == ODU_ROW_WORD[3]
+        && line_frame_mf == MF_FRAMES - 1));
+    foreach (masks[i]) jc_flip[1][tb_first[0][jc_group[group][i]]] = masks[i];
+    @(posedge clk iff (jc_flip[1].size() == 0));
+  endtask
+
+  task automatic jc_flip_all(input logic [23:0] masks[$]);
+    logic [23:0] batch[$];
+    int group;
+    group = 0;
+    foreach (masks[i]) begin
+      batch.push_back(masks[i]);
+      if (batch.size() == jc_group[group].size() || i == masks.size() - 1) begin
+        jc_flip_multiframe(group, batch);
+        batch.delete();
+        group = 1 - group;
+      end
+    end
+    wait_multiframes(4);
+    foreach (jc_group[g, i]) check_running(jc_group[g][i]);
+    check_jc_counts();
+  endtask
+
+  // Every single-bit error of JC1 to JC3 is corrected, and no word is lost
+  task automatic run_gdm_jcfix();
+    logic [23:0] masks[$];
+    map_jc_contexts();
+    for (int b = 0; b < 24; b++) masks.push_back(24'd1 << b);
+    jc_flip_all(masks);
+    if (lost_checks != 0) fail_check("a corrected JC cost a multiframe");
+  endtask
+
+  // Every two-bit error is detected, its context delivers nothing in the multiframe it governs and
+  // resumes in the next
+  task automatic run_gdm_jcdouble();
+    logic [23:0] masks[$];
+    map_jc_contexts();
+    for (int i = 0; i < 24; i++) begin
+      for (int j = i + 1; j < 24; j++) masks.push_back((24'd1 << i) | (24'd1 << j));
+    end
+    jc_flip_all(masks);
+    if (lost_checks != masks.size()) begin
+      fail_check($sformatf("%0d multiframes without a JC checked for %0d errors", lost_checks,
+                           masks.size()));
+    end
+  endtask
+
+  // Frames flagged unaligned across the JC frames of some contexts, as an OOF without LOF gives.
+  // No good frame stores those JC, so their contexts deliver nothing in the next multiframe and no
+  // JC error is counted. The second run ends at frame 79 and covers the JC of frame 0 after it.
+  task automatic run_gdm_jcoof();
+    int lost;
+    map_jc_contexts();
+    for (int run = 0; run < 2; run++) begin
+      @(posedge clk iff (gmx_ltx_valid && gmx_ltx_word.index == ODU_ROW_WORD[3]
+          && line_frame_mf == MF_FRAMES - 1));
+      for (int f = 0; f < 5; f++) oof_frame[1][(run == 0) ? 20 + f : 75 + f] = 1'b1;
+      @(posedge clk iff (oof_frame[1].size() == 0));
+      wait_multiframes(1);
+    end
+    wait_multiframes(4);
+    foreach (jc_group[g, i]) check_running(jc_group[g][i]);
+    check_jc_counts();
+    lost = 0;
+    foreach (jc_lost[p, c, m]) lost++;
+    $display("RESULT multiframes without a stored JC %0d", lost);
+    if (lost == 0 || lost_checks != lost) begin
+      fail_check($sformatf("%0d multiframes without a JC checked, model has %0d", lost_checks, lost));
+    end
   endtask
 
   // Two contexts trade slots, and the old bank is rewritten with the new table in the first
@@ -1831,6 +2057,9 @@ module tb_gmx;
       "gdm_los79": run_gdm_los79();
       "gdm_restart": run_gdm_restart();
       "gdm_losfreeze": run_gdm_losfreeze();
+      "gdm_jcfix": run_gdm_jcfix();
+      "gdm_jcdouble": run_gdm_jcdouble();
+      "gdm_jcoof": run_gdm_jcoof();
       "carrier": run_carrier();
       "start": run_start();
       "idle": run_idle();

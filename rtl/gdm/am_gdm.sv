@@ -369,6 +369,7 @@ module am_gdm
       .clk              (clk),
       .rst_n            (rst_n),
       .scan_start       (scan_start),
+      .mf_realign       (realign),
       .port_fail        (fail),
       .bank_locked      (locked_q),
       .bank_next        (bank_next_q),

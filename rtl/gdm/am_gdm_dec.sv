@@ -199,8 +199,8 @@ module am_gdm_dec
   assign data_word = d3_is_ctx_q && wrap;
 
   // LO DELINEATION
-  // Until a multiframe starts with a fresh Cm after a failure or realignment, the data and stuff
-  // positions come from a stale Cm or a broken count. The framer skips those words and keeps its
+  // Until a multiframe starts with a fresh Cm after a failure, a realignment or a lost JC, the
+  // data and stuff positions are unknown. The framer skips those words and keeps its
   // lock, marked for a re-phase at the next FAS, because the words lost in between leave its
   // flywheel position wrong. A frame found on them would slip once the true positions return.
   assign positions_known = d3_deliver_q && d3_cm_valid_q;

@@ -6,6 +6,7 @@ module am_gdm_scan
     input logic rst_n,
 
     input logic                             scan_start,
+    input logic                             mf_realign,
     input logic                             port_fail,
     input logic                             bank_locked,
     input logic                             bank_next,
@@ -29,6 +30,18 @@ module am_gdm_scan
 );
 
   localparam logic [MF_W-1:0] LAST_MF = MF_W'(MF_FRAMES - 1);
+  localparam int unsigned JC_BITS = 24;
+
+  // Syndrome of a single-bit error at each bit of {JC1, JC2, JC3}
+  function automatic logic [JC_BITS-1:0][7:0] jc_syndrome_table();
+    logic [JC_BITS-1:0][7:0] table_out;
+    for (int unsigned b = 0; b < JC_BITS; b++) begin
+      table_out[b] = (b < 8) ? (8'd1 << b) : jc_crc8(16'd1 << (b - 8));
+    end
+    return table_out;
+  endfunction
+
+  localparam logic [JC_BITS-1:0][7:0] JC_SYNDROME = jc_syndrome_table();
 
   // SCAN
   // The JC of a frame is read only once the bank of the next multiframe is
@@ -89,13 +102,13 @@ module am_gdm_scan
     end
   end
 
-  // STAGE 2 CRC AND RANGE
+  // STAGE 2 SYNDROME AND POSITIONS
   logic k2_valid_q;
   logic k2_hit_q;
   logic k2_jc_valid_q;
-  logic k2_crc_ok_q;
   logic [CTX_W-1:0] k2_ctx_q;
   logic [CM_W-1:0] k2_cm_q;
+  logic [7:0] k2_syndrome_q;
   logic [CM_W-1:0] k2_positions_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -103,31 +116,82 @@ module am_gdm_scan
       k2_valid_q <= 1'b0;
       k2_hit_q <= 1'b0;
       k2_jc_valid_q <= 1'b0;
-      k2_crc_ok_q <= 1'b0;
       k2_ctx_q <= '0;
       k2_cm_q <= '0;
+      k2_syndrome_q <= '0;
       k2_positions_q <= '0;
     end else begin
       k2_valid_q <= k1_valid_q;
       if (k1_valid_q) begin
         k2_hit_q <= k1_hit_q;
         k2_jc_valid_q <= k1_jc_valid_q;
-        k2_crc_ok_q <= (jc_crc8(k1_jc_q[23:8]) == k1_jc_q[7:0]);
         k2_ctx_q <= k1_ctx_q;
         k2_cm_q <= k1_jc_q[23:8];
+        k2_syndrome_q <= jc_crc8(k1_jc_q[23:8]) ^ k1_jc_q[7:0];
         k2_positions_q <= {k1_slots_q, 9'd0} - CM_W'({k1_slots_q, 5'd0})
             - CM_W'({k1_slots_q, 1'b0}) - CM_W'(k1_slots_q);
       end
     end
   end
 
-  // Bad CRC or Cm above P keeps the Cm in hand
-  logic k2_accept;
-  logic k2_error;
+  // STAGE 3 SINGLE-BIT CORRECTION
+  // Each of the 24 single-bit errors of JC1 to JC3 has its own syndrome, and no two-bit error
+  // gives one of them, so a syndrome outside the table is an uncorrectable JC.
+  logic [JC_BITS-1:0] k2_flip;
+  logic k2_correctable;
 
-  assign k2_accept = k2_valid_q && k2_hit_q && k2_jc_valid_q && k2_crc_ok_q
-      && (k2_cm_q <= k2_positions_q);
-  assign k2_error = k2_valid_q && k2_hit_q && k2_jc_valid_q && !k2_accept;
+  always_comb begin
+    k2_flip = '0;
+    for (int unsigned b = 0; b < JC_BITS; b++) begin
+      k2_flip[b] = (k2_syndrome_q == JC_SYNDROME[b]);
+    end
+    k2_correctable = (k2_flip != '0);
+  end
+
+  logic k3_valid_q;
+  logic k3_hit_q;
+  logic k3_jc_valid_q;
+  logic k3_clean_q;
+  logic k3_corrected_q;
+  logic [CTX_W-1:0] k3_ctx_q;
+  logic [CM_W-1:0] k3_cm_q;
+  logic [CM_W-1:0] k3_positions_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      k3_valid_q <= 1'b0;
+      k3_hit_q <= 1'b0;
+      k3_jc_valid_q <= 1'b0;
+      k3_clean_q <= 1'b0;
+      k3_corrected_q <= 1'b0;
+      k3_ctx_q <= '0;
+      k3_cm_q <= '0;
+      k3_positions_q <= '0;
+    end else begin
+      k3_valid_q <= k2_valid_q;
+      if (k2_valid_q) begin
+        k3_hit_q <= k2_hit_q;
+        k3_jc_valid_q <= k2_jc_valid_q;
+        k3_clean_q <= (k2_syndrome_q == '0);
+        k3_corrected_q <= k2_correctable;
+        k3_ctx_q <= k2_ctx_q;
+        k3_cm_q <= k2_cm_q ^ k2_flip[23:8];
+        k3_positions_q <= k2_positions_q;
+      end
+    end
+  end
+
+  // STAGE 4 CM UPDATE
+  // A context without a good JC has no Cm for the next multiframe, so the previous Cm never
+  // decodes it. A realignment drops every Cm too, because the multiframe that it starts may get
+  // no scan of its own JC.
+  logic k3_checked;
+  logic k3_accept;
+  logic k3_error;
+
+  assign k3_checked = k3_valid_q && k3_hit_q && k3_jc_valid_q;
+  assign k3_accept = k3_checked && (k3_clean_q || k3_corrected_q) && (k3_cm_q <= k3_positions_q);
+  assign k3_error = k3_checked && !k3_accept;
 
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_cm
     localparam logic [CTX_W-1:0] CTX = CTX_W'(c);
@@ -137,11 +201,11 @@ module am_gdm_scan
         cm_next_q[c] <= '0;
         gap_next_q[c] <= '1;
         cm_next_valid_q[c] <= 1'b0;
-      end else if (port_fail) begin
+      end else if (port_fail || scan_start || mf_realign) begin
         cm_next_valid_q[c] <= 1'b0;
-      end else if (k2_accept && (k2_ctx_q == CTX)) begin
-        cm_next_q[c] <= k2_cm_q;
-        gap_next_q[c] <= k2_positions_q - k2_cm_q;
+      end else if (k3_accept && (k3_ctx_q == CTX)) begin
+        cm_next_q[c] <= k3_cm_q;
+        gap_next_q[c] <= k3_positions_q - k3_cm_q;
         cm_next_valid_q[c] <= 1'b1;
       end
     end
@@ -155,14 +219,14 @@ module am_gdm_scan
       gdm_csr_evt_valid <= 1'b0;
       gdm_csr_evt <= '0;
     end else begin
-      gdm_pace_cm_valid <= k2_valid_q && k2_hit_q && !port_fail
-          && (k2_accept || cm_next_valid_q[ctx_index(k2_ctx_q)]);
-      gdm_csr_evt_valid <= k2_error && !port_fail;
-      if (k2_valid_q) begin
-        gdm_pace_cm.ctx <= k2_ctx_q;
-        gdm_pace_cm.cm <= k2_accept ? k2_cm_q : cm_next_q[ctx_index(k2_ctx_q)];
-        gdm_csr_evt.jc_error <= k2_error;
-        gdm_csr_evt.ctx <= k2_ctx_q;
+      gdm_pace_cm_valid <= k3_accept && !port_fail;
+      gdm_csr_evt_valid <= (k3_error || (k3_accept && !k3_clean_q)) && !port_fail;
+      if (k3_valid_q) begin
+        gdm_pace_cm.ctx <= k3_ctx_q;
+        gdm_pace_cm.cm <= k3_cm_q;
+        gdm_csr_evt.jc_error <= k3_error;
+        gdm_csr_evt.jc_corrected <= k3_accept && !k3_clean_q;
+        gdm_csr_evt.ctx <= k3_ctx_q;
       end
     end
   end
