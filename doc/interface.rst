@@ -395,8 +395,8 @@ Offset                 Name              Access  Fields
 0x020                  OHM_STATUS        RO      bit 0 SERVER_FAIL, bits 15:8 SM defects
 0x024 + 4l, l = 0..6   LEVEL_STATUS      RO      bit 8 ACTIVE, bits 7:0 defects of level l
 0x040                  FECD_CFG          RW      bit 0 BYPASS (reset 0)
-0x080 + 4k, k = 0..23  counter snapshot  RO      counter k at the last ``pm_tick``
-0x180 + 4k, k = 0..23  counter live      RO      counter k in the current interval
+0x080 + 4k, k = 0..24  counter snapshot  RO      counter k at the last ``pm_tick``
+0x180 + 4k, k = 0..24  counter live      RO      counter k in the current interval
 =====================  ================  ======  =================================================
 
 Level l is PM for l = 0 and TCMl otherwise. LEVEL_MODE holds level l in bits
@@ -416,28 +416,31 @@ frame as sent.
 ====  ===============================  ====  ===============================
 k     Counter                          k     Counter
 ====  ===============================  ====  ===============================
-0     FEC corrected bytes              12    TCM6 BIP-8 errors
-1     FEC corrected ones               13    PM BEI
-2     FEC corrected zeros              14    TCM1 BEI
-3     FEC uncorrectable codewords      15    TCM2 BEI
-4     SM BIP-8 errors                  16    TCM3 BEI
-5     SM BEI                           17    TCM4 BEI
-6     PM BIP-8 errors                  18    TCM5 BEI
-7     TCM1 BIP-8 errors                19    TCM6 BEI
-8     TCM2 BIP-8 errors                20    Line transmit underruns
-9     TCM3 BIP-8 errors                21    Line transmit overruns
-10    TCM4 BIP-8 errors                22    OOF entries
-11    TCM5 BIP-8 errors                23    JC errors
+0     FEC corrected bytes              13    PM BEI
+1     FEC corrected ones               14    TCM1 BEI
+2     FEC corrected zeros              15    TCM2 BEI
+3     FEC uncorrectable codewords      16    TCM3 BEI
+4     SM BIP-8 errors                  17    TCM4 BEI
+5     SM BEI                           18    TCM5 BEI
+6     PM BIP-8 errors                  19    TCM6 BEI
+7     TCM1 BIP-8 errors                20    Line transmit underruns
+8     TCM2 BIP-8 errors                21    Line transmit overruns
+9     TCM3 BIP-8 errors                22    OOF entries
+10    TCM4 BIP-8 errors                23    JC errors
+11    TCM5 BIP-8 errors                24    Corrected JC
+12    TCM6 BIP-8 errors
 ====  ===============================  ====  ===============================
 
 A port checks the JC of every enabled direct context once per multiframe,
 in a scan that follows the multiframe byte of frame 79. The JC of a context
 is the one carried in the frame whose multiframe index equals its FIRST_SLOT
-in the bank announced for the next multiframe. A bad CRC or a Cm above
-477 x SLOT_COUNT is one JC error. It moves counter 23 of the port, the JC
-counter of the context and IRQ_STATUS bit 10 together, 79 − FIRST_SLOT ODU4
-frames after the errored frame plus at most 100 cycles. A JC is checked only
-when all of these hold:
+in the bank announced for the next multiframe. A JC whose CRC fails by a
+single bit error in JC1, JC2 or JC3 is corrected and moves counter 24 of the
+port alone. Any other CRC failure, or a Cm above 477 x SLOT_COUNT after
+correction, is one JC error. It moves counter 23 of the port, the JC counter
+of the context and IRQ_STATUS bit 10 together. Either event comes
+79 − FIRST_SLOT ODU4 frames after the errored frame plus at most 100 cycles.
+A JC is checked only when all of these hold:
 
 * the frame that carried it was good, that is the port neither failed nor
   flagged a missed frame, OOF, OOM or an index slip from its first word to
@@ -449,6 +452,12 @@ when all of these hold:
 
 An uncorrectable FEC codeword in the frame does not exclude its JC. A JC
 that is not checked counts nothing.
+
+A context with a JC error, or with no JC checked, gets no Cm for the next
+multiframe on that port. The port writes none of the context's words toward
+egress in that multiframe, and the context's copy on that port has its raw
+defect set while the multiframe is decoded (see Defects). The context resumes
+at the next multiframe for which a good or corrected JC arrived.
 
 TTI window
 ~~~~~~~~~~
@@ -527,6 +536,8 @@ The raw defect of context c on port p is set when any of the following holds:
 * loss of the context's LO frame in the demapper of port p;
 * a missed frame on port p (see line ports), until the port has locked again
   and the context has a fresh Cm;
+* a multiframe that port p decodes without a Cm for the context, after a JC
+  error or a JC that no good frame stored (see Per-port registers);
 * with SNCP clear (1+1), PM AIS, OCI, LCK or TIM declared on the context's sink
   PM on port p;
 * with SNCP set (SNC/P), TSF of the context's TCM level given by TCM (1 to 6)

@@ -131,10 +131,20 @@ GMP into the ODU4
   Cm[7:0] and JC3 is the CRC-8 (x^8+x^3+x^2+1, zero seed, MSB first) over JC1
   and JC2. They are sent in column 8 of rows 1 to 3 of the frame whose
   multiframe index equals the tributary's lowest slot.
-* A receiver that sees a bad CRC or Cm > P keeps the previous Cm and counts a
-  JC error. The check is made when the demapper scans its stored JC after
-  frame 79 (section Mapper and demapper), so the error is counted there, up to
-  80 frames after the errored frame. Only a JC that a good frame stored is
+* The CRC gives each of the 24 single-bit errors of JC1 to JC3 its own
+  non-zero syndrome, and no two-bit error gives one of them. The receiver
+  therefore corrects a single-bit error in any of the three bytes and counts
+  the JC as corrected. Any other non-zero syndrome, or a Cm > P after
+  correction, is a JC error. Note that 324 of the 2,024 three-bit errors give
+  a single-bit syndrome and are corrected to a wrong Cm.
+* A context whose JC for multiframe i is in error, or was not stored by a good
+  frame, has no Cm for multiframe i+1. The port delivers none of its words in
+  that multiframe, as after a port failure, and the previous Cm never decodes
+  a multiframe. Only a JC error is counted, and a JC that no good frame stored
+  counts nothing.
+* The check is made when the demapper scans its stored JC after frame 79
+  (section Mapper and demapper), so the outcome is counted there, up to 80
+  frames after the errored frame. Only a JC that a good frame stored is
   checked, and only while the port is locked and not failed. A frame with an
   uncorrectable FEC codeword is not excluded.
 
@@ -866,6 +876,16 @@ Mapper and demapper details:
 * The demapper reads the 80 stored JC values after the multiframe byte of frame
   79, once the next bank is settled, so the Cm reports to the pacer come as a
   burst at each multiframe end, at most one per cycle.
+* The scan pipeline computes the CRC syndrome of each JC, looks it up in a
+  table of the 24 single-bit syndromes and flips the matching bit. A context
+  gets a fresh Cm for the next multiframe only from a clean or corrected JC
+  within range. Every fresh Cm is dropped at the multiframe byte of frame 79,
+  as the scan starts, and at a realignment, because the multiframe that a
+  realignment starts may get no scan of its own JC.
+* A context without a fresh Cm is handled as after a port failure. The port
+  delivers none of its words in that multiframe and shows server failure for
+  the context, its LO framer is marked for a re-phase, and the pacer gets no
+  Cm report for it. Its egress gap is covered by ODU-AIS like any other gap.
 * A recovered port delivers again from a multiframe start, once its bank is
   confirmed and the context has a fresh Cm, read from a JC of the multiframe
   before it. A line that stops gets no JC scan for the multiframes it loses, so
@@ -921,11 +941,11 @@ Mapper and demapper details:
   flywheel position through errored FAS, up to and including the frame at
   which the loss is declared.
 * A port defect or a hold neither declares nor clears LO frame loss. After a
-  failure or a realignment the positions come from a stale Cm or a broken
-  count until the next multiframe with a fresh Cm, so the framer skips those
-  words. Words were lost in between, so a framer in frame is marked for a
-  re-phase, and the first FAS it finds once positions are known again becomes
-  its frame start at once, wherever it falls. Until then it flags no frame
+  failure, a realignment or a lost JC the positions are unknown until the next
+  multiframe with a fresh Cm, so the framer skips those words. Words were lost
+  in between, so a framer in frame is marked for a re-phase, and the first FAS
+  it finds once positions are known again becomes its frame start at once,
+  wherever it falls. Until then it flags no frame
   start without a FAS. A framer that was not in frame needs 2 FAS as usual.
 * A context in frame leaves server failure as soon as its words flow again,
   at the first multiframe start after the port has seen 3 good frames. A

@@ -23,9 +23,10 @@ at its own rate. The block runs on one 450 MHz clock and targets ASAP7.
 The design is specified in `doc/spec.rst`, the ports and registers in
 `doc/interface.rst`, and the review findings with their tests in
 `doc/design_review.rst`. Software sees the block through `sw/am_regs.h`.
-This is not a release. Two small builds are laid out, one JC data fault is
-open, and the top-level test on the netlist has not run (see Layout on ASAP7
-and the known issues).
+This is not a release. Two small builds are laid out, the fix of one JC data
+fault has passed its unit tests but not yet its top-level test, and the
+top-level test on the netlist has not run (see Layout on ASAP7 and the known
+issues).
 
 ## Features
 
@@ -146,6 +147,7 @@ Timing figures come from synthesis and OpenSTA at the slow (WC) corner with a
 | Pacing: within 2 words of an ideal clock after 200 frames | ODU0 at +100 and -100 ppm: 0.557 words; one 80-slot ODUflex: 1.808 words; an ODU3 among 49 ODU0: 1.444 words; all 80 slots with the top-level mix and 12% of cycles busy per buffer bank: 1.908 words (2.0 words from the NumPy model); a context started 64 words above target and stepped between +100 and -100 ppm: fill and phase error within 1.0 and 1.037 words of the model at every frame (tolerance 2 words), and a copy with the fill gain multiplied by 8 fails it (mutant M45) | `make test-pace-ppm`, `test-pace-flex`, `test-pace-odu3`, `test-pace-full`, `test-pace-transient` |
 | Egress TREADY stalls up to the specification's bound | five ODU0 at a load of 0.054 words per cycle, bound 6,169 cycles: stalls of 45 to 6,169 cycles move no counter and leave every context within 0.586 words of its ideal clock; a stall of 20,000 cycles costs each context 1 or 2 overflows, 1 underflow and a jump to a frame start per overflow, each counted on its own context, with 0 byte errors | `make test-top-egress-stall` |
 | Cm at both ends of its range in a full ODU4 | Cm = P = 19,080 and Cm = 0 carried and demapped | `make test-gmx-cmrange`, `test-top-cm-range` |
+| JC errors at the demapper | 24 single-bit errors on 16 contexts corrected and counted as corrected with no word lost; 276 two-bit errors counted, each costing its context one multiframe on that port and nothing else; 4 JC lost to 5 frames flagged OOF cost their contexts one multiframe and count nothing (unit level) | `make test-gdm-jcfix`, `test-gdm-jcdouble`, `test-gdm-jcoof` |
 | One ODU0 end to end through each port | bytes in order and unchanged, 0 BIP-8 or FEC errors on the clean line | `make test-top-odu0-p0`, `test-top-odu0-p1` |
 | Transmit stall of 100 us on one port | 0 errors on the other line, 0 ingress overflows | `make test-top-tx-stall` |
 | Isolation over 2,000 frames with 80 ODU0 | 80 ODU0 on 80 slots over 2,004 frames: 64 untouched contexts with 0 byte errors, 0 BIP-8 errors and 0 counter changes, during adds, removes, re-slots, client stops, AIS rounds and overflow rounds, each overflow counted only on its own context | `make test-top-isolation-odu0` |
@@ -422,16 +424,18 @@ Behaviour to note:
   `test-top-restart-match` sends it on purpose and finds exactly the words of
   the restart frame after the restart, and none of the matching frame. Closing
   it needs a delay line of two frames.
-- While a port sees five or more frames with FAS errors alone (OOF without
-  LOF), no JC is taken, so a context without a stored JC at the scan decodes
-  one multiframe with its previous Cm.
-- A JC error on the selected port also keeps the previous Cm, as the
-  specification says. When the far end had changed Cm, the next multiframe is
-  decoded on the wrong positions and stuff words reach egress as data. The
-  ``+JC_PORT=0`` run of ``test-top-irq-events`` sent 425 all-zero words for
-  one context this way. This is a known data fault that is not fixed (test
-  plan, section Multiframe alignment, ODU4 BIAE, interrupt events and transmit
-  underruns).
+- The demapper corrects a single-bit error in JC1 to JC3 and counts it in a
+  port counter of its own. A context whose JC is in error, or was not stored
+  because the frames around it were OOF, gets no Cm for the next multiframe,
+  and the port delivers none of its words there and shows the context as
+  failed, as after a port failure. The previous Cm is never used, which closes
+  the data fault seen in the ``+JC_PORT=0`` run of ``test-top-irq-events``
+  (425 all-zero words for one context). The unit tests `test-gdm-jcfix`,
+  `test-gdm-jcdouble` and `test-gdm-jcoof` pass. `test-top-irq-events` has not
+  been run again with the change and stays a known failure.
+- A JC error therefore costs its context one multiframe on that port. With a
+  SNC_HOLDOFF shorter than a multiframe (80 ODU4 frames), a single JC error on
+  the selected port can switch the selector.
 - The egress stage of the LO engine ignores frame-start flags for 24 egress
   words after a context's switch. The pacer's read now takes 5 cycles from its
   commit, and 24 still covers the output queue and that latency.
