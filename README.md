@@ -110,6 +110,7 @@ unless the row names an older commit.
 | Hold-off, WTR and commands | WTR of 30 frames returns to working 14,645 to 16,003 cycles (27.9 to 30.5 frames) after the reads around the last SF clear. A hold-off of 40 frames declares after 20,904 cycles (39.8 frames). Lockout, forced and manual switches against SF and both ports failing agree with the selector model | `make test-top-prot-wtr`, `test-top-prot-holdoff`, `test-top-prot-commands`, `test-top-prot-both` |
 | Pacing: after 200 frames, within ±2 words of an ideal clock at the true rate | ODU0 at +100 and -100 ppm 0.557 words, an 80-slot ODUflex 1.808, an ODU3 among 49 ODU0 1.444, all 80 slots with 12% of cycles busy per buffer bank 1.622 (2.0 from the NumPy model) | `make test-pace-ppm`, `test-pace-flex`, `test-pace-odu3`, `test-pace-full` |
 | Frame alignment at every bit offset | All 256 offsets acquired and descrambled | `make test-lrx` |
+| JC errors at the demapper | 24 single-bit errors corrected and counted as corrected with no word lost. 276 two-bit errors counted, each costing its context one multiframe on that port and nothing else. 4 JC lost to frames flagged OOF cost their contexts one multiframe and count nothing (unit level) | `make test-gdm-jcfix`, `test-gdm-jcdouble`, `test-gdm-jcoof` |
 | Cm at both ends of its range in a full ODU4 | Cm = P = 19,080 and Cm = 0 carried and demapped | `make test-gmx-cmrange`, `test-top-cm-range` |
 | One of sixteen ODU1 in an ODU3 going to AIS | Declared and cleared after 3 frames on all seven levels, nothing on the others, 0 errors on untouched contexts | `make test-top-amp-sub-ais`, `test-top-looh-amp-ais` |
 | Egress TREADY stalls | Stalls of 45 cycles up to the specification's bound (6,169 cycles for five ODU0) move no counter and keep every context within 0.586 words of its ideal clock. A 20,000-cycle stall costs each context 1 or 2 overflows and 1 underflow, counted on that context, with 0 byte errors | `make test-top-egress-stall` |
@@ -146,11 +147,9 @@ runs. No other build has run to the end.
 
 ## Known issues
 
-- JC data fault. A JC error on the selected port keeps the previous Cm, so
-  when the far end has changed Cm the next multiframe is demapped on the wrong
-  positions and stuff words reach egress as data. `test-top-irq-events` fails
-  on it with 52 wrong words (test plan, section Multiframe alignment, ODU4
-  BIAE, interrupt events and transmit underruns).
+- The JC correction and the rule that a context without a good JC gets no Cm
+  for the next multiframe pass their unit tests, but `test-top-irq-events`
+  has not been run with them and stays listed as failing.
 - `make synth` has not run to the end on this tree. am_pace was linked as a
   black box and the other unit netlists are of older trees, so paths through
   am_pace and the later RTL changes are untimed in the block.
@@ -190,8 +189,10 @@ runs. No other build has run to the end.
 - After a far-end restart, a random frame whose MFAS matches by chance (1 in
   256) is demapped under the last Cm, because closing it needs a delay line of
   two frames. `test-top-restart-match` checks the specified outcome.
-- While a port sees five or more frames with FAS errors alone, no JC is taken,
-  so a context without a stored JC decodes one multiframe with its previous Cm.
+- A JC error, or five or more frames with FAS errors alone across a JC frame,
+  costs that context one multiframe on that port and shows it as failed there
+  for about 80 ODU4 frames. With a SNC_HOLDOFF shorter than that, a single JC
+  error on the selected port can switch the selector.
 - A context whose table nominal Cm is more than twice its true Cm never leaves
   ODU-AIS, because no register check refuses that configuration error.
 - The egress silence bound of a started context is checked by the two-chip
