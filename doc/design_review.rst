@@ -7,8 +7,10 @@ through the plan. The table gives the fix that the specification now carries and
 the test or run that covers it. A finding whose test does not exist yet says so,
 and it also stands in the known-issues list of the README.
 
-The egress pacer was also reviewed in its code, and those findings are in the
-last table.
+The egress pacer was also reviewed in its code, and the change of the JC rule
+(single-bit correction, and no Cm for a multiframe without a good JC) was
+reviewed before its RTL was written. Those findings are in the last two
+tables.
 
 First review
 ------------
@@ -234,3 +236,86 @@ Code review of the egress pacer
        their rate, compared with the model's fill and phase error at every
        frame.
      - test-pace-transient, mutant M45
+
+Review of the JC rule
+---------------------
+
+The reviewer worked the new rule through the specification and the demapper
+and AMP demux RTL, and checked the CRC claims by script. The 24 single-bit
+syndromes are distinct and non-zero, and no two-bit error has a zero or a
+single-bit syndrome. The generator is (x+1) times a degree-7 factor, so every
+error of even weight is detected and none is miscorrected.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - J1
+     - An ODU0 sends Cm 454 as JC 01 C6 86. An uncorrectable FEC codeword
+       turns JC3 into 8B (error 0D, JC1 and JC2 intact). Syndrome 0D is that
+       of JC2 bit 0, so the JC is corrected to Cm 455, which is within P, and
+       the multiframe is decoded with 239 of its 455 words misplaced. Before
+       the change every odd-weight error was detected. Of the three-bit
+       errors 16.0% are miscorrected, and of single random byte errors in JC2
+       or JC3, 8 to 11 in 255 give a wrong Cm within P.
+     - major
+     - None in this release. The residual is stated in the specification.
+       Taking no correction when the FEC declared the codeword of column 8
+       uncorrectable would remove the byte-error case, and needs that flag
+       carried from am_fecd through am_ohm to am_gdm.
+     - none, listed in the README known issues
+   * - J2
+     - A bit error turns the multiframe index of frame 79 into 78. The frame
+       realigns and starts no scan, and the next frame (index 0) flips the
+       bank and is delivered with the Cm of the scan before, so every context
+       whose Cm changed is decoded on wrong positions.
+     - major
+     - Every fresh Cm is dropped at a realignment, so the multiframe after it
+       is not delivered. The cost is one multiframe of every context of that
+       port. Confirming an index jump over a second frame would avoid that
+       cost and is not done.
+     - test-gmx-cmrange (its model expects the new rule and failed on the
+       old RTL). No test hits the index of frame 78 or 79 alone.
+   * - J3
+     - The FAS alone is errored in frames n to n+4, so OOF is declared at n+4
+       and cleared at n+6. Frames n+4 to n+6 store no JC, although their JC
+       bytes were readable, so up to three contexts lose a multiframe that
+       the old rule decoded correctly when Cm had not changed.
+     - major
+     - Accepted as the rule: a JC that no good frame stored gives no Cm.
+       Storing the JC of a frame that is unsafe only through OOF would keep
+       those multiframes, and is not done.
+     - test-gdm-jcoof
+   * - J4
+     - The lost multiframe shows the context as failed on that port for about
+       80 frames. With a hold-off of 0 the selector moves, and a revertive
+       selector returns after WTR. The defect list of the interface had no
+       term for this, so a model written from it flags the switch.
+     - major
+     - The interface lists a multiframe decoded without a Cm among the raw
+       defects of a context's copy, and the README names the hold-off that
+       filters it.
+     - test-gdm-jcdouble (unit level). The top-level protection case is not
+       yet tested
+   * - J5
+     - An ODU3 carrier with 16 ODU1 loses one JC. The carrier fails for a
+       multiframe, its demux loses carrier framing and bank, and each
+       sub-tributary's LO framer starts over, so the sub-tributaries return
+       up to about 53 carrier frames later, not after one multiframe.
+     - major
+     - Stated in the specification as the cost for a carrier. Keeping the
+       demux state across one lost multiframe is not done.
+     - none
+   * - J6
+     - Counting was undefined for a corrected JC whose Cm is above P, and for
+       a JC that was never stored.
+     - minor
+     - A JC error is a JC that is uncorrectable or above P after correction,
+       a corrected JC is one corrected and accepted, each checked JC moves at
+       most one of the two counters, and a JC never stored moves neither.
+     - test-gdm-jcfix, test-gdm-jcdouble, test-gdm-jcoof, test-csr

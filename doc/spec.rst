@@ -886,6 +886,12 @@ Mapper and demapper details:
   delivers none of its words in that multiframe and shows server failure for
   the context, its LO framer is marked for a re-phase, and the pacer gets no
   Cm report for it. Its egress gap is covered by ODU-AIS like any other gap.
+* A carrier that loses a multiframe on a port also costs its sub-tributaries
+  more than that multiframe there. Its AMP demux loses carrier framing and
+  the carrier bank, and each sub-tributary's LO framer starts over, so the
+  sub-tributaries return once the demux has found the carrier multiframe and
+  bank again and each framer has seen two FAS, up to about 53 carrier frames
+  after the lost multiframe.
 * A recovered port delivers again from a multiframe start, once its bank is
   confirmed and the context has a fresh Cm, read from a JC of the multiframe
   before it. A line that stops gets no JC scan for the multiframes it loses, so
