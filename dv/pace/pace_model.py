@@ -28,6 +28,8 @@ KP = 2.0 ** -12
 UNDERFLOW_WORDS = 4
 LAG_RIPPLE = 3  # whole words of credit that the fill term still counts
 PRELOAD_CYCLE = 100  # before the tables are in force, so no context has left its wait
+FLUSH_LAG = 2  # cycles from a flip to the buffer flush, with a table walk of 2 cycles
+SETTLE_CYCLES = 7  # cycles from the flush until a restarted context may leave its wait
 
 NOMINAL = {"odu0": 454.00, "odu1": 911.82, "odu2": 3662.65, "odu3": 14712.68}
 SLOTS = {"odu0": 1, "odu1": 2, "odu2": 8, "odu3": 31}
@@ -35,12 +37,16 @@ SLOTS = {"odu0": 1, "odu1": 2, "odu2": 8, "odu3": 31}
 
 class Context:
     def __init__(self, ctx, kind, first_slot, slots, cm_nominal, ppm, port, steady=True,
-                 step=None, preload=0):
+                 step=None, preload=0, table_cm=None, cm_offset=None):
         self.ctx = ctx
         self.kind = kind
         self.first_slot = first_slot
         self.slots = slots
         self.cm_nominal = cm_nominal
+        # CM_NOMINAL as written in the table, when it does not match the client
+        self.table_cm = cm_nominal if table_cm is None else table_cm
+        # Cm arrival, in cycles after the end of the multiframe it counts
+        self.cm_offset = cm_offset
         self.ppm = ppm
         self.port = port
         self.steady = steady  # held to the ideal clock after settling
@@ -65,7 +71,7 @@ def scenario(name, rng):
     opts = {"frames": 450, "settle": 200, "refuse": 0.03, "drop": 0.02,
             "stalls": [], "sf": [], "outage": [], "reset": None, "reslot": [], "measure": True,
             "burst": False, "skip": 0.0, "banks": False, "gaps": [], "late": 0.005,
-            "trace": False, "zero": [], "readd": []}
+            "trace": False, "zero": [], "readd": [], "ideal_from": None, "cases": False}
     if name == "ppm":
         ctxs.append(Context(0, "odu0", 0, 1, 454.00, +100, 0))
         ctxs.append(Context(1, "odu0", 40, 1, 454.00, -100, 1))
@@ -165,6 +171,22 @@ def scenario(name, rng):
         opts["outage"] = [([13], 200, 240)]
         opts["zero"] = [([13], 240, 300)]
         opts["readd"] = [(13, 300, 310)]
+    elif name in ("early", "stale"):
+        # An ODUflex whose CM_NOMINAL is 300 words below its true Cm restarts at a flip in
+        # multiframe 1. Three ODU0 of lower context number report their Cm in the cycles before
+        # the flip, so the rate engine is busy for 105 cycles after it. In the early case the
+        # first Cm of the ODUflex after the restart comes 10 cycles after the flip and must
+        # cancel its nominal job. In the stale case it came 5 cycles before the flip, still waits
+        # at the flip and must not, so the nominal rate holds for a multiframe.
+        base = 600
+        for i, ppm in enumerate([+60, -45, +20]):
+            ctxs.append(Context(1 + i, "odu0", i, 1, NOMINAL["odu0"], ppm, 0,
+                                cm_offset=base + i))
+        flip = int(MF_CYCLES) + base + 8
+        ctxs.append(Context(20, "flex", 8, 16, 7200.0, +35, 0, steady=name == "early",
+                            table_cm=6900.0, cm_offset=base + (18 if name == "early" else 3)))
+        opts.update(frames=190, settle=78, ideal_from=84, cases=True)
+        opts["reslot"] = [(flip - len(ctxs) - 1, 20, 2)]
     elif name == "reslot":
         # A 40-slot ODUflex whose other slots move while its first slot and slot count stay,
         # with the bank flip coming 40 or 2 cycles before the buffer's table walk ends
@@ -190,7 +212,8 @@ def arrivals(c, frames):
         cm = int(math.floor(acc + c.words_in(i)) - math.floor(acc))
         acc += c.words_in(i)
         if i > 0:
-            at = (i - 1) * MF_CYCLES + c.first_slot * FRAME_CYCLES + 100
+            offset = c.first_slot * FRAME_CYCLES + 100 if c.cm_offset is None else c.cm_offset
+            at = (i - 1) * MF_CYCLES + offset
             events.append((int(at), c.port, c.ctx, cm))
         j = np.arange(1, positions + 1, dtype=np.int64)
         data = (j * cm) % positions < cm
@@ -292,11 +315,12 @@ def write_stimulus(path, ctxs, opts, rng):
         lines.append((opts["reset"][0], 4, "Z %d" % opts["reset"][1]))
     lines.sort()
     with open(path, "w") as f:
-        f.write("H %d %d %d %d %d %d\n" % (cycles, len(ctxs), int(FRAME_CYCLES * 1000),
-                                          opts["settle"], 1 if opts["measure"] else 0,
-                                          1 if opts["trace"] else 0))
+        ideal_from = opts["settle"] if opts["ideal_from"] is None else opts["ideal_from"]
+        f.write("H %d %d %d %d %d %d %d\n" % (cycles, len(ctxs), int(FRAME_CYCLES * 1000),
+                                             opts["settle"], 1 if opts["measure"] else 0,
+                                             1 if opts["trace"] else 0, ideal_from))
         for c in ctxs:
-            f.write("X %d %d %d %d %.12e %d\n" % (c.ctx, c.slots, int(round(c.cm_nominal * 65536)),
+            f.write("X %d %d %d %d %.12e %d\n" % (c.ctx, c.slots, int(round(c.table_cm * 65536)),
                                                  c.port, c.rate, 1 if c.steady else 0))
         for at, _, text in lines:
             f.write("%d %s\n" % (at, text))
@@ -350,8 +374,14 @@ def run_model(lines, cycles, ctxs):
     est = PeriodEstimate()
     failed = {}
     restart = {}
-    rate_ff = [c.cm_nominal / est.period for c in ctxs]
+    rate_ff = [c.table_cm / est.period for c in ctxs]
     waiting = {}
+    stale = set()  # contexts whose waiting Cm arrived before their restart
+    nominal_due = {}  # nominal rate jobs, by context, with the cycle of their flip
+    flips = {}
+    flushes = {}
+    hold = [0] * m
+    cases = [0, 0]  # restarts with a Cm waiting, Cm arrivals while a nominal job waits
     rates_due = []
     engine_free = 0
     running = [False] * m
@@ -383,6 +413,21 @@ def run_model(lines, cycles, ctxs):
 
     for t in range(cycles):
         lag_now = list(lag)
+
+        # Restart at the flip of the cycle before. The context waits for its target fill again,
+        # its next Cm only sets its arrival time, and a nominal rate job is queued for it.
+        for ctx in flips.get(t - 1, ()):
+            i = index[ctx]
+            running[i] = False
+            lag[i] = 0.0
+            rate[i] = 0.0
+            restart[ctx] = True
+            nominal_due[ctx] = t - 1
+            if ctx in waiting and waiting[ctx][1] < t - 1:
+                stale.add(ctx)
+                cases[0] += 1
+            hold[i] = t + FLUSH_LAG + SETTLE_CYCLES
+
         refuse = 0
         late = False
         drop = False
@@ -394,10 +439,18 @@ def run_model(lines, cycles, ctxs):
                 port, ctx, cm = int(f[1]), int(f[2]), int(f[3])
                 if sel.get(ctx) == port:
                     waiting[ctx] = (cm, t)
+                    stale.discard(ctx)
+                    if ctx in nominal_due:
+                        cases[1] += 1
             elif f[0] == "F":
                 failed[int(f[1])] = f[2] == "1"
                 if f[2] == "1":
                     restart[int(f[1])] = True
+            elif f[0] == "M":
+                # The bench writes every entry, one a cycle, then flips
+                flip = t + m + 1
+                flips.setdefault(flip, []).append(int(f[1]))
+                flushes.setdefault(flip + FLUSH_LAG, []).append(int(f[1]))
             elif f[0] == "R":
                 ready = f[1] == "1"
             elif f[0] == "D":
@@ -407,21 +460,35 @@ def run_model(lines, cycles, ctxs):
             elif f[0] == "L":
                 late = True
 
+        for ctx in flushes.get(t, ()):
+            fill[index[ctx]] = 0
+
         # Rate engine. It takes the waiting Cm of the lowest context from the cycle after its
-        # arrival, and the rate is in use one job later.
+        # arrival, and the rate is in use one job later. Nominal jobs wait behind every Cm.
         ready_ctx = [ctx for ctx, (_, at) in waiting.items() if at < t]
+        ready_nominal = [ctx for ctx, at in nominal_due.items() if at < t]
         if t >= engine_free and ready_ctx:
             ctx = min(ready_ctx)
             cm, at = waiting.pop(ctx)
             # Across a failure of the copy the spacing is no period
             if restart.get(ctx):
                 est.restart(ctx, at)
-                restart[ctx] = failed[ctx]
+                restart[ctx] = failed.get(ctx, False)
             else:
                 est.update(ctx, at)
-            # Below half the nominal Cm, the last rate stays
-            if 2 * cm >= ctxs[index[ctx]].cm_nominal:
+            # Below half the nominal Cm, the last rate stays. A rate that arrived after the
+            # restart also drops the nominal job still waiting.
+            if 2 * cm >= ctxs[index[ctx]].table_cm:
                 rates_due.append((t + ENGINE_CYCLES, index[ctx], cm / est.period))
+                if ctx not in stale:
+                    nominal_due.pop(ctx, None)
+            stale.discard(ctx)
+            engine_free = t + ENGINE_CYCLES
+        elif t >= engine_free and ready_nominal:
+            ctx = min(ready_nominal)
+            del nominal_due[ctx]
+            rates_due.append((t + ENGINE_CYCLES, index[ctx],
+                              ctxs[index[ctx]].table_cm / est.period))
             engine_free = t + ENGINE_CYCLES
         while rates_due and rates_due[0][0] == t:
             _, i, value = rates_due.pop(0)
@@ -520,7 +587,7 @@ def run_model(lines, cycles, ctxs):
                     underflows.append((t, ids[i]))
             else:
                 new_rate = 0.0
-                if avail[i] >= target[i]:
+                if avail[i] >= target[i] and t >= hold[i]:
                     running[i] = True
                     lag[i] = 0.0
             rate[i] = new_rate
@@ -536,7 +603,7 @@ def run_model(lines, cycles, ctxs):
             samples.append((t + 1, list(count)))
             trace.append((t + 1, list(fill), lag_now))
             next_sample += FRAME_CYCLES
-    return samples, underflows, trace
+    return samples, underflows, trace, cases
 
 
 def main():
@@ -550,10 +617,14 @@ def main():
     ctxs, opts = scenario(args.scenario, rng)
     lines, cycles = write_stimulus(os.path.join(args.outdir, "stim.txt"), ctxs, opts, rng)
     if not opts["measure"]:
-        for name in ("expect.txt", "underflow.txt", "trace.txt"):
+        for name in ("expect.txt", "underflow.txt", "trace.txt", "cases.txt"):
             open(os.path.join(args.outdir, name), "w").close()
         return
-    samples, underflows, trace = run_model(lines, cycles, ctxs)
+    samples, underflows, trace, cases = run_model(lines, cycles, ctxs)
+    # Restart cases that the scenario sets out to reach, for the bench to find in the pacer
+    with open(os.path.join(args.outdir, "cases.txt"), "w") as f:
+        if opts["cases"]:
+            f.write("%d %d\n" % tuple(cases))
     # Fill and phase error (lag, in words) of each context at every frame, for the transient
     with open(os.path.join(args.outdir, "trace.txt"), "w") as f:
         if opts["trace"]:
@@ -563,7 +634,7 @@ def main():
     with open(os.path.join(args.outdir, "underflow.txt"), "w") as f:
         for t, ctx in underflows:
             f.write("%d %d\n" % (t, ctx))
-    settle = opts["settle"]
+    settle = opts["settle"] if opts["ideal_from"] is None else opts["ideal_from"]
     worst = 0.0
     with open(os.path.join(args.outdir, "expect.txt"), "w") as f:
         for t, count in samples:

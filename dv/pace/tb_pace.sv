@@ -58,6 +58,7 @@ module tb_pace;
   int unsigned ctx_count;
   int unsigned frame_milli;
   int unsigned settle_frames;
+  int unsigned ideal_from;  // first frame held to the ideal clock
   int unsigned measure;
   int unsigned traced;
   int trace_fd;
@@ -144,6 +145,27 @@ module tb_pace;
   real dev_min[MAX_CTX];
   real dev_max[MAX_CTX];
   int unsigned samples = 0;
+
+  // RESTART CASES REACHED
+  // Counted from the pacer's own flags against the model's counts, to show that a case ran.
+  // The outcome is judged by the counts and the ideal clock only.
+  int unsigned restarts_with_cm_waiting = 0;
+  int unsigned cm_before_nominal_job = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (u_dut.reconfig[c] && u_dut.cm_pending_q[c]) restarts_with_cm_waiting++;
+      end
+      for (int p = 0; p < PORTS; p++) begin
+        if (gdm_pace_cm_valid[p] && gdm_pace_cm[p].ctx < CTX_W'(CONTEXTS) &&
+            sel_pace_port[gdm_pace_cm[p].ctx] == 1'(p) &&
+            u_dut.nominal_pending_q[gdm_pace_cm[p].ctx]) begin
+          cm_before_nominal_job++;
+        end
+      end
+    end
+  end
 
   task automatic fail(string text);
     errors++;
@@ -509,6 +531,26 @@ module tb_pace;
     end
   endtask
 
+  task automatic check_cases();
+    string path;
+    int fd;
+    int restarts;
+    int arrivals;
+    if (!$value$plusargs("cases=%s", path)) return;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    if ($fscanf(fd, "%d %d", restarts, arrivals) == 2) begin
+      $display("RESULT restarts_with_a_cm_waiting %0d model %0d", restarts_with_cm_waiting,
+               restarts);
+      $display("RESULT cm_arrivals_before_the_nominal_job %0d model %0d", cm_before_nominal_job,
+               arrivals);
+      if (restarts_with_cm_waiting != restarts || cm_before_nominal_job != arrivals) begin
+        fail("restart cases differ from the model");
+      end
+    end
+    $fclose(fd);
+  endtask
+
   // Fill and phase error at each ODU4 frame against the model. The lag read here is the one of
   // the cycle that has just ended, which the model records before its update.
   task automatic sample_trace();
@@ -561,9 +603,11 @@ module tb_pace;
         diff = real'(egress_count[ctx_id[i]]) - real'(value);
         if (diff < 0) diff = -diff;
         if (diff > worst_model) worst_model = diff;
+      end
+      if (frame > int'(ideal_from)) begin
         dev = real'(egress_count[ctx_id[i]]) - ctx_rate[i] * real'(t);
-        if (frame == int'(settle_frames) + 1 || dev < dev_min[i]) dev_min[i] = dev;
-        if (frame == int'(settle_frames) + 1 || dev > dev_max[i]) dev_max[i] = dev;
+        if (frame == int'(ideal_from) + 1 || dev < dev_min[i]) dev_min[i] = dev;
+        if (frame == int'(ideal_from) + 1 || dev > dev_max[i]) dev_max[i] = dev;
       end
     end
   endtask
@@ -584,16 +628,19 @@ module tb_pace;
     expect_fd = $fopen(expect_path, "r");
     if (stim_fd == 0 || expect_fd == 0) $fatal(1, "cannot open stimulus");
     void'($fgets(line, stim_fd));
-    void'($sscanf(
-        line,
-        "H %d %d %d %d %d %d",
-        total_cycles,
-        ctx_count,
-        frame_milli,
-        settle_frames,
-        measure,
-        traced
-    ));
+    if ($sscanf(
+            line,
+            "H %d %d %d %d %d %d %d",
+            total_cycles,
+            ctx_count,
+            frame_milli,
+            settle_frames,
+            measure,
+            traced,
+            ideal_from
+        ) != 7) begin
+      $fatal(1, "bad stimulus header");
+    end
     if (traced != 0) begin
       string trace_path;
       if (!$value$plusargs("trace=%s", trace_path)) $fatal(1, "no +trace");
@@ -685,6 +732,11 @@ module tb_pace;
       end
       $display("RESULT worst_deviation_from_ideal_words %0.3f (context %0d, target 2)",
                worst_ideal, worst_ctx);
+      for (int i = 0; i < ctx_count; i++) begin
+        if (ctx_steady[i] == 0) continue;
+        $display("RESULT context %0d deviation_from_ideal_words %0.3f from frame %0d",
+                 ctx_id[i], (dev_max[i] - dev_min[i]) / 2.0, ideal_from + 1);
+      end
       $display("RESULT worst_difference_from_model_words %0.3f", worst_model);
       if (worst_ideal > IDEAL_TOLERANCE) fail("deviation from the ideal clock above 2 words");
       if (worst_model > MODEL_TOLERANCE) fail("difference from the model above 2 words");
@@ -708,6 +760,7 @@ module tb_pace;
     $display("RESULT underflow_events %0d", underflows);
     $display("RESULT reslots_with_a_late_walk %0d", reslots);
     $display("RESULT contexts_added_again %0d", readds);
+    check_cases();
     $display("RESULT buffer_overflows %0d", overflows);
     for (int i = 0; i < ctx_count; i++) begin
       $display("RESULT context %0d peak_fill %0d capacity %0d", ctx_id[i], peak_fill[ctx_id[i]],

@@ -1,4 +1,4 @@
-PACE_CASES := ppm flex odu3 stress reslot burst full underflow transient restart zero readd
+PACE_CASES := ppm flex odu3 stress reslot burst full underflow transient restart zero readd early stale
 TESTS += $(addprefix test-pace-,$(PACE_CASES))
 SIM_BUILDS += sim-pace
 
@@ -13,4 +13,5 @@ $(addprefix test-pace-,$(PACE_CASES)): test-pace-%: sim-pace
 	@python3 dv/pace/pace_model.py $* build/pace/$*
 	@scripts/vsim pace-$* $(PACE_SIM) -- \
 	  +stim=$(ROOT)/build/pace/$*/stim.txt +expect=$(ROOT)/build/pace/$*/expect.txt \
-	  +underflow=$(ROOT)/build/pace/$*/underflow.txt +trace=$(ROOT)/build/pace/$*/trace.txt
+	  +underflow=$(ROOT)/build/pace/$*/underflow.txt +trace=$(ROOT)/build/pace/$*/trace.txt \
+	  +cases=$(ROOT)/build/pace/$*/cases.txt
