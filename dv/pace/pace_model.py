@@ -174,7 +174,7 @@ def scenario(name, rng):
     elif name in ("early", "stale"):
         # An ODUflex whose CM_NOMINAL is 300 words below its true Cm restarts at a flip in
         # multiframe 1. Three ODU0 of lower context number report their Cm in the cycles before
-        # the flip, so the rate engine is busy for 105 cycles after it. In the early case the
+        # the flip, so the rate engine is busy for 98 cycles after it. In the early case the
         # first Cm of the ODUflex after the restart comes 10 cycles after the flip and must
         # cancel its nominal job. In the stale case it came 5 cycles before the flip, still waits
         # at the flip and must not, so the nominal rate holds for a multiframe.
