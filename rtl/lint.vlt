@@ -1,6 +1,8 @@
 `verilator_config
 // Package constants are shared by all units; a build that uses a subset is not at fault.
 lint_off -rule UNUSEDPARAM -file "*/am_pkg.sv"
+// The FEC flag is set as beats leave the decoder, so the delay line does not carry the flag of its input.
+lint_off -rule UNUSEDSIGNAL -file "*/fecd/am_fecd_delay.sv" -match "*in_delay_beat*"
 // am_ohm takes only LOS from the receiver status; its alignment flags arrive with the beats they belong to.
 lint_off -rule UNUSEDSIGNAL -file "*/ohm/am_ohm.sv" -match "*lrx_ohm_status*"
 // am_csr decodes word addresses only, so address bits 1:0 are ignored by design.

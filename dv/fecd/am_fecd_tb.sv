@@ -209,6 +209,8 @@ module am_fecd_tb;
     longint byte_errors;
     longint rows_ended;
     longint rows_refused;
+    longint beats_flagged;
+    longint flag_errors;
 
     // Row ends counted since reset, and the end beat of the last decoded row of each parity
     longint row_ends;
@@ -303,6 +305,7 @@ module am_fecd_tb;
       sent_beat item;
       word_t rx;
       word_t ex;
+      logic want_fail;
       if (sent.size() == 0) begin
         error("output beat without a matching input beat");
         return;
@@ -319,6 +322,31 @@ module am_fecd_tb;
       end
       rx = store.rx_beat(item.frame, item.beat);
       ex = store.ex_beat(item.frame, item.beat);
+
+      // FEC flag
+      // A row that was not decoded whole, or that holds a codeword reedsolo cannot decode, flags
+      // every beat that carries a byte of it.
+      want_fail = 1'b0;
+      for (int unsigned h = 0; h < 2; h++) begin
+        row_instance inst;
+        inst = item.half_row[h];
+        if (!inst.decoded) want_fail = 1'b1;
+        for (int unsigned k = 0; k < FEC_CODEWORDS; k++) begin
+          if (store.status(inst.frame, inst.row, k) == STATUS_UNCORRECTABLE) want_fail = 1'b1;
+        end
+      end
+      if (want_fail) beats_flagged++;
+      if (beat.fec_fail !== want_fail) begin
+        flag_errors++;
+        error($sformatf(
+              "frame %0d beat %0d: FEC flag %b, expected %b",
+              item.frame,
+              item.beat,
+              beat.fec_fail,
+              want_fail
+              ));
+      end
+
       for (int unsigned h = 0; h < 2; h++) begin
         row_instance inst;
         bit decoded;
@@ -431,6 +459,7 @@ module am_fecd_tb;
   task automatic present(bit valid);
     lrx_fecd_valid = valid;
     if (valid) begin
+      lrx_fecd_beat.fec_fail = 1'($urandom_range(1));
       lrx_fecd_beat.index = BEAT_W'(drive.beat);
       lrx_fecd_beat.align = am_align_t'(drive.beat % 16);
       lrx_fecd_beat.data = store.rx_beat(drive.frame, drive.beat);
@@ -630,6 +659,8 @@ module am_fecd_tb;
     $display("RESULT cycles from row end to last correction written: %0d",
              u_dut.u_chk.max_fix_latency);
     $display("RESULT mismatching bytes: %0d", board.byte_errors);
+    $display("RESULT beats with the FEC flag expected: %0d, flag mismatches: %0d",
+             board.beats_flagged, board.flag_errors);
     if (board.errors != 0) begin
       $fatal(1, "%0d errors", board.errors);
     end

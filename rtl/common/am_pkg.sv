@@ -136,6 +136,7 @@ package am_pkg;
   } am_align_t;
 
   typedef struct packed {
+    logic fec_fail;  // a row of this beat was not decoded or had an uncorrectable codeword
     am_align_t align;
     logic [BEAT_W-1:0] index;
     logic [WORD_BITS-1:0] data;
@@ -143,6 +144,7 @@ package am_pkg;
 
   // ODU4 frame word: index 0..477; mfas is the OTU MFAS of the frame
   typedef struct packed {
+    logic fec_fail;  // a line row of this word left the FEC decoder uncorrected
     logic sf;
     logic skip;  // frame not demapped, its FAS and MFAS both missed
     logic unaligned;  // OOF, OOM or an index slip since the last word

@@ -166,13 +166,52 @@ module am_fecd_apply
     end
   end
 
+  // FAILED ROWS
+  // The tag of a failed codeword is read from the engine's write record, which already holds it
+  // in the cycle of the uncorrectable pulse.
+  logic [FIX_BANKS-1:0][ROW_TAG_W-1:0] fail_tag_q;
+  logic [FIX_BANKS-1:0] fail_live_q;
+  logic [FIX_BANKS-1:0] bank_fail;
+
+  always_comb begin
+    bank_fail = '0;
+    for (int unsigned e = 0; e < CHIEN_ENGINES; e++) begin
+      if (chien_apply_uncorrectable_q[e]) begin
+        bank_fail[chien_apply_write[e].tag[0]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fail_live_q <= '0;
+      fail_tag_q  <= '0;
+    end else begin
+      for (int unsigned e = 0; e < CHIEN_ENGINES; e++) begin
+        if (chien_apply_uncorrectable_q[e]) begin
+          fail_tag_q[chien_apply_write[e].tag[0]] <= chien_apply_write[e].tag;
+        end
+      end
+      for (int unsigned b = 0; b < FIX_BANKS; b++) begin
+        if (bank_fail[b]) begin
+          fail_live_q[b] <= 1'b1;
+        end else if (locate_valid_q && locate_row_end_q && fail_tag_q[b] == locate_tag_q[0]) begin
+          fail_live_q[b] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // ERROR PATTERN
   logic mask_valid_q;
   am_beat_t mask_beat_q;
   logic [WORD_BYTES-1:0][SYMBOL_W-1:0] mask_error_q;
   logic [WORD_BYTES-1:0][SYMBOL_W-1:0] mask_error_d;
+  logic mask_fail_d;
 
+  // A row without corrections of its own was refused or never started, so it is flagged as well.
   always_comb begin
+    mask_fail_d = 1'b0;
     for (int unsigned h = 0; h < HALVES; h++) begin
       row_fix_t positions;
       row_fix_t values;
@@ -180,6 +219,7 @@ module am_fecd_apply
       logic owned;
       bank = locate_tag_q[h][0];
       owned = fix_live_q[bank] && fix_tag_q[bank] == locate_tag_q[h];
+      mask_fail_d |= !owned || (fail_live_q[bank] && fail_tag_q[bank] == locate_tag_q[h]);
       positions = fix_position_q[bank];
       values = fix_value_q[bank];
       for (int unsigned k = 0; k < FEC_CODEWORDS; k++) begin
@@ -203,7 +243,8 @@ module am_fecd_apply
 
   always_ff @(posedge clk) begin
     if (locate_valid_q) begin
-      mask_beat_q  <= locate_beat_q;
+      mask_beat_q <= locate_beat_q;
+      mask_beat_q.fec_fail <= mask_fail_d;
       mask_error_q <= mask_error_d;
     end
   end

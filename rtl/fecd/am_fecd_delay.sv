@@ -99,7 +99,12 @@ module am_fecd_delay
 
   always_ff @(posedge clk) begin
     if (read_valid_q) begin
-      delay_apply_beat_q <= {bank_sideband[read_bank_q], bank_data[read_bank_q]};
+      delay_apply_beat_q <= '{
+          fec_fail: 1'b0,
+          align: bank_sideband[read_bank_q][SIDEBAND_W-1-:$bits(am_align_t)],
+          index: bank_sideband[read_bank_q][BEAT_W-1:0],
+          data: bank_data[read_bank_q]
+      };
     end
   end
 

@@ -694,6 +694,7 @@ module am_gmx
     end else begin
       gmx_ltx_valid <= s9_q.valid;
       if (s9_q.valid) begin
+        gmx_ltx_word.fec_fail <= 1'b0;
         gmx_ltx_word.sf <= 1'b0;
         gmx_ltx_word.skip <= 1'b0;
         gmx_ltx_word.unaligned <= 1'b0;

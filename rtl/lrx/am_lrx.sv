@@ -348,7 +348,12 @@ module am_lrx
     end
   end
 
-  assign lrx_fecd_beat = '{align: out_align_q, index: out_index_q, data: out_data_q};
+  assign lrx_fecd_beat = '{
+          fec_fail: 1'b0,
+          align: out_align_q,
+          index: out_index_q,
+          data: out_data_q
+      };
 
   // LOSS OF SIGNAL
   logic los_q;
