@@ -112,6 +112,7 @@ package ohm_tb_pkg;
   typedef struct {
     int index;
     bit sf;
+    bit fec_fail;
     byte_t mfas;
     logic [WORD_BITS-1:0] data;
   } exp_word_t;
@@ -135,6 +136,8 @@ package ohm_tb_pkg;
     // strip and flags
     int last_beat;
     byte_t hold[16];
+    bit hold_fec_fail;
+    bit beat_fec_fail;
     bit pending_lost;
     bit pending_unsafe;
     bit beat_lost;
@@ -179,6 +182,7 @@ package ohm_tb_pkg;
       pending_lost = 0;
       pending_unsafe = 0;
       beat_lost = 0;
+      hold_fec_fail = 0;
       los = 0;
       last_word = LAST_WORD;
       frame_ok = 0;
@@ -242,6 +246,7 @@ package ohm_tb_pkg;
       pending_unsafe |= beat.align.oof | beat.align.oom;
       if (int'(beat.index) != (last_beat + 1) % OTU_BEATS) pending_unsafe = 1;
       last_beat = int'(beat.index);
+      beat_fec_fail = beat.fec_fail;
       strip(int'(beat.index), beat.data);
     endfunction
 
@@ -254,20 +259,22 @@ package ohm_tb_pkg;
       for (int k = 0; k < WORD_BYTES; k++) bytes[k] = data[WORD_BITS-1-8*k-:8];
 
       if (col + WORD_BYTES <= ODU_COLS) begin
-        emit((ODU_COLS * row + col) / WORD_BYTES, bytes);
+        emit((ODU_COLS * row + col) / WORD_BYTES, bytes, beat_fec_fail);
       end else if (col < ODU_COLS) begin
         // first half ends a row
         for (int k = 0; k < 16; k++) hold[k] = bytes[k];
+        hold_fec_fail = beat_fec_fail;
       end else if (col + WORD_BYTES > OTU_COLS) begin
         // last half starts the next row, first half is FEC
         byte_t merged[WORD_BYTES];
         for (int k = 0; k < 16; k++) merged[k] = hold[k];
         for (int k = 16; k < WORD_BYTES; k++) merged[k] = bytes[k];
-        emit((ODU_COLS * (row + 1)) / WORD_BYTES, merged);
+        emit((ODU_COLS * (row + 1)) / WORD_BYTES, merged, hold_fec_fail | beat_fec_fail);
       end
     endfunction
 
-    function void emit(int w, byte_t bytes[WORD_BYTES]);
+    // A word is flagged when a beat that gave it bytes carried the FEC flag
+    function void emit(int w, byte_t bytes[WORD_BYTES], bit fec_fail);
       exp_word_t word;
       bit lost = pending_lost;
       bit unsafe = pending_unsafe;
@@ -286,6 +293,7 @@ package ohm_tb_pkg;
 
       word.index = w;
       word.sf = lost | odu_fail();
+      word.fec_fail = fec_fail;
       word.mfas = mfas;
       for (int k = 0; k < WORD_BYTES; k++) begin
         int pos = WORD_BYTES * w + k;

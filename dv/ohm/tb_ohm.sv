@@ -80,6 +80,7 @@ module tb_ohm #(
   int frames_checked;
   int extra_back;
   int sf_words;
+  int fec_fail_words;
   int bip_total;
   int bei_total;
   int los_checks;
@@ -135,6 +136,7 @@ module tb_ohm #(
     end
     beat.align = align_now;
     beat.align.miss = 1'($urandom_range(1));
+    beat.fec_fail = $urandom_range(3) == 0;
     beat.index = BEAT_W'(index);
     beat.data = data;
     fecd_ohm_valid = valid;
@@ -206,20 +208,24 @@ module tb_ohm #(
       end else begin
         expected = model.words.pop_front();
         if (ohm_gdm_word.index != WORD_W'(expected.index) || ohm_gdm_word.sf != expected.sf ||
+            ohm_gdm_word.fec_fail != expected.fec_fail ||
             ohm_gdm_word.mfas != expected.mfas || ohm_gdm_word.data != expected.data) begin
           fail($sformatf(
-               "word %0d sf %0d mfas %02x, expected word %0d sf %0d mfas %02x%s",
+               "word %0d sf %0d FEC flag %0d mfas %02x, expected word %0d sf %0d FEC flag %0d mfas %02x%s",
                ohm_gdm_word.index,
                ohm_gdm_word.sf,
+               ohm_gdm_word.fec_fail,
                ohm_gdm_word.mfas,
                expected.index,
                expected.sf,
+               expected.fec_fail,
                expected.mfas,
                (ohm_gdm_word.data != expected.data) ? ", data differs" : ""
                ));
         end
         words_checked++;
         if (ohm_gdm_word.sf) sf_words++;
+        if (ohm_gdm_word.fec_fail) fec_fail_words++;
       end
     end
 
@@ -514,6 +520,7 @@ module tb_ohm #(
     $display("RESULT frames_monitored %0d", model.frames_monitored);
     $display("RESULT words_checked %0d", words_checked);
     $display("RESULT sf_words %0d", sf_words);
+    $display("RESULT fec_fail_words %0d", fec_fail_words);
     $display("RESULT bip_errors_counted %0d", bip_total);
     $display("RESULT bei_counted %0d", bei_total);
     $display("RESULT line_state_back_updates %0d", extra_back);

@@ -65,6 +65,7 @@ module am_ohm
   logic strip_lost_s1;
   logic strip_unsafe_s1;
   logic strip_miss_s1;
+  logic strip_fec_fail_s1;
   logic line_fail;
 
   am_ohm_strip u_strip (
@@ -79,6 +80,7 @@ module am_ohm
       .strip_ohm_lost_s1  (strip_lost_s1),
       .strip_ohm_unsafe_s1(strip_unsafe_s1),
       .strip_ohm_miss_s1  (strip_miss_s1),
+      .strip_ohm_fec_fail_s1(strip_fec_fail_s1),
       .strip_ohm_line_fail(line_fail)
   );
 
@@ -352,6 +354,7 @@ module am_ohm
   logic word_lost_s2;
   logic word_unsafe_s2;
   logic word_miss_s2;
+  logic word_fec_fail_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -360,6 +363,7 @@ module am_ohm
       word_lost_s2   <= 1'b0;
       word_unsafe_s2 <= 1'b0;
       word_miss_s2   <= 1'b0;
+      word_fec_fail_s2 <= 1'b0;
     end else begin
       word_valid_s2 <= strip_valid_s1;
       if (strip_valid_s1) begin
@@ -367,6 +371,7 @@ module am_ohm
         word_lost_s2   <= strip_lost_s1;
         word_unsafe_s2 <= strip_unsafe_s1;
         word_miss_s2   <= strip_miss_s1;
+        word_fec_fail_s2 <= strip_fec_fail_s1;
       end
     end
   end
@@ -380,6 +385,7 @@ module am_ohm
   // WORD OUTPUT
   logic word_sf;
   logic out_sf_q;
+  logic out_fec_fail_q;
   logic out_skip_q;
   logic out_unaligned_q;
   logic [7:0] out_mfas_q;
@@ -392,6 +398,7 @@ module am_ohm
     if (!rst_n) begin
       ohm_gdm_valid   <= 1'b0;
       out_sf_q        <= 1'b0;
+      out_fec_fail_q  <= 1'b0;
       out_skip_q      <= 1'b0;
       out_unaligned_q <= 1'b0;
       out_mfas_q      <= '0;
@@ -400,6 +407,7 @@ module am_ohm
       ohm_gdm_valid <= word_valid_s2;
       if (word_valid_s2) begin
         out_sf_q        <= word_sf;
+        out_fec_fail_q  <= word_fec_fail_s2;
         out_skip_q      <= word_miss_s2;
         out_unaligned_q <= word_unsafe_s2;
         out_mfas_q      <= mfas_q;
@@ -420,6 +428,7 @@ module am_ohm
     end
   end
 
+  assign ohm_gdm_word.fec_fail = out_fec_fail_q;
   assign ohm_gdm_word.sf    = out_sf_q;
   assign ohm_gdm_word.skip  = out_skip_q;
   assign ohm_gdm_word.unaligned = out_unaligned_q;

@@ -15,6 +15,7 @@ module am_ohm_strip
     output logic strip_ohm_lost_s1,  // LOS, LOF or LOM since the last word
     output logic strip_ohm_unsafe_s1,  // any alignment flag or index slip since the last word
     output logic strip_ohm_miss_s1,  // FAS and MFAS of the frame both missed
+    output logic strip_ohm_fec_fail_s1,  // a line row of the word left the decoder uncorrected
     output logic strip_ohm_line_fail  // LOS now, or LOF or LOM on the last beat
 );
 
@@ -136,10 +137,19 @@ module am_ohm_strip
 
   // SPLIT WORD HOLD
   logic [HALF_BITS-1:0] hold_half_q;
+  logic hold_fec_fail_q;
 
   always_ff @(posedge clk) begin
     if (fecd_ohm_valid && beat_hold) begin
       hold_half_q <= fecd_ohm_beat.data[WORD_BITS-1-:HALF_BITS];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_fec_fail_q <= 1'b0;
+    end else if (fecd_ohm_valid && beat_hold) begin
+      hold_fec_fail_q <= fecd_ohm_beat.fec_fail;
     end
   end
 
@@ -158,11 +168,13 @@ module am_ohm_strip
       strip_ohm_lost_s1   <= 1'b0;
       strip_ohm_unsafe_s1 <= 1'b0;
       strip_ohm_miss_s1   <= 1'b0;
+      strip_ohm_fec_fail_s1 <= 1'b0;
     end else if (fecd_ohm_valid && beat_emit) begin
       strip_ohm_index_s1  <= beat_word_index;
       strip_ohm_lost_s1   <= flags_lost;
       strip_ohm_unsafe_s1 <= flags_unsafe;
       strip_ohm_miss_s1   <= fecd_ohm_beat.align.miss;
+      strip_ohm_fec_fail_s1 <= fecd_ohm_beat.fec_fail || (beat_merge && hold_fec_fail_q);
     end
   end
 
