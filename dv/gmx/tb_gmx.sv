@@ -292,10 +292,12 @@ module tb_gmx;
   int corrupt_jc3_frame[PORTS];  // multiframe index whose JC3 is inverted once, or -1
   int force_jc_frame[PORTS];  // multiframe index whose JC carries an oversized Cm once, or -1
   logic [23:0] jc_flip[PORTS][int];  // error pattern on {JC1, JC2, JC3} by multiframe index, once
+  logic [2:0] jc_fec[PORTS][int];  // FEC flag on the words of {JC1, JC2, JC3}, with jc_flip
   bit oof_frame[PORTS][int];  // multiframe indexes whose words all come flagged unaligned, once
   int model_frame = -1;  // multiframe index of the frame on the line, from the last index sent
   int model_next_frame = -1;
   logic [23:0] rx_jc[PORTS];  // JC bytes as the port receives them
+  logic [2:0] rx_jc_fec[PORTS];  // and the FEC flag of their words
   bit jc_touched[PORTS];  // a JC or OOF knob hit this frame
   bit oof_now[PORTS];
   bit oof_before[PORTS];  // the frame before was flagged unaligned
@@ -372,13 +374,25 @@ module tb_gmx;
           end
         end
         if (model_frame >= 0 && jc_flip[p].exists(model_frame)) begin
+          logic [2:0] fec;
           jc_touched[p] = 1'b1;
-          if (w.index == 0) w.data[199:192] = w.data[199:192] ^ jc_flip[p][model_frame][23:16];
-          if (w.index == ODU_ROW_WORD[1]) w.data[71:64] = w.data[71:64] ^ jc_flip[p][model_frame][15:8];
+          fec = jc_fec[p].exists(model_frame) ? jc_fec[p][model_frame] : 3'b000;
+          if (w.index == 0) begin
+            w.data[199:192] = w.data[199:192] ^ jc_flip[p][model_frame][23:16];
+            w.fec_fail = fec[2];
+          end
+          if (w.index == ODU_ROW_WORD[1]) begin
+            w.data[71:64] = w.data[71:64] ^ jc_flip[p][model_frame][15:8];
+            w.fec_fail = fec[1];
+          end
           if (w.index == ODU_ROW_WORD[2]) begin
             w.data[199:192] = w.data[199:192] ^ jc_flip[p][model_frame][7:0];
+            w.fec_fail = fec[0];
             jc_flip[p].delete(model_frame);
+            jc_fec[p].delete(model_frame);
           end
+          // A flagged word outside the JC must not matter
+          if (fec != '0 && w.index == 1) w.fec_fail = 1'b1;
         end
         if (oof_now[p]) w.unaligned = 1'b1;
         if (w.index == ODU_ROW_WORD[3] && row4_ais[p] && line_mf_of_frame() > 2) begin
@@ -409,11 +423,12 @@ module tb_gmx;
         end
         w.mfas = w.mfas + mfas_offset[p];
         if (mfas_erroring[p]) w.mfas = w.mfas ^ 8'h24;
-        if (w.index == 0) rx_jc[p][23:16] = w.data[199:192];
-        if (w.index == ODU_ROW_WORD[1]) rx_jc[p][15:8] = w.data[71:64];
-        if (w.index == ODU_ROW_WORD[2]) rx_jc[p][7:0] = w.data[199:192];
+        if (w.index == 0) {rx_jc[p][23:16], rx_jc_fec[p][2]} = {w.data[199:192], w.fec_fail};
+        if (w.index == ODU_ROW_WORD[1]) {rx_jc[p][15:8], rx_jc_fec[p][1]} = {w.data[71:64], w.fec_fail};
+        if (w.index == ODU_ROW_WORD[2]) {rx_jc[p][7:0], rx_jc_fec[p][0]} = {w.data[199:192], w.fec_fail};
         if (w.index == ODU_ROW_WORD[3] && jc_touched[p] && model_frame >= 0) begin
-          model_port_jc(p, model_frame, gmx_ltx_word.data[71], rx_jc[p], !oof_now[p] && !oof_before[p]);
+          model_port_jc(p, model_frame, gmx_ltx_word.data[71], rx_jc[p], rx_jc_fec[p] != '0,
+                        !oof_now[p] && !oof_before[p]);
         end
         if (p == PORTS - 1 && w.index == ODU_ROW_WORD[3]) begin
           model_next_frame = (int'(gmx_ltx_word.data[70:64]) + 1) % MF_FRAMES;
@@ -524,8 +539,9 @@ module tb_gmx;
   int unsigned cm_report_checks = 0;
 
   // RECEIVED JC MODEL
-  // A JC whose CRC fails is corrected when exactly one bit flip of the 24 makes the CRC good. A
-  // context without a good JC on a port delivers nothing there in the multiframe it governs.
+  // A JC whose CRC fails is corrected when exactly one bit flip of the 24 makes the CRC good and
+  // none of its words came from a failed FEC row. A context without a good JC on a port delivers
+  // nothing there in the multiframe it governs.
   bit jc_lost[int][int][int];  // [port][context][multiframe serial]
   int unsigned exp_jc_errors[PORTS][CONTEXTS];
   int unsigned exp_jc_fixes[PORTS][CONTEXTS];
@@ -551,7 +567,7 @@ module tb_gmx;
 
   // Called at row 4 of a frame whose JC or alignment a knob touched on port p
   task automatic model_port_jc(input int p, input int f, input bit bank, input logic [23:0] jc,
-                               input bit stored);
+                               input bit fec_fail, input bit stored);
     int owner;
     int outcome;
     logic [15:0] cm;
@@ -562,6 +578,7 @@ module tb_gmx;
       return;
     end
     outcome = jc_decode(jc, cm);
+    if (outcome == 1 && fec_fail) outcome = 2;
     if (outcome == 2 || int'(cm) > 477 * tb_slots[bank][owner]) begin
       jc_lost[p][owner][mf_serial+1] = 1'b1;
       exp_jc_errors[p][owner]++;
@@ -1254,22 +1271,29 @@ module tb_gmx;
   endtask
 
   // One multiframe of JC errors on port 1, mask i on context i of the group
-  task automatic jc_flip_multiframe(input int group, input logic [23:0] masks[$]);
+  task automatic jc_flip_multiframe(input int group, input logic [23:0] masks[$],
+                                    input logic [2:0] fec[$]);
     @(posedge clk iff (gmx_ltx_valid && gmx_ltx_word.index == ODU_ROW_WORD[3]
         && line_frame_mf == MF_FRAMES - 1));
-    foreach (masks[i]) jc_flip[1][tb_first[0][jc_group[group][i]]] = masks[i];
+    foreach (masks[i]) begin
+      jc_flip[1][tb_first[0][jc_group[group][i]]] = masks[i];
+      if (i < fec.size()) jc_fec[1][tb_first[0][jc_group[group][i]]] = fec[i];
+    end
     @(posedge clk iff (jc_flip[1].size() == 0));
   endtask
 
-  task automatic jc_flip_all(input logic [23:0] masks[$]);
+  task automatic jc_flip_all(input logic [23:0] masks[$], input logic [2:0] fec[$] = {});
     logic [23:0] batch[$];
+    logic [2:0] fec_batch[$];
     int group;
     group = 0;
     foreach (masks[i]) begin
       batch.push_back(masks[i]);
+      if (i < fec.size()) fec_batch.push_back(fec[i]);
       if (batch.size() == jc_group[group].size() || i == masks.size() - 1) begin
-        jc_flip_multiframe(group, batch);
+        jc_flip_multiframe(group, batch, fec_batch);
         batch.delete();
+        fec_batch.delete();
         group = 1 - group;
       end
     end
@@ -1299,6 +1323,30 @@ module tb_gmx;
     if (lost_checks != masks.size()) begin
       fail_check($sformatf("%0d multiframes without a JC checked for %0d errors", lost_checks,
                            masks.size()));
+    end
+  endtask
+
+  // Every single-bit error of JC1 to JC3 whose words carry the FEC flag on one, two or all three
+  // of them is counted as a JC error and costs its multiframe, and a clean JC with the flag on is
+  // taken as sent
+  task automatic run_gdm_jcfec();
+    logic [23:0] masks[$];
+    logic [2:0] fec[$];
+    int flagged;
+    map_jc_contexts();
+    for (int b = 0; b < 24; b++) begin
+      masks.push_back(24'd1 << b);
+      fec.push_back((b % 4 == 3) ? 3'b111 : 3'(1 << (b % 3)));
+    end
+    for (int i = 0; i < 8; i++) begin
+      masks.push_back('0);
+      fec.push_back(3'(i % 7 + 1));
+    end
+    flagged = masks.size() - 8;
+    jc_flip_all(masks, fec);
+    if (lost_checks != flagged) begin
+      fail_check($sformatf("%0d multiframes without a JC checked for %0d flagged errors",
+                           lost_checks, flagged));
     end
   endtask
 
@@ -2060,6 +2108,7 @@ module tb_gmx;
       "gdm_jcfix": run_gdm_jcfix();
       "gdm_jcdouble": run_gdm_jcdouble();
       "gdm_jcoof": run_gdm_jcoof();
+      "gdm_jcfec": run_gdm_jcfec();
       "carrier": run_carrier();
       "start": run_start();
       "idle": run_idle();

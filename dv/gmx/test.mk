@@ -2,7 +2,7 @@ TESTS += test-gmx-mixed test-gmx-flex80 test-gmx-cmrange test-gdm-bank
 TESTS += test-gdm-reset test-gdm-bank-ais test-gdm-realign test-gmx-carrier test-gdm-recover
 TESTS += test-gdm-slip test-gdm-relock test-gmx-start test-gdm-jckeep
 TESTS += test-gdm-failgate test-gdm-los79 test-gdm-restart test-gdm-bank-rewrite test-gmx-idle
-TESTS += test-gdm-losfreeze test-gdm-jcfix test-gdm-jcdouble test-gdm-jcoof
+TESTS += test-gdm-losfreeze test-gdm-jcfix test-gdm-jcdouble test-gdm-jcoof test-gdm-jcfec
 SIM_BUILDS += sim-gmx
 
 GMX_SIM := tb_gmx -f dv/gmx/tb_gmx.f
@@ -10,7 +10,7 @@ GMX_SIM := tb_gmx -f dv/gmx/tb_gmx.f
 .PHONY: sim-gmx test-gmx-mixed test-gmx-flex80 test-gmx-cmrange test-gdm-bank test-gdm-reset test-gdm-bank-ais
 .PHONY: test-gdm-realign test-gmx-carrier test-gdm-recover test-gdm-slip test-gdm-relock test-gmx-start
 .PHONY: test-gdm-jckeep test-gdm-failgate test-gdm-los79 test-gdm-restart test-gdm-bank-rewrite
-.PHONY: test-gmx-idle test-gdm-losfreeze test-gdm-jcfix test-gdm-jcdouble test-gdm-jcoof
+.PHONY: test-gmx-idle test-gdm-losfreeze test-gdm-jcfix test-gdm-jcdouble test-gdm-jcoof test-gdm-jcfec
 sim-gmx:
 	@VSIM_BUILD_ONLY=1 scripts/vsim sim-gmx $(GMX_SIM)
 
@@ -58,3 +58,5 @@ test-gdm-jcdouble: sim-gmx
 	@scripts/vsim gdm-jcdouble $(GMX_SIM) -- +test=gdm_jcdouble
 test-gdm-jcoof: sim-gmx
 	@scripts/vsim gdm-jcoof $(GMX_SIM) -- +test=gdm_jcoof
+test-gdm-jcfec: sim-gmx
+	@scripts/vsim gdm-jcfec $(GMX_SIM) -- +test=gdm_jcfec

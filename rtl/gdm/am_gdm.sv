@@ -79,6 +79,7 @@ module am_gdm
   logic in_sf_q;
   logic in_skip_q;
   logic in_unaligned_q;
+  logic in_fec_fail_q;
   logic [7:0] in_mfas_q;
   logic [WORD_W-1:0] idx;
   logic [WORD_BITS-1:0] cur;
@@ -91,6 +92,7 @@ module am_gdm
       in_sf_q <= 1'b0;
       in_skip_q <= 1'b0;
       in_unaligned_q <= 1'b0;
+      in_fec_fail_q <= 1'b0;
       in_mfas_q <= '0;
       idx <= '0;
       cur <= '0;
@@ -102,6 +104,7 @@ module am_gdm
         in_sf_q <= ohm_gdm_word.sf;
         in_skip_q <= ohm_gdm_word.skip;
         in_unaligned_q <= ohm_gdm_word.unaligned;
+        in_fec_fail_q <= ohm_gdm_word.fec_fail;
         in_mfas_q <= ohm_gdm_word.mfas;
         idx <= ohm_gdm_word.index;
         cur <= ohm_gdm_word.data;
@@ -181,6 +184,7 @@ module am_gdm
   logic [7:0] jc1_q;
   logic [7:0] jc2_q;
   logic [7:0] jc3_q;
+  logic [2:0] jc_fec_fail_q;  // JC1 to JC3 came from a failed FEC row
 
   logic at_mf_byte;
   logic [7:0] mf_byte;
@@ -233,16 +237,20 @@ module am_gdm
       jc1_q <= '0;
       jc2_q <= '0;
       jc3_q <= '0;
+      jc_fec_fail_q <= '0;
     end else if (in_valid_q) begin
       if (idx == '0) begin
         mf_q <= mf_next_q;
         jc1_q <= cur[199:192];
+        jc_fec_fail_q[2] <= in_fec_fail_q;
       end
       if (idx == ROW2_WORD) begin
         jc2_q <= cur[71:64];
+        jc_fec_fail_q[1] <= in_fec_fail_q;
       end
       if (idx == ROW3_WORD) begin
         jc3_q <= cur[199:192];
+        jc_fec_fail_q[0] <= in_fec_fail_q;
       end
       if (idx == ROW4_WORD) begin
         mf_q <= frame_index;
@@ -289,6 +297,7 @@ module am_gdm
   // JC STORE
   logic [MF_FRAMES-1:0][23:0] jc_store_q;
   logic [MF_FRAMES-1:0] jc_store_valid_q;
+  logic [MF_FRAMES-1:0] jc_store_fec_fail_q;
   logic scan_active_q;
   logic [MF_W-1:0] scan_frame_q;
 
@@ -346,9 +355,11 @@ module am_gdm
       if (!rst_n) begin
         jc_store_q[f] <= '0;
         jc_store_valid_q[f] <= 1'b0;
+        jc_store_fec_fail_q[f] <= 1'b0;
       end else if (good_store && (rx_index == FRAME)) begin
         jc_store_q[f] <= {jc1_q, jc2_q, jc3_q};
         jc_store_valid_q[f] <= 1'b1;
+        jc_store_fec_fail_q[f] <= jc_fec_fail_q != '0;
       end else if (jc_flush || (scan_active_q && (scan_frame_q == FRAME))) begin
         jc_store_valid_q[f] <= 1'b0;
       end
@@ -375,6 +386,7 @@ module am_gdm
       .bank_next        (bank_next_q),
       .jc_store         (jc_store_q),
       .jc_store_valid   (jc_store_valid_q),
+      .jc_store_fec_fail(jc_store_fec_fail_q),
       .tbl_slot         (tbl_slot),
       .tbl_ctx          (tbl_ctx),
       .scan_active_q    (scan_active_q),

@@ -12,6 +12,7 @@ module am_gdm_scan
     input logic                             bank_next,
     input logic [MF_FRAMES-1:0][      23:0] jc_store,
     input logic [MF_FRAMES-1:0]             jc_store_valid,
+    input logic [MF_FRAMES-1:0]             jc_store_fec_fail,
 
     input am_slot_entry_t [1:0][SLOTS-1:0]    tbl_slot,
     input am_gmx_ctx_t    [1:0][CONTEXTS-1:0] tbl_ctx,
@@ -78,6 +79,7 @@ module am_gdm_scan
   logic k1_valid_q;
   logic k1_hit_q;
   logic k1_jc_valid_q;
+  logic k1_fec_fail_q;
   logic [CTX_W-1:0] k1_ctx_q;
   logic [23:0] k1_jc_q;
   logic [SLOT_W-1:0] k1_slots_q;
@@ -87,6 +89,7 @@ module am_gdm_scan
       k1_valid_q <= 1'b0;
       k1_hit_q <= 1'b0;
       k1_jc_valid_q <= 1'b0;
+      k1_fec_fail_q <= 1'b0;
       k1_ctx_q <= '0;
       k1_jc_q <= '0;
       k1_slots_q <= '0;
@@ -95,6 +98,7 @@ module am_gdm_scan
       if (scan_active_q) begin
         k1_hit_q <= scan_hit;
         k1_jc_valid_q <= jc_store_valid[scan_frame_q] && bank_locked;
+        k1_fec_fail_q <= jc_store_fec_fail[scan_frame_q];
         k1_ctx_q <= scan_entry.ctx;
         k1_jc_q <= jc_store[scan_frame_q];
         k1_slots_q <= scan_slots;
@@ -106,6 +110,7 @@ module am_gdm_scan
   logic k2_valid_q;
   logic k2_hit_q;
   logic k2_jc_valid_q;
+  logic k2_fec_fail_q;
   logic [CTX_W-1:0] k2_ctx_q;
   logic [CM_W-1:0] k2_cm_q;
   logic [7:0] k2_syndrome_q;
@@ -116,6 +121,7 @@ module am_gdm_scan
       k2_valid_q <= 1'b0;
       k2_hit_q <= 1'b0;
       k2_jc_valid_q <= 1'b0;
+      k2_fec_fail_q <= 1'b0;
       k2_ctx_q <= '0;
       k2_cm_q <= '0;
       k2_syndrome_q <= '0;
@@ -125,6 +131,7 @@ module am_gdm_scan
       if (k1_valid_q) begin
         k2_hit_q <= k1_hit_q;
         k2_jc_valid_q <= k1_jc_valid_q;
+        k2_fec_fail_q <= k1_fec_fail_q;
         k2_ctx_q <= k1_ctx_q;
         k2_cm_q <= k1_jc_q[23:8];
         k2_syndrome_q <= jc_crc8(k1_jc_q[23:8]) ^ k1_jc_q[7:0];
@@ -136,7 +143,9 @@ module am_gdm_scan
 
   // STAGE 3 SINGLE-BIT CORRECTION
   // Each of the 24 single-bit errors of JC1 to JC3 has its own syndrome, and no two-bit error
-  // gives one of them, so a syndrome outside the table is an uncorrectable JC.
+  // gives one of them, so a syndrome outside the table is an uncorrectable JC. A JC read from a
+  // failed FEC row is never corrected, because a random byte error there matches a single-bit
+  // syndrome 16 times in 255.
   logic [JC_BITS-1:0] k2_flip;
   logic k2_correctable;
 
@@ -173,7 +182,7 @@ module am_gdm_scan
         k3_hit_q <= k2_hit_q;
         k3_jc_valid_q <= k2_jc_valid_q;
         k3_clean_q <= (k2_syndrome_q == '0);
-        k3_corrected_q <= k2_correctable;
+        k3_corrected_q <= k2_correctable && !k2_fec_fail_q;
         k3_ctx_q <= k2_ctx_q;
         k3_cm_q <= k2_cm_q ^ k2_flip[23:8];
         k3_positions_q <= k2_positions_q;
