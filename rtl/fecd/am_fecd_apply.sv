@@ -217,7 +217,7 @@ module am_fecd_apply
       row_fix_t values;
       logic bank;
       logic owned;
-      bank = locate_tag_q[h][0];
+      bank  = locate_tag_q[h][0];
       owned = fix_live_q[bank] && fix_tag_q[bank] == locate_tag_q[h];
       mask_fail_d |= !owned || (fail_live_q[bank] && fail_tag_q[bank] == locate_tag_q[h]);
       positions = fix_position_q[bank];

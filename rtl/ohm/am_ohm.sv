@@ -69,19 +69,19 @@ module am_ohm
   logic line_fail;
 
   am_ohm_strip u_strip (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .fecd_ohm_valid     (fecd_ohm_valid),
-      .fecd_ohm_beat      (fecd_ohm_beat),
-      .lrx_ohm_los        (lrx_ohm_status.los),
-      .strip_ohm_valid_s1 (strip_valid_s1),
-      .strip_ohm_index_s1 (strip_index_s1),
-      .strip_ohm_data_s1  (strip_data_s1),
-      .strip_ohm_lost_s1  (strip_lost_s1),
-      .strip_ohm_unsafe_s1(strip_unsafe_s1),
-      .strip_ohm_miss_s1  (strip_miss_s1),
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .fecd_ohm_valid       (fecd_ohm_valid),
+      .fecd_ohm_beat        (fecd_ohm_beat),
+      .lrx_ohm_los          (lrx_ohm_status.los),
+      .strip_ohm_valid_s1   (strip_valid_s1),
+      .strip_ohm_index_s1   (strip_index_s1),
+      .strip_ohm_data_s1    (strip_data_s1),
+      .strip_ohm_lost_s1    (strip_lost_s1),
+      .strip_ohm_unsafe_s1  (strip_unsafe_s1),
+      .strip_ohm_miss_s1    (strip_miss_s1),
       .strip_ohm_fec_fail_s1(strip_fec_fail_s1),
-      .strip_ohm_line_fail(line_fail)
+      .strip_ohm_line_fail  (line_fail)
   );
 
   // ROW START WORDS
@@ -358,19 +358,19 @@ module am_ohm
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      word_valid_s2  <= 1'b0;
-      word_index_s2  <= '0;
-      word_lost_s2   <= 1'b0;
+      word_valid_s2 <= 1'b0;
+      word_index_s2 <= '0;
+      word_lost_s2 <= 1'b0;
       word_unsafe_s2 <= 1'b0;
-      word_miss_s2   <= 1'b0;
+      word_miss_s2 <= 1'b0;
       word_fec_fail_s2 <= 1'b0;
     end else begin
       word_valid_s2 <= strip_valid_s1;
       if (strip_valid_s1) begin
-        word_index_s2  <= strip_index_s1;
-        word_lost_s2   <= strip_lost_s1;
+        word_index_s2 <= strip_index_s1;
+        word_lost_s2 <= strip_lost_s1;
         word_unsafe_s2 <= strip_unsafe_s1;
-        word_miss_s2   <= strip_miss_s1;
+        word_miss_s2 <= strip_miss_s1;
         word_fec_fail_s2 <= strip_fec_fail_s1;
       end
     end

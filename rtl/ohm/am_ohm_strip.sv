@@ -164,16 +164,16 @@ module am_ohm_strip
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      strip_ohm_index_s1  <= '0;
-      strip_ohm_lost_s1   <= 1'b0;
+      strip_ohm_index_s1 <= '0;
+      strip_ohm_lost_s1 <= 1'b0;
       strip_ohm_unsafe_s1 <= 1'b0;
-      strip_ohm_miss_s1   <= 1'b0;
+      strip_ohm_miss_s1 <= 1'b0;
       strip_ohm_fec_fail_s1 <= 1'b0;
     end else if (fecd_ohm_valid && beat_emit) begin
-      strip_ohm_index_s1  <= beat_word_index;
-      strip_ohm_lost_s1   <= flags_lost;
+      strip_ohm_index_s1 <= beat_word_index;
+      strip_ohm_lost_s1 <= flags_lost;
       strip_ohm_unsafe_s1 <= flags_unsafe;
-      strip_ohm_miss_s1   <= fecd_ohm_beat.align.miss;
+      strip_ohm_miss_s1 <= fecd_ohm_beat.align.miss;
       strip_ohm_fec_fail_s1 <= fecd_ohm_beat.fec_fail || (beat_merge && hold_fec_fail_q);
     end
   end
