@@ -264,11 +264,15 @@ error of even weight is detected and none is miscorrected.
        errors 16.0% are miscorrected, and of single random byte errors in JC2
        or JC3, 8 to 11 in 255 give a wrong Cm within P.
      - major
-     - None in this release. The residual is stated in the specification.
-       Taking no correction when the FEC declared the codeword of column 8
-       uncorrectable would remove the byte-error case, and needs that flag
-       carried from am_fecd through am_ohm to am_gdm.
-     - none, listed in the README known issues
+     - am_fecd flags every beat of a row that has an uncorrectable codeword
+       or was not decoded whole, am_ohm carries the flag into the ODU4 word
+       and am_gdm stores it with each JC. A flagged JC is taken only with a
+       zero syndrome, so a random byte error from a failed row is a JC error.
+       The three-bit residual on a clean FEC row stays as stated in the
+       specification.
+     - test-fecd and test-fecd-soak (flag against reedsolo on every beat),
+       test-ohm and test-ohm-full-rate (flag on every word), test-gdm-jcfec
+       (fails with the JC gate removed)
    * - J2
      - A bit error turns the multiframe index of frame 79 into 78. The frame
        realigns and starts no scan, and the next frame (index 0) flips the

@@ -453,8 +453,12 @@ A JC is checked only when all of these hold:
 * the frame with index 79 that starts the scan does not realign the
   multiframe count.
 
-An uncorrectable FEC codeword in the frame does not exclude its JC. A JC
-that is not checked counts nothing.
+An uncorrectable FEC codeword in the frame does not exclude its JC. When
+JC1, JC2 or JC3 sits in an OTU4 row with an uncorrectable codeword, or in a
+row that the decoder did not decode whole, the JC is not corrected, so a
+single-bit CRC failure there is one JC error and moves counter 23, not
+counter 24. This holds with FECD_CFG.BYPASS set as well. A JC that is not
+checked counts nothing.
 
 A context with a JC error, or with no JC checked, gets no Cm for the next
 multiframe on that port. The port writes none of the context's words toward

@@ -137,6 +137,12 @@ GMP into the ODU4
   the JC as corrected. Any other non-zero syndrome, or a Cm > P after
   correction, is a JC error. Note that 324 of the 2,024 three-bit errors give
   a single-bit syndrome and are corrected to a wrong Cm.
+* A JC is never corrected when any of its three bytes came from an OTU4 row
+  that the FEC decoder flagged (section Line receive), with or without
+  FEC bypass. Such a JC is taken only with a zero syndrome, and any other
+  syndrome is a JC error. We do this because an uncorrectable codeword leaves
+  a random byte error, and 16 of the 255 byte errors have a single-bit
+  syndrome of another byte.
 * A context whose JC for multiframe i is in error, or was not stored by a good
   frame, has no Cm for multiframe i+1. The port delivers none of its words in
   that multiframe, as after a port failure, and the previous Cm never decodes
@@ -145,8 +151,8 @@ GMP into the ODU4
 * The check is made when the demapper scans its stored JC after frame 79
   (section Mapper and demapper), so the outcome is counted there, up to 80
   frames after the errored frame. Only a JC that a good frame stored is
-  checked, and only while the port is locked and not failed. A frame with an
-  uncorrectable FEC codeword is not excluded.
+  checked, and only while the port is locked and not failed. A flagged FEC
+  row does not exclude the JC, it only stops its correction.
 
 Nominal Cm per ODU4 multiframe:
 
@@ -634,12 +640,23 @@ the decoder keeps each correction with the row it was computed for:
   This never happens in steady framing, and one index jump costs at most one
   row.
 
+Every output beat carries an FEC flag. It is set when a row that the beat
+carries bytes of has a codeword found uncorrectable, or was not decoded whole
+(a refused or partial row). A beat that holds the end of one row and the start
+of the next is flagged for either row. The flag comes from the decision after
+the Chien search, held per correction bank with the row's tag, so it is known
+before the row's first beat leaves the delay line. Bypass only stops the
+correction of the data, so the flag keeps its meaning with bypass set. The flag
+is row-level, which also covers codeword 7, the codeword of column 8.
+
 am_ohm strips the FEC columns and emits 478 ODU4 words per frame. It terminates
 SM and monitors the ODU4 PM and TCM levels. The port declares server failure on
 LOS, LOF, LOM, an ODU4 AIS, OCI or LCK in PM, or TSF of a sink level. While it is
 failed, its ODU4 words carry ODU4-AIS and the failure flag. Every word also
 carries the miss flag of its frame and an alignment flag (OOF, OOM or an index
-slip since the previous word) to the demapper.
+slip since the previous word) to the demapper, together with the FEC flag of
+the beats it was built from. The word that joins two rows is flagged when
+either of its beats was.
 
 Monitoring details:
 
@@ -877,7 +894,9 @@ Mapper and demapper details:
   79, once the next bank is settled, so the Cm reports to the pacer come as a
   burst at each multiframe end, at most one per cycle.
 * The scan pipeline computes the CRC syndrome of each JC, looks it up in a
-  table of the 24 single-bit syndromes and flips the matching bit. A context
+  table of the 24 single-bit syndromes and flips the matching bit. The JC
+  store keeps one FEC flag per entry, the OR of the flags of the words that
+  carried JC1, JC2 and JC3, and a flagged entry takes no correction. A context
   gets a fresh Cm for the next multiframe only from a clean or corrected JC
   within range. Every fresh Cm is dropped at the multiframe byte of frame 79,
   as the scan starts, and at a realignment, because the multiframe that a
