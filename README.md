@@ -138,12 +138,16 @@ memory are those of the whole run.
 | Build | Why this build | Cells | Macros | Utilization | WC setup / hold (ps) | BC setup / hold (ps) | DRC | Unrouted | Wall time | Peak memory | RTL commit | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | snc | whole unit, 8,808 cells | 11,606 | 1 | 42.3% | 944.7 / 48.5 | 1,202.0 / 20.4 | 0 | 0 | 60 min | 6.5 GB | c84b55d | `make pnr-snc` |
-| ltx-scr | scrambler of am_ltx, which is laid out by sub-module | 1,466 | 0 | 43.9% | 1,044.4 / 87.9 | 1,269.4 / 38.6 | 0 | 0 | 15 min | 2.4 GB | not recorded | `make pnr-ltx-scr` |
+| lrx | whole unit, 18,671 cells | 17,614 | 0 | 40.1% | 496.3 / 37.5 | 990.4 / 26.1 | 0 | 0 | 53 min | 8.0 GB | 5fb123a | `make pnr-lrx` |
+| fecd-chien | one of the 4 Chien engines of am_fecd, which is laid out by sub-module | 11,446 | 0 | 40.3% | 958.7 / 21.7 | 1,233.5 / 20.5 | 0 | 0 | 40 min | 5.0 GB | 5fb123a | `make pnr-fecd-chien` |
+| ltx-scr | scrambler of am_ltx, which is laid out by sub-module | 1,466 | 0 | 43.9% | 1,044.4 / 87.9 | 1,269.4 / 38.6 | 0 | 0 | 15 min | 2.4 GB | 9506e51 | `make pnr-ltx-scr` |
 | tbuf-bank-c8 (missed) | one of 8 ingress banks of am_tbuf at 8 contexts | 9,259 | 1 | 40.6% | 74.6 / 16.5 | 456.1 / **-16.9** (TNS -1,492) | 0 | 0 | 52 min | 6.2 GB | 9506e51 | `make pnr-tbuf-bank-c8` |
 
 The snc figures are the corner report of `make pnr-snc` at 0a31dd8, read from
 the routed results of c84b55d. The tbuf-bank-c8 row is the better of its two
-runs. No other build has run to the end.
+runs. No other build has run to the end. Since 5fb123a the output beat of
+am_lrx has one more field (the FEC row flag), which am_lrx ties to zero, so
+the lrx layout is of the RTL before that field.
 
 ## Known issues
 
