@@ -141,11 +141,16 @@ memory are those of the whole run.
 | lrx | whole unit, 18,671 cells | 17,614 | 0 | 40.1% | 496.3 / 37.5 | 990.4 / 26.1 | 0 | 0 | 53 min | 8.0 GB | 5fb123a | `make pnr-lrx` |
 | fecd-chien | one of the 4 Chien engines of am_fecd, which is laid out by sub-module | 11,446 | 0 | 40.3% | 958.7 / 21.7 | 1,233.5 / 20.5 | 0 | 0 | 40 min | 5.0 GB | 5fb123a | `make pnr-fecd-chien` |
 | ltx-scr | scrambler of am_ltx, which is laid out by sub-module | 1,466 | 0 | 43.9% | 1,044.4 / 87.9 | 1,269.4 / 38.6 | 0 | 0 | 15 min | 2.4 GB | 9506e51 | `make pnr-ltx-scr` |
-| tbuf-bank-c8 (missed) | one of 8 ingress banks of am_tbuf at 8 contexts | 9,259 | 1 | 40.6% | 74.6 / 16.5 | 456.1 / **-16.9** (TNS -1,492) | 0 | 0 | 52 min | 6.2 GB | 9506e51 | `make pnr-tbuf-bank-c8` |
+| tbuf-bank-c8 (missed) | one of 8 ingress banks of am_tbuf at 8 contexts | 9,911 | 1 | 41.0% | 77.8 / 29.2 | 460.9 / **-28.3** (TNS -2,515) | 0 | 0 | 25 min | 5.4 GB | 377c608 | `make pnr-tbuf-bank-c8` |
 
 The snc figures are the corner report of `make pnr-snc` at 0a31dd8, read from
-the routed results of c84b55d. The tbuf-bank-c8 row is the better of its two
-runs. No other build has run to the end. Since 5fb123a the output beat of
+the routed results of c84b55d. The tbuf-bank-c8 row is its third run, the
+first with the macro hold margin of the SDC (50 ps of hold uncertainty at the
+macro clock pin). Its worst BC hold path ends at a write data pin of the
+macro. The same routed database read by `syn/pnr_corners.tcl` with the clock's
+own 10 ps at that pin has BC hold slack +11.7 ps and no negative slack, but
+the build is judged against the SDC in force and counts as missed. Its first
+run, on the SDC without the margin, missed by 16.9 ps. No other build has run to the end. Since 5fb123a the output beat of
 am_lrx has one more field (the FEC row flag), which am_lrx ties to zero, so
 the lrx layout is of the RTL before that field.
 
@@ -157,13 +162,16 @@ the lrx layout is of the RTL before that field.
 - `make synth` has not run to the end on this tree. am_pace was linked as a
   black box and the other unit netlists are of older trees, so paths through
   am_pace and the later RTL changes are untimed in the block.
-- `make pnr` is incomplete. Only snc and ltx-scr have met, and no build other
-  than these and tbuf-bank-c8 has run to the end.
-- `tbuf-bank-c8` missed hold at BC by 16.9 ps on the write data pins of its
-  RAM macro in both runs, because the 20 ps hold margin did not cover the
-  macro's clock arriving after that of the flops that drive those pins. The
-  SDC now holds the macro inputs to a 40 ps wider margin, and no layout has
-  run with it yet.
+- `make pnr` is incomplete. snc, lrx, fecd-chien and ltx-scr have met,
+  tbuf-bank-c8 has missed, and no other build has run to the end.
+- `tbuf-bank-c8` misses hold at BC on the write data pins of its RAM macro
+  in all three runs. Hold repair after the clock tree works on placement
+  estimates, and after routing the macro's clock pin sits later than that of
+  the flops that drive those pins. With the SDC's 50 ps hold uncertainty at
+  the macro clock pin the routed build misses by 28.3 ps, and with the
+  clock's 10 ps it would meet by 11.7 ps. Repair after global route is off in
+  this flow (DRT-9419), and a margin used for repair alone has not been
+  tried.
 - The cut builds `tbuf-own-c8` and `tbuf-own-egress-c8` need 115% and 126% of
   the M4 and M5 tracks of their die edge for their ports, because the pins of
   all eight banks become ports. The whole-unit builds at a reduced size
