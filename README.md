@@ -141,6 +141,7 @@ memory are those of the whole run.
 | lrx | whole unit, 18,671 cells | 17,614 | 0 | 40.1% | 496.3 / 37.5 | 990.4 / 26.1 | 0 | 0 | 53 min | 8.0 GB | 5fb123a | `make pnr-lrx` |
 | fecd-chien | one of the 4 Chien engines of am_fecd, which is laid out by sub-module | 11,446 | 0 | 40.3% | 958.7 / 21.7 | 1,233.5 / 20.5 | 0 | 0 | 40 min | 5.0 GB | 5fb123a | `make pnr-fecd-chien` |
 | ltx-scr | scrambler of am_ltx, which is laid out by sub-module | 1,466 | 0 | 43.9% | 1,044.4 / 87.9 | 1,269.4 / 38.6 | 0 | 0 | 15 min | 2.4 GB | 9506e51 | `make pnr-ltx-scr` |
+| tbuf-bank-egress-c8 (missed) | one of 8 egress banks of am_tbuf at 8 contexts, with both writers | 11,737 | 1 | 41.1% | 1.8 / 52.7 | 393.1 / **-18.1** (TNS -937) | 0 | 0 | 19 min | 6.8 GB | 377c608 | `make pnr-tbuf-bank-egress-c8` |
 | tbuf-bank-c8 (missed) | one of 8 ingress banks of am_tbuf at 8 contexts | 9,911 | 1 | 41.0% | 77.8 / 29.2 | 460.9 / **-28.3** (TNS -2,515) | 0 | 0 | 25 min | 5.4 GB | 377c608 | `make pnr-tbuf-bank-c8` |
 
 The snc figures are the corner report of `make pnr-snc` at 0a31dd8, read from
@@ -150,7 +151,9 @@ macro clock pin). Its worst BC hold path ends at a write data pin of the
 macro. The same routed database read by `syn/pnr_corners.tcl` with the clock's
 own 10 ps at that pin has BC hold slack +11.7 ps and no negative slack, but
 the build is judged against the SDC in force and counts as missed. Its first
-run, on the SDC without the margin, missed by 16.9 ps. No other build has run to the end. Since 5fb123a the output beat of
+run, on the SDC without the margin, missed by 16.9 ps. tbuf-bank-egress-c8
+misses the same way in its first run (BC hold +21.9 ps with the clock's
+10 ps), and its WC setup slack of 1.8 ps is the smallest of any build. No other build has run to the end. Since 5fb123a the output beat of
 am_lrx has one more field (the FEC row flag), which am_lrx ties to zero, so
 the lrx layout is of the RTL before that field.
 
@@ -163,13 +166,14 @@ the lrx layout is of the RTL before that field.
   black box and the other unit netlists are of older trees, so paths through
   am_pace and the later RTL changes are untimed in the block.
 - `make pnr` is incomplete. snc, lrx, fecd-chien and ltx-scr have met,
-  tbuf-bank-c8 has missed, and no other build has run to the end.
+  tbuf-bank-c8 and tbuf-bank-egress-c8 have missed, and no other build has
+  run to the end.
 - `tbuf-bank-c8` misses hold at BC on the write data pins of its RAM macro
-  in all three runs. Hold repair after the clock tree works on placement
+  in all three runs, and `tbuf-bank-egress-c8` in its one run. Hold repair after the clock tree works on placement
   estimates, and after routing the macro's clock pin sits later than that of
   the flops that drive those pins. With the SDC's 50 ps hold uncertainty at
-  the macro clock pin the routed build misses by 28.3 ps, and with the
-  clock's 10 ps it would meet by 11.7 ps. Repair after global route is off in
+  the macro clock pin the routed builds miss by 28.3 and 18.1 ps, and with
+  the clock's 10 ps they would meet by 11.7 and 21.9 ps. Repair after global route is off in
   this flow (DRT-9419), and a margin used for repair alone has not been
   tried.
 - The cut builds `tbuf-own-c8` and `tbuf-own-egress-c8` need 115% and 126% of
