@@ -3,10 +3,15 @@
 // FAS, MFAS, the RS syndromes and both BIP-8 values, then demaps every context
 // by GMP using the Cm it decodes from JC.
 class am_tb_line_monitor;
+  localparam int unsigned OOF_FRAMES = 5;
+  localparam int unsigned IN_FRAME_FRAMES = 2;
+
   int port;
   am_tb_tables tables;
   am_tb_scoreboard scoreboard;
   bit demap_enable;
+  bit check_fec;
+  bit receiver_rules;  // FAS errors alone keep the frame, and OOF holds back JC as the receiver does
   int unsigned payload_at;  // payload word of the frame being demapped
 
   // ALIGNMENT
@@ -41,6 +46,12 @@ class am_tb_line_monitor;
   bit cm_force_valid[CONTEXTS];
   int position[CONTEXTS];
   int data_count[CONTEXTS];
+  longint unsigned jc_frame_taken[CONTEXTS];  // frame whose JC gave cm_next
+
+  // RECEIVER FRAMING
+  bit oof;
+  int unsigned fas_run;
+  int unsigned good_run;
 
   // FIGURES
   longint unsigned frames;
@@ -52,8 +63,14 @@ class am_tb_line_monitor;
   longint unsigned sm_bip_errors;
   longint unsigned pm_bip_errors;
   longint unsigned bip_bits;
-  longint unsigned jc_crc_errors;
+  longint unsigned jc_crc_errors;  // uncorrectable
   longint unsigned jc_range_errors;
+  longint unsigned jc_corrected;
+  longint unsigned jc_held_back;  // JC of a frame under OOF or in a run of FAS errors
+  longint unsigned oof_entries;
+  longint unsigned jc_ctx_errors[CONTEXTS];
+  longint unsigned jc_ctx_corrected[CONTEXTS];
+  longint unsigned cm_lost[CONTEXTS];  // multiframes that began without a Cm
   longint unsigned stuff_errors;
   longint unsigned ais_frames;
   longint unsigned bank_errors;
@@ -71,6 +88,8 @@ class am_tb_line_monitor;
     this.tables = tables;
     this.scoreboard = scoreboard;
     demap_enable = 1;
+    check_fec = 1;
+    receiver_rules = 0;
     frame = new[OTU_FRAME_BYTES];
     am_tb_rs::build();
     am_tb_line_code::build();
@@ -101,6 +120,14 @@ class am_tb_line_monitor;
     bip_bits = 0;
     jc_crc_errors = 0;
     jc_range_errors = 0;
+    jc_corrected = 0;
+    jc_held_back = 0;
+    oof_entries = 0;
+    foreach (cm_lost[c]) begin
+      jc_ctx_errors[c] = 0;
+      jc_ctx_corrected[c] = 0;
+      cm_lost[c] = 0;
+    end
     stuff_errors = 0;
     ais_frames = 0;
     bank_errors = 0;
@@ -120,6 +147,9 @@ class am_tb_line_monitor;
     mf_started = 0;
     announced_valid = 0;
     bank_valid = 0;
+    oof = 0;
+    fas_run = 0;
+    good_run = 0;
     for (int c = 0; c < CONTEXTS; c++) begin
       cm_next_valid[c] = 0;
       cm_force_valid[c] = 0;
@@ -170,7 +200,7 @@ class am_tb_line_monitor;
           fas_errors++;
           misses++;
           if (fas_errors <= 3) $display("NOTE %0t: line %0d FAS error", $time, port);
-          if (!confirmed || misses >= 3) begin
+          if (!confirmed || (!receiver_rules && misses >= 3)) begin
             resyncs++;
             locked = 0;
             have_last = 0;
@@ -178,7 +208,12 @@ class am_tb_line_monitor;
             return;
           end
         end
-        process_frame(start_good && next_good);
+        if (receiver_rules) begin
+          frame_alignment(start_good);
+          process_frame(1);
+        end else begin
+          process_frame(start_good && next_good);
+        end
         frame_complete = 0;
       end
       start_good = next_good;
@@ -188,6 +223,30 @@ class am_tb_line_monitor;
     if (beat == OTU_BEATS) begin
       beat = 0;
       frame_complete = 1;
+    end
+  endfunction
+
+  // OOF at the fifth FAS error in a row and in frame at the second good FAS. A
+  // JC is not taken from a frame under OOF, nor from a frame in a run of five
+  // or more FAS errors, so the run that declares OOF takes back the JC of its
+  // earlier frames. Called with the FAS of the frame about to be processed.
+  function void frame_alignment(bit fas_good);
+    if (fas_good) begin
+      fas_run = 0;
+      good_run++;
+      if (oof && good_run >= IN_FRAME_FRAMES) oof = 0;
+      return;
+    end
+    good_run = 0;
+    fas_run++;
+    if (fas_run < OOF_FRAMES || oof) return;
+    oof = 1;
+    oof_entries++;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (cm_next_valid[c] && jc_frame_taken[c] + longint'(fas_run) > frames + 1) begin
+        cm_next_valid[c] = 0;
+        jc_held_back++;
+      end
     end
   endfunction
 
@@ -215,7 +274,7 @@ class am_tb_line_monitor;
     last_mfas = frame[OH_MFAS];
 
     // FEC SYNDROMES
-    for (int r = 0; r < ROWS; r++) begin
+    for (int r = 0; r < ROWS && check_fec; r++) begin
       for (int c = 0; c < FEC_CODEWORDS; c++) begin
         if (!am_tb_rs::syndromes_zero(frame, OTU_COLS * r + c, FEC_CODEWORDS)) begin
           fec_bad_codewords++;
@@ -296,6 +355,7 @@ class am_tb_line_monitor;
         cm_next_valid[c] = 0;
         position[c] = 0;
         data_count[c] = 0;
+        if (mf_started && bank_valid && tables.direct(bank, c) && !cm_force_valid[c]) cm_lost[c]++;
       end
       announced_valid = 0;
       mf_started = 1;
@@ -305,28 +365,38 @@ class am_tb_line_monitor;
     announced_valid = 1;
 
     // JC, PLACED BY THE ANNOUNCED BANK
+    // A JC that is missing, uncorrectable or above P leaves the context without
+    // a Cm for the next multiframe, and the previous Cm is never used for it.
     for (int c = 0; c < CONTEXTS; c++) begin
       if (tables.direct(
               announced_bank, c
           ) && int'(tables.contexts[announced_bank][c].first_slot) == mf_index) begin
         bit [15:0] cm;
-        cm = {frame[OH_OPU], frame[OTU_COLS+OH_OPU]};
-        if (frame[2*OTU_COLS+OH_OPU] != am_tb_line_code::jc_crc(cm)) begin
-          jc_crc_errors++;
-          if (cm_force_valid[c]) begin
-            cm_next[c] = cm_force[c];
-            cm_next_valid[c] = 1;
-          end
-        end else if (cm > tables.positions(announced_bank, c)) begin
-          jc_range_errors++;
-          if (cm_force_valid[c]) begin
-            cm_next[c] = cm_force[c];
-            cm_next_valid[c] = 1;
-          end
-        end else begin
-          cm_next[c] = int'(cm);
-          cm_next_valid[c] = 1;
+        int outcome;
+        cm_next_valid[c] = 0;
+        if (receiver_rules && (oof || fas_run >= OOF_FRAMES)) begin
+          jc_held_back++;
+          continue;
         end
+        outcome = am_tb_line_code::jc_decode(frame[OH_OPU], frame[OTU_COLS+OH_OPU],
+                                             frame[2*OTU_COLS+OH_OPU], cm);
+        if (outcome == JC_UNCORRECTABLE) begin
+          jc_crc_errors++;
+          jc_ctx_errors[c]++;
+          continue;
+        end
+        if (outcome == JC_CORRECTED) begin
+          jc_corrected++;
+          jc_ctx_corrected[c]++;
+        end
+        if (cm > tables.positions(announced_bank, c)) begin
+          jc_range_errors++;
+          jc_ctx_errors[c]++;
+          continue;
+        end
+        cm_next[c] = int'(cm);
+        cm_next_valid[c] = 1;
+        jc_frame_taken[c] = frames;
       end
     end
 
@@ -372,6 +442,7 @@ class am_tb_line_monitor;
     $display("RESULT %s_pm_bip_errors %0d", name, pm_bip_errors);
     $display("RESULT %s_jc_crc_errors %0d", name, jc_crc_errors);
     $display("RESULT %s_jc_range_errors %0d", name, jc_range_errors);
+    $display("RESULT %s_jc_corrected %0d", name, jc_corrected);
     $display("RESULT %s_stuff_errors %0d", name, stuff_errors);
     $display("RESULT %s_multiframe_errors %0d", name, mf_errors);
     $display("RESULT %s_ais_frames %0d", name, ais_frames);

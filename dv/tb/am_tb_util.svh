@@ -86,6 +86,11 @@ class am_tb_rs;
   endfunction
 endclass
 
+// JC DECODE OUTCOMES
+localparam int JC_GOOD = 0;
+localparam int JC_CORRECTED = 1;
+localparam int JC_UNCORRECTABLE = 2;
+
 // SCRAMBLER KEYSTREAM, JC CRC, BYTE HELPERS
 class am_tb_line_code;
   static bit [7:0] keystream[OTU_FRAME_BYTES];
@@ -122,6 +127,23 @@ class am_tb_line_code;
       if (feedback) crc = crc ^ 8'b0000_1101;
     end
     return crc;
+  endfunction
+
+  // Cm from JC1 to JC3. The 24 syndromes of a single bit error are distinct and
+  // no two-bit error gives one of them, so one bit is corrected and two are detected.
+  static function int jc_decode(bit [7:0] jc1, bit [7:0] jc2, bit [7:0] jc3, output bit [15:0] cm);
+    bit [7:0] syndrome;
+    cm = {jc1, jc2};
+    syndrome = jc_crc(cm) ^ jc3;
+    if (syndrome == 8'd0) return JC_GOOD;
+    for (int k = 0; k < 8; k++) if (syndrome == 8'(1 << k)) return JC_CORRECTED;
+    for (int k = 0; k < 16; k++) begin
+      if (syndrome == jc_crc(16'(1 << k))) begin
+        cm[k] = ~cm[k];
+        return JC_CORRECTED;
+      end
+    end
+    return JC_UNCORRECTABLE;
   endfunction
 
   static function bit [7:0] fold_bip(logic [WORD_BITS-1:0] word);
