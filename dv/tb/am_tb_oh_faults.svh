@@ -1,5 +1,6 @@
 // ONE FRAME OF OVERHEAD FAULTS
 class am_tb_frame_fault;
+  bit fas;  // one to three FAS bytes wrong
   bit mfas;  // MFAS neither due nor the previous value plus one
   int level;  // level whose row 3 and row 4 bytes change, -1 for none
   bit set_bei;
@@ -10,6 +11,7 @@ class am_tb_frame_fault;
   int unsigned parity_bytes;  // parity bytes of codeword 0 of row 1 that are hit
 
   function new();
+    fas = 0;
     mfas = 0;
     level = -1;
     set_bei = 0;
@@ -25,9 +27,13 @@ endclass
 // The transmitter sends whole words of a frame, so with the transmit-side
 // monitor locked at bit offset 0 its beat count is the beat of the word
 // pushed here. Each fault takes effect from the next frame start.
+// A subclass can flip chosen JC bits through jc1_bits and jc23_bits. The
+// codeword of each row hit then gets 8 more byte errors, so the decoder passes
+// it unchanged and the demapper sees the bits as flipped.
 class am_tb_overhead_channel extends am_tb_channel;
   localparam int unsigned ROW3 = 2 * OTU_COLS;
   localparam int unsigned ROW4 = 3 * OTU_COLS;
+  localparam int unsigned JC2_BYTE = OTU_COLS + OH_OPU;
   localparam int unsigned JC3_BYTE = 2 * OTU_COLS + OH_OPU;
   localparam int unsigned PARITY_BYTE = ODU_COLS;  // first parity column of codeword 0
 
@@ -42,12 +48,18 @@ class am_tb_overhead_channel extends am_tb_channel;
   bit jc_uncorrectable;  // 8 parity bytes of the JC3 codeword are hit too
   bit jc_frame;  // the JC CRC of this frame was hit
   int unsigned frame_index;  // index of the frame being pushed
+  bit [7:0] jc_clean[3];  // JC1 to JC3 of this frame as sent
+  bit [7:0] jc3_flip;
+  bit jc_row_hit[3];  // rows whose JC codeword must pass the decoder unchanged
+  longint unsigned now_cycle;
 
   // Figures
   longint unsigned frames;
   longint unsigned fault_frames;
   longint unsigned mfas_hit;
   longint unsigned jc_hit;
+  longint unsigned jc_bits_hit;
+  longint unsigned fas_hit;
   longint unsigned parity_hit;
   longint unsigned start_cycle[$];  // cycle at which each frame start was pushed
 
@@ -63,10 +75,15 @@ class am_tb_overhead_channel extends am_tb_channel;
     jc_uncorrectable = 0;
     jc_frame = 0;
     frame_index = 0;
+    jc3_flip = 8'd0;
+    foreach (jc_row_hit[r]) jc_row_hit[r] = 0;
+    now_cycle = 0;
     frames = 0;
     fault_frames = 0;
     mfas_hit = 0;
     jc_hit = 0;
+    jc_bits_hit = 0;
+    fas_hit = 0;
     parity_hit = 0;
   endfunction
 
@@ -93,11 +110,64 @@ class am_tb_overhead_channel extends am_tb_channel;
     data[WORD_BITS-1-8*(b%WORD_BYTES)-:8] = value ^ am_tb_line_code::keystream[b];
   endfunction
 
+  // HOOKS
+  // Called at each frame start, before the frame's fault is taken from the plan
+  virtual function void frame_begins(int unsigned index);
+  endfunction
+
+  // JC1 bits to flip, decided at the frame start
+  virtual function bit [7:0] jc1_bits(int unsigned index);
+    return 8'd0;
+  endfunction
+
+  // JC2 and JC3 bits to flip, decided once JC1 and JC2 as sent are known
+  virtual function bit [15:0] jc23_bits(int unsigned index, bit [15:0] cm);
+    return 16'd0;
+  endfunction
+
+  function void flip_jc(ref logic [WORD_BITS-1:0] data, input int unsigned row,
+                        input bit [7:0] mask);
+    int unsigned b;
+    if (mask == 0) return;
+    b = OTU_COLS * row + OH_OPU;
+    put_byte(data, b, get_byte(data, b) ^ mask);
+    jc_bits_hit += $countones(mask);
+    jc_row_hit[row] = 1;
+  endfunction
+
   function void apply(int unsigned beat, ref logic [WORD_BITS-1:0] data);
     int unsigned first;
     int unsigned last;
     first = beat * WORD_BYTES;
     last  = first + WORD_BYTES - 1;
+
+    // FAS
+    if (beat == 0 && current.fas) begin
+      int unsigned mask;
+      mask = $urandom_range(7, 1);
+      for (int k = OH_FAS0; k <= OH_FAS2; k++) begin
+        if (mask[k-OH_FAS0]) data[WORD_BITS-1-8*k-:8] ^= 8'($urandom_range(255, 1));
+      end
+      fas_hit++;
+    end
+
+    // JC BITS
+    if (beat == 0) begin
+      jc_clean[0] = get_byte(data, OH_OPU);
+      flip_jc(data, 0, jc1_bits(frame_index));
+    end
+    if (JC2_BYTE >= first && JC2_BYTE <= last) begin
+      bit [15:0] mask;
+      jc_clean[1] = get_byte(data, JC2_BYTE);
+      mask = jc23_bits(frame_index, {jc_clean[0], jc_clean[1]});
+      flip_jc(data, 1, mask[15:8]);
+      jc3_flip = mask[7:0];
+    end
+    if (JC3_BYTE >= first && JC3_BYTE <= last) begin
+      jc_clean[2] = get_byte(data, JC3_BYTE);
+      flip_jc(data, 2, jc3_flip);
+      jc3_flip = 8'd0;
+    end
 
     // MFAS
     if (beat == 0) begin
@@ -138,11 +208,13 @@ class am_tb_overhead_channel extends am_tb_channel;
       jc_frame = jc_uncorrectable;
     end
 
-    // With 9 errors the JC3 codeword passes the decoder unchanged
-    if (jc_frame) begin
+    // With 9 errors a JC codeword passes the decoder unchanged
+    if (jc_frame) jc_row_hit[2] = 1;
+    for (int unsigned row = 0; row < 3; row++) begin
+      if (!jc_row_hit[row]) continue;
       for (int unsigned i = 0; i < 8; i++) begin
         int unsigned b;
-        b = ROW3 + PARITY_BYTE + JC3_BYTE % FEC_CODEWORDS + FEC_CODEWORDS * i;
+        b = OTU_COLS * row + PARITY_BYTE + OH_OPU % FEC_CODEWORDS + FEC_CODEWORDS * i;
         if (b >= first && b <= last) begin
           data[WORD_BITS-1-8*(b%WORD_BYTES)-:8] ^= 8'($urandom_range(255, 1));
           parity_hit++;
@@ -165,13 +237,17 @@ class am_tb_overhead_channel extends am_tb_channel;
     int unsigned beat;
     if (monitor.locked && monitor.offset == 0) begin
       beat = monitor.beat;
+      now_cycle = now;
       if (beat == 0) begin
+        frame_index = (monitor.last_mf_index + 2) % MF_FRAMES;
+        frame_begins(frame_index);
         current = (plan.size() > 0) ? plan.pop_front() : clean;
         jc_frame = 0;
+        jc3_flip = 8'd0;
+        foreach (jc_row_hit[r]) jc_row_hit[r] = 0;
         if (current != clean) fault_frames++;
         frames++;
         start_cycle.push_back(now);
-        frame_index = (monitor.last_mf_index + 2) % MF_FRAMES;
       end
       // The monitor has read the index of the frame before once a third of the frame is in
       if (beat == OTU_BEATS / 3) frame_index = (monitor.last_mf_index + 1) % MF_FRAMES;
