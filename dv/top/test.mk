@@ -10,6 +10,7 @@ TOP_TESTS += dv/top/am_top_fault_tests.sv
 TOP_TESTS += dv/top/am_top_verify_tests.sv dv/top/am_top_verify2_tests.sv
 TOP_TESTS += dv/top/am_top_verify3_tests.sv
 TOP_TESTS += dv/top/am_top_verify4_tests.sv
+TOP_TESTS += dv/top/am_top_jc_tests.sv
 TOP_BENCH := $(TOP_RTL) $(TOP_TB) $(TOP_TESTS) dv/tb/tb_top.sv
 TOP_SIM := tb_top $(TOP_BENCH)
 
@@ -308,3 +309,14 @@ test-top-reset-access:
 
 .PHONY: $(VERIFY4_TESTS)
 $(VERIFY4_TESTS): sim-top
+
+# JC lost to two bit errors or to OOF on the selected port, and JC corrected from one bit error
+JC_TESTS := test-top-jc-loss
+
+TESTS += $(JC_TESTS)
+
+test-top-jc-loss:
+	@SEED=227 scripts/vsim top-jc-loss $(TOP_SIM) -- +TEST=jc_loss
+
+.PHONY: $(JC_TESTS)
+$(JC_TESTS): sim-top

@@ -1,0 +1,646 @@
+package am_top_jc_tests;
+  import am_pkg::*;
+  import am_tb_pkg::*;
+  import am_top_tests::*;
+
+  localparam bit [15:0] REG_CTX_LIVE = 16'h5000;  // + 16 per context + 4 per counter
+  localparam int unsigned COUNT_JC_CORRECTED = 24;
+  localparam int unsigned IRQ_JC = 10;
+
+  typedef enum int {
+    HIT_DOUBLE,  // two JC bits, in a multiframe whose Cm steps by the given amount
+    HIT_SINGLE,  // one JC bit
+    HIT_FAS  // a run of FAS errors across the JC frame
+  } am_jc_hit_e;
+
+  // ONE CASE
+  class am_jc_case;
+    string name;
+    am_jc_hit_e kind;
+    int which;  // target 0 or 1
+    int want_step;  // 0 asks for any step but none
+    bit [23:0] bits;  // {JC1, JC2, JC3} bits flipped
+    int unsigned fas_frames;
+    int unsigned jc_position;  // JC frame within the FAS run, from 1
+
+    // Filled in by the channel
+    bit started;
+    bit hit;
+    longint unsigned hit_cycle;
+    int cm;  // Cm as sent in the JC frame
+    int step;  // against the Cm sent one multiframe before
+
+    function new(string name, am_jc_hit_e kind, int which, int want_step = 0);
+      this.name = name;
+      this.kind = kind;
+      this.which = which;
+      this.want_step = want_step;
+      bits = '0;
+      fas_frames = 0;
+      jc_position = 0;
+      started = 0;
+      hit = 0;
+      hit_cycle = 0;
+      cm = 0;
+      step = 0;
+    endfunction
+
+    function bit loses();
+      return kind != HIT_SINGLE;
+    endfunction
+  endclass
+
+  // SCOREBOARD THAT ALSO COUNTS FOREIGN WORDS AND EGRESS GAPS
+  class am_jc_scoreboard extends am_tb_scoreboard;
+    longint unsigned foreign[SINKS][CONTEXTS];  // another identity, or a word never written
+    int unsigned gaps[CONTEXTS][$];  // forward jumps on egress, in words
+
+    function new();
+      super.new();
+      foreach (foreign[s, c]) foreign[s][c] = 0;
+    endfunction
+
+    virtual function void check_word(int sink, int unsigned ctx, logic [WORD_BITS-1:0] data,
+                                     bit sof_known, bit sof, longint unsigned now);
+      logic [LANE_BITS-1:0] id_lane;
+      int unsigned seq;
+      if (ctx < CONTEXTS && streams[ctx] != null && !is_ais(data)) begin
+        id_lane = data[WORD_BITS-1-LANE_BITS-:LANE_BITS];
+        seq = id_lane[55:24];
+        if (id_lane[63:56] != 8'(8'h80 | ctx) || seq >= streams[ctx].next_seq) begin
+          foreign[sink][ctx]++;
+        end else if (sink == EGRESS && started[sink][ctx] && seq > next_seq[sink][ctx]) begin
+          gaps[ctx].push_back(seq - next_seq[sink][ctx]);
+        end
+      end
+      super.check_word(sink, ctx, data, sof_known, sof, now);
+    endfunction
+  endclass
+
+  // CHANNEL THAT HITS THE JC OF ONE CONTEXT
+  // The Cm as sent is read from JC1 and JC2 of every frame, so a hit can wait
+  // for the multiframe in which the far end changes it. Bits of JC1 are
+  // decided at the frame start, before the step is known.
+  class am_jc_channel extends am_tb_overhead_channel;
+    am_jc_case armed;
+    int unsigned slot;
+    int cm_seen[MF_FRAMES];
+    bit cm_known[MF_FRAMES];
+    int last_step[MF_FRAMES];
+    int unsigned jc_seen[MF_FRAMES];
+
+    function new(int unsigned delay, am_tb_line_monitor monitor);
+      super.new(delay, monitor);
+      armed = null;
+      slot = 0;
+      foreach (cm_known[i]) begin
+        cm_known[i] = 0;
+        cm_seen[i] = 0;
+        last_step[i] = 0;
+        jc_seen[i] = 0;
+      end
+    endfunction
+
+    function void arm(am_jc_case entry, int unsigned first_slot);
+      armed = entry;
+      slot  = first_slot;
+    endfunction
+
+    virtual function void frame_begins(int unsigned index);
+      if (armed == null || armed.kind != HIT_FAS || armed.started) return;
+      if (index != (slot + MF_FRAMES - (armed.jc_position - 1)) % MF_FRAMES) return;
+      repeat (armed.fas_frames) begin
+        am_tb_frame_fault fault;
+        fault = new();
+        fault.fas = 1;
+        plan.push_back(fault);
+      end
+      armed.started = 1;
+    endfunction
+
+    virtual function bit [7:0] jc1_bits(int unsigned index);
+      if (armed == null || armed.kind != HIT_SINGLE || armed.bits[23:16] == 0) return 8'd0;
+      if (armed.started || index != slot) return 8'd0;
+      armed.started = 1;
+      return armed.bits[23:16];
+    endfunction
+
+    virtual function bit [15:0] jc23_bits(int unsigned index, bit [15:0] cm);
+      bit known;
+      int step;
+      known = cm_known[index];
+      step = int'(cm) - cm_seen[index];
+      cm_seen[index] = int'(cm);
+      cm_known[index] = 1;
+      last_step[index] = step;
+      jc_seen[index]++;
+      if (armed == null || index != slot || armed.hit) return 16'd0;
+      if (armed.started) begin
+        record(cm, step);
+        return 16'd0;
+      end
+      if (!known || armed.kind == HIT_FAS || armed.bits[15:0] == 0) return 16'd0;
+      if (armed.want_step != 0 && step != armed.want_step) return 16'd0;
+      if (armed.want_step == 0 && step == 0) return 16'd0;
+      armed.started = 1;
+      record(cm, step);
+      return armed.bits[15:0];
+    endfunction
+
+    function void record(bit [15:0] cm, int step);
+      armed.cm = int'(cm);
+      armed.step = step;
+      armed.hit = 1;
+      armed.hit_cycle = now_cycle;
+    endfunction
+  endclass
+
+  // JC LOSS AND CORRECTION ON THE SELECTED PORT
+  class am_jc_test extends am_top_test;
+    localparam int unsigned SETTLE_FRAMES = 100;
+    localparam int unsigned CASE_SETTLE_FRAMES = 60;  // after the multiframe without Cm
+    localparam int unsigned WINDOW_FRAMES = 40;
+    localparam int unsigned STEP_ATTEMPTS = 4;
+    localparam int unsigned ARM_FRAMES = 4 * MF_FRAMES;
+    localparam real IDEAL_TOLERANCE = 2.0;
+
+    am_jc_channel faults;
+    am_jc_scoreboard sb;
+    am_tb_line_monitor model;
+    am_tb_scoreboard model_sb;
+    am_top_context target[2];
+    bit busy[2];
+    int unsigned gaps_due[2];
+    int unsigned gaps_base[CONTEXTS];  // egress gaps and jumps from bring-up
+    int unsigned jumps_base[CONTEXTS];
+    int unsigned checks;
+    int unsigned failures;
+
+    // Egress count against the ideal clock of each target, once per frame
+    longint unsigned sample_cycle[$];
+    real sample_dev[2][$];
+
+    // Counts at the last scan check, registers and model
+    bit [31:0] base_errors;
+    bit [31:0] base_corrected;
+    bit [31:0] base_oof;
+    bit [31:0] base_ctx[2];
+    longint unsigned model_errors;
+    longint unsigned model_corrected;
+    longint unsigned model_oof;
+    longint unsigned model_ctx[2];
+
+    function new(am_tb_env env);
+      super.new(env);
+      sb = new();
+      env.scoreboard = sb;
+      for (int p = 0; p < PORTS; p++) env.monitor[p].scoreboard = sb;
+      faults = new(env.channel[0].delay, env.monitor[0]);
+      env.channel[0] = faults;
+      model_sb = new();
+      model = new(0, env.tables, model_sb);
+      model.receiver_rules = 1;
+      model.check_fec = 0;
+      busy[0] = 0;
+      busy[1] = 0;
+      gaps_due[0] = 0;
+      gaps_due[1] = 0;
+      checks = 0;
+      failures = 0;
+    endfunction
+
+    function void verdict(string name, bit ok, string detail);
+      checks++;
+      if (ok) begin
+        $display("PASS %s: %s", name, detail);
+        return;
+      end
+      failures++;
+      $display("FAIL %s: %s", name, detail);
+      sb.error($sformatf("%s: %s", name, detail));
+    endfunction
+
+    function longint unsigned frame_cycles(int unsigned frames);
+      return longint'(real'(frames * OTU_BEATS) / LINE_RATE);
+    endfunction
+
+    // A context on consecutive slots
+    function am_top_context add_fixed(am_odu_kind_e kind, int first, int count, int port,
+                                      bit [31:0] nominal, real ppm);
+      am_top_context entry;
+      int c;
+      entry = new();
+      do c = $urandom_range(CONTEXTS - 1); while (used_ctx[c]);
+      used_ctx[c] = 1;
+      entry.ctx = c;
+      entry.kind = kind;
+      entry.nominal = nominal;
+      for (int s = first; s < first + count; s++) begin
+        used_slot[s] = 1;
+        entry.slots.push_back(s);
+      end
+      entry.port = port;
+      entry.client = env.add_client(c, kind, ppm, nominal);
+      plan.push_back(entry);
+      $display("RESULT ctx %0d kind %s slots %0d first %0d port %0d ppm %0.0f", c, kind.name(),
+               count, first, port, ppm);
+      return entry;
+    endfunction
+
+    static function bit [31:0] flex_nominal(int unsigned slot_count);
+      return 32'(longint'(real'(PAYLOAD_WORDS * slot_count) * 0.95 * 65536.0));
+    endfunction
+
+    static function real random_ppm();
+      return real'($urandom_range(200)) - 100.0;
+    endfunction
+
+    // Two distinct bits of JC2 and JC3
+    static function bit [23:0] two_bits();
+      int first;
+      int second;
+      first = $urandom_range(15);
+      do second = $urandom_range(15); while (second == first);
+      return (24'h1 << first) | (24'h1 << second);
+    endfunction
+
+    function void strict(int c);
+      sb.lenient[c] = 0;
+      sb.ais_allowed[c] = 0;
+      for (int s = 0; s < am_tb_scoreboard::SINKS; s++) sb.resync_context(s, c);
+    endfunction
+
+    task sample_loop();
+      forever begin
+        env.wait_frames(1);
+        sample_cycle.push_back(env.cycle_count);
+        for (int t = 0; t < 2; t++) begin
+          sample_dev[t].push_back(real'(env.egress_count[target[t].ctx]) -
+                                  target[t].client.words_per_cycle * real'(env.cycle_count));
+        end
+      end
+    endtask
+
+    // Half the spread of the deviation over a span, which is how far the
+    // egress count strays from the best ideal clock at the true rate
+    function real ideal_spread(int t, longint unsigned first, longint unsigned last);
+      real low;
+      real high;
+      bit seen;
+      seen = 0;
+      foreach (sample_cycle[i]) begin
+        if (sample_cycle[i] < first || sample_cycle[i] > last) continue;
+        if (!seen || sample_dev[t][i] < low) low = sample_dev[t][i];
+        if (!seen || sample_dev[t][i] > high) high = sample_dev[t][i];
+        seen = 1;
+      end
+      return seen ? (high - low) / 2.0 : 1.0e9;
+    endfunction
+
+    task wait_until(longint unsigned cycle);
+      while (env.cycle_count < cycle) env.wait_cycles(50);
+    endtask
+
+    // COUNTS AT THE SCAN
+    task read_counts(output bit [31:0] errors, output bit [31:0] corrected, output bit [31:0] oof,
+                     output bit [31:0] ctx_errors[2]);
+      read_counter(0, COUNTER_JC, errors);
+      read_counter(0, COUNT_JC_CORRECTED, corrected);
+      read_counter(0, COUNTER_OOF, oof);
+      for (int t = 0; t < 2; t++) env.reg_read(REG_CTX_LIVE + 16'(16 * target[t].ctx + 8), ctx_errors[t]);
+    endtask
+
+    task take_baseline();
+      read_counts(base_errors, base_corrected, base_oof, base_ctx);
+      model_errors = model.jc_crc_errors + model.jc_range_errors;
+      model_corrected = model.jc_corrected;
+      model_oof = model.oof_entries;
+      for (int t = 0; t < 2; t++) model_ctx[t] = model.jc_ctx_errors[target[t].ctx];
+      env.reg_write(REG_IRQ_STATUS, 32'h1 << IRQ_JC);
+    endtask
+
+    // The port checks the JC of a context in its scan after frame 79, that is
+    // 79 - FIRST_SLOT frames after the JC frame plus at most 100 cycles
+    task check_scan(am_jc_case entry);
+      bit [31:0] errors;
+      bit [31:0] corrected;
+      bit [31:0] oof;
+      bit [31:0] ctx_errors[2];
+      bit [31:0] events;
+      longint unsigned due[2];
+      longint unsigned expect_errors;
+      longint unsigned expect_corrected;
+      longint unsigned expect_oof;
+      longint unsigned limit;
+      int t;
+      t = entry.which;
+      wait_until(entry.hit_cycle + frame_cycles(MF_FRAMES - 1 - target[t].lowest_slot() + 3));
+      expect_errors = model.jc_crc_errors + model.jc_range_errors - model_errors;
+      expect_corrected = model.jc_corrected - model_corrected;
+      expect_oof = model.oof_entries - model_oof;
+      for (int k = 0; k < 2; k++) due[k] = model.jc_ctx_errors[target[k].ctx] - model_ctx[k];
+      case (entry.kind)
+        HIT_DOUBLE:
+        verdict(entry.name, expect_errors == 1 && expect_corrected == 0 && due[t] == 1,
+                $sformatf("the receiver model finds %0d uncorrectable and %0d corrected JC",
+                          expect_errors, expect_corrected));
+        HIT_SINGLE:
+        verdict(entry.name, expect_errors == 0 && expect_corrected == 1,
+                $sformatf("the receiver model finds %0d uncorrectable and %0d corrected JC",
+                          expect_errors, expect_corrected));
+        default:
+        verdict(entry.name, expect_errors == 0 && expect_oof == 1 && model.jc_held_back > 0,
+                $sformatf("the receiver model enters OOF %0d times and holds back the JC",
+                          expect_oof));
+      endcase
+
+      limit = env.cycle_count + frame_cycles(6);
+      do begin
+        env.reg_read(REG_IRQ_STATUS, events);
+        if (events[IRQ_JC] || expect_errors == 0) break;
+        env.wait_cycles(100);
+      end while (env.cycle_count < limit);
+      env.wait_cycles(200);
+      read_counts(errors, corrected, oof, ctx_errors);
+      env.reg_read(REG_IRQ_STATUS, events);
+      verdict(entry.name,
+              errors - base_errors == expect_errors && ctx_errors[t] - base_ctx[t] == due[t] &&
+                  ctx_errors[1-t] - base_ctx[1-t] == due[1-t] && events[IRQ_JC] == (expect_errors != 0),
+              $sformatf("JC errors port 0 +%0d ctx %0d +%0d ctx %0d +%0d, IRQ bit 10 %0b (model +%0d +%0d +%0d, %0b)",
+                        errors - base_errors, target[t].ctx, ctx_errors[t] - base_ctx[t],
+                        target[1-t].ctx, ctx_errors[1-t] - base_ctx[1-t], events[IRQ_JC],
+                        expect_errors, due[t], due[1-t], expect_errors != 0));
+      verdict(entry.name, corrected - base_corrected == expect_corrected,
+              $sformatf("corrected JC port 0 +%0d (model +%0d)", corrected - base_corrected,
+                        expect_corrected));
+      if (entry.kind == HIT_FAS) begin
+        verdict(entry.name, oof - base_oof == expect_oof,
+                $sformatf("OOF entries port 0 +%0d (model +%0d)", oof - base_oof, expect_oof));
+      end
+      take_baseline();
+    endtask
+
+    // EGRESS AFTER THE GOVERNED MULTIFRAME
+    // The port delivers no word of the context in the multiframe after the JC
+    // frame, so egress skips exactly the Cm sent in that JC and covers the gap
+    // with ODU-AIS. After settling the count must hold to an ideal clock.
+    task follow(am_jc_case entry, longint unsigned lost_base, longint unsigned ais_base,
+                longint unsigned foreign_base, int unsigned gap_base);
+      am_top_context entry_ctx;
+      longint unsigned lost;
+      longint unsigned ais;
+      longint unsigned foreign;
+      longint unsigned window_start;
+      int unsigned gap_count;
+      int gap;
+      int t;
+      real spread;
+      t = entry.which;
+      entry_ctx = target[t];
+      wait_until(entry.hit_cycle + frame_cycles(2 * MF_FRAMES - entry_ctx.lowest_slot() + 4));
+      if (entry.loses()) env.wait_frames(CASE_SETTLE_FRAMES);
+      lost = model.cm_lost[entry_ctx.ctx] - lost_base;
+      ais = sb.ais_words[am_tb_scoreboard::EGRESS][entry_ctx.ctx] - ais_base;
+      foreign = sb.foreign[am_tb_scoreboard::EGRESS][entry_ctx.ctx] - foreign_base;
+      gap_count = sb.gaps[entry_ctx.ctx].size() - gap_base;
+      gap = (gap_count > 0) ? int'(sb.gaps[entry_ctx.ctx][gap_base]) : 0;
+      verdict(entry.name, foreign == 0, $sformatf("%0d foreign words on egress of ctx %0d", foreign,
+                                                  entry_ctx.ctx));
+      verdict(entry.name, lost == longint'(entry.loses()),
+              $sformatf("the receiver model starts %0d multiframes without a Cm", lost));
+      if (!entry.loses()) begin
+        verdict(entry.name, gap_count == 0 && ais == 0,
+                $sformatf("%0d egress gaps and %0d ODU-AIS words (Cm step %0d)", gap_count, ais,
+                          entry.step));
+        busy[t] = 0;
+        return;
+      end
+      gaps_due[t]++;
+      verdict(entry.name, gap_count == 1 && gap == entry.cm && ais > 0,
+              $sformatf("%0d egress gap of %0d words covered by %0d ODU-AIS words (model %0d words, Cm step %0d)",
+                        gap_count, gap, ais, entry.cm, entry.step));
+
+      // IDEAL CLOCK
+      strict(entry_ctx.ctx);
+      window_start = env.cycle_count;
+      env.wait_frames(WINDOW_FRAMES);
+      spread = ideal_spread(t, window_start, env.cycle_count);
+      verdict(entry.name, spread <= IDEAL_TOLERANCE,
+              $sformatf("ctx %0d within %0.3f words of its ideal clock over %0d frames after settling",
+                        entry_ctx.ctx, spread, WINDOW_FRAMES));
+      busy[t] = 0;
+    endtask
+
+    // Waits for the JC frame of the target and for the step, within ARM_FRAMES
+    task wait_hit(am_jc_case entry);
+      longint unsigned limit;
+      limit = env.cycle_count + frame_cycles(ARM_FRAMES);
+      faults.arm(entry, target[entry.which].lowest_slot());
+      while (!entry.hit && env.cycle_count < limit) env.wait_cycles(100);
+    endtask
+
+    // Extra client words raise the ingress fill, so the mapper raises Cm for
+    // the multiframe it decides next. The words are held back again once the
+    // JC is sent, which leaves the client on its own clock.
+    task wait_step_up(am_jc_case entry);
+      am_top_context entry_ctx;
+      int unsigned slot;
+      int unsigned seen;
+      int size;
+      entry_ctx = target[entry.which];
+      slot = entry_ctx.lowest_slot();
+      size = 8;
+      for (int attempt = 0; attempt < STEP_ATTEMPTS && !entry.hit; attempt++) begin
+        seen = faults.jc_seen[slot];
+        while (faults.jc_seen[slot] == seen) env.wait_cycles(50);
+        env.wait_frames(2);
+        entry_ctx.client.pending += size;
+        faults.arm(entry, slot);
+        seen = faults.jc_seen[slot];
+        while (faults.jc_seen[slot] == seen) env.wait_cycles(50);
+        entry_ctx.client.credit -= real'(size);
+        $display("RESULT %s attempt %0d extra_words %0d cm_step %0d", entry.name, attempt, size,
+                 faults.last_step[slot]);
+        if (entry.hit) break;
+        faults.armed = null;
+        size += 4 * (entry.want_step - faults.last_step[slot]);
+        if (size < 4) size = 4;
+        if (size > 16) size = 16;
+      end
+    endtask
+
+    task run_case(am_jc_case entry);
+      am_top_context entry_ctx;
+      longint unsigned lost_base;
+      longint unsigned ais_base;
+      longint unsigned foreign_base;
+      int unsigned gap_base;
+      int t;
+      t = entry.which;
+      entry_ctx = target[t];
+      while (busy[t]) env.wait_frames(1);
+      note($sformatf("%s on ctx %0d (first slot %0d)", entry.name, entry_ctx.ctx,
+                     entry_ctx.lowest_slot()));
+      lost_base = model.cm_lost[entry_ctx.ctx];
+      ais_base = sb.ais_words[am_tb_scoreboard::EGRESS][entry_ctx.ctx];
+      foreign_base = sb.foreign[am_tb_scoreboard::EGRESS][entry_ctx.ctx];
+      gap_base = sb.gaps[entry_ctx.ctx].size();
+      if (entry.loses()) begin
+        sb.lenient[entry_ctx.ctx] = 1;
+        sb.ais_allowed[entry_ctx.ctx] = 1;
+      end
+
+      if (entry.kind == HIT_DOUBLE && entry.want_step == 2) wait_step_up(entry);
+      else wait_hit(entry);
+      faults.armed = null;
+      if (!entry.hit) begin
+        verdict(entry.name, 0, $sformatf("no JC frame of ctx %0d with a Cm step of %0d", entry_ctx.ctx,
+                                         entry.want_step));
+        strict(entry_ctx.ctx);
+        return;
+      end
+      $display("RESULT %s ctx %0d cycle %0d cm %0d step %0d bits %06h fas_frames %0d", entry.name,
+               entry_ctx.ctx, entry.hit_cycle, entry.cm, entry.step, entry.bits, entry.fas_frames);
+      check_scan(entry);
+      busy[t] = 1;
+      fork
+        follow(entry, lost_base, ais_base, foreign_base, gap_base);
+      join_none
+    endtask
+
+    // EVERY CONTEXT AT THE END
+    task final_checks();
+      bit [31:0] value[2];
+      longint unsigned foreign;
+      string others;
+      bit others_ok;
+      bit targets_ok;
+      foreign = 0;
+      foreach (sb.foreign[s, c]) foreign += sb.foreign[s][c];
+      verdict("all", foreign == 0, $sformatf("%0d foreign words on egress and both lines", foreign));
+      others = "";
+      others_ok = 1;
+      targets_ok = 1;
+      foreach (plan[i]) begin
+        int c;
+        c = plan[i].ctx;
+        $display("RESULT ctx%0d byte_errors %0d bip_errors %0d egress_ais_words %0d jumps %0d", c,
+                 sb.ctx_errors[c], sb.bip_ctx_errors[c], sb.ais_words[am_tb_scoreboard::EGRESS][c],
+                 sb.jumps[c]);
+        if (c == target[0].ctx || c == target[1].ctx) begin
+          if (sb.ctx_errors[c] != 0 || sb.bip_ctx_errors[c] != 0) targets_ok = 0;
+          continue;
+        end
+        if (sb.gaps[c].size() != gaps_base[c]) others_ok = 0;
+        others = {others, $sformatf(" %0d", c)};
+        if (sb.ctx_errors[c] != 0 || sb.bip_ctx_errors[c] != 0 || sb.jumps[c] != jumps_base[c]) begin
+          others_ok = 0;
+        end
+      end
+      verdict("others", others_ok, $sformatf("0 byte errors, 0 BIP-8 errors and no gap on ctx%s", others));
+      for (int t = 0; t < 2; t++) begin
+        if (sb.gaps[target[t].ctx].size() - gaps_base[target[t].ctx] != gaps_due[t]) targets_ok = 0;
+      end
+      verdict("targets", targets_ok,
+              $sformatf("0 byte errors, 0 BIP-8 errors and %0d and %0d egress gaps (model %0d and %0d) on ctx %0d and %0d",
+                        sb.gaps[target[0].ctx].size() - gaps_base[target[0].ctx],
+                        sb.gaps[target[1].ctx].size() - gaps_base[target[1].ctx], gaps_due[0],
+                        gaps_due[1], target[0].ctx, target[1].ctx));
+      verdict("model", model_sb.errors == 0 && model.jc_range_errors == 0,
+              $sformatf("the receiver model demaps %0d frames of port 0 with %0d errors", model.frames,
+                        model_sb.errors));
+      read_counter(1, COUNTER_JC, value[0]);
+      read_counter(1, COUNT_JC_CORRECTED, value[1]);
+      verdict("port1", value[0] == 0 && value[1] == 0,
+              $sformatf("port 1 counts %0d JC errors and %0d corrected JC", value[0], value[1]));
+    endtask
+
+    task run();
+      am_jc_case cases[$];
+      am_jc_case entry;
+      env.watchdog_cycles = 1_300_000;
+      env.sink.stall_percent = 2;
+      env.sink.burst_percent_x10 = 0;
+
+      // CONTEXTS
+      // The first slots of the other contexts lie more than 6 frames from
+      // those of the targets, so no FAS run reaches their JC.
+      target[0] = add_fixed(ODUFLEX, 12, 10, 0, flex_nominal(10), 0.0);
+      target[1] = add_fixed(ODUFLEX, 52, 10, 0, flex_nominal(10), 0.0);
+      void'(add_fixed(ODU2, 30, 8, 0, 0, random_ppm()));
+      void'(add_fixed(ODUFLEX, 72, 4, 0, flex_nominal(4), random_ppm()));
+      void'(add_fixed(ODUFLEX, 64, 6, 1, flex_nominal(6), random_ppm()));
+
+      // BRING-UP
+      env.wait_cycles(3);
+      env.reset_dut(20, REG_ID, ID_VALUE);
+      bring_up();
+      foreach (plan[i]) begin
+        start(plan[i]);
+        sb.lenient[plan[i].ctx] = 1;
+      end
+      env.wait_frames(SETTLE_FRAMES);
+      if (env.monitor[0].offset != 0) abort("line 0 monitor is not at bit offset 0");
+      foreach (plan[i]) strict(plan[i].ctx);
+      foreach (plan[i]) model_sb.add_stream(plan[i].client.stream, 0);
+      faults.rx_view = model;
+      fork
+        sample_loop();
+      join_none
+      env.wait_frames(4);
+      foreach (plan[i]) begin
+        gaps_base[plan[i].ctx]  = sb.gaps[plan[i].ctx].size();
+        jumps_base[plan[i].ctx] = sb.jumps[plan[i].ctx];
+      end
+      take_baseline();
+
+      // CASES
+      entry = new("double_step_up", HIT_DOUBLE, 0, 1);
+      entry.bits = two_bits();
+      cases.push_back(entry);
+      entry = new("double_step_down", HIT_DOUBLE, 1, -1);
+      entry.bits = two_bits();
+      cases.push_back(entry);
+      entry = new("single_jc1", HIT_SINGLE, 0);
+      entry.bits = 24'h1 << (16 + $urandom_range(7));
+      cases.push_back(entry);
+      entry = new("single_jc23", HIT_SINGLE, 1);
+      entry.bits = 24'h1 << $urandom_range(15);
+      cases.push_back(entry);
+      entry = new("double_step_two", HIT_DOUBLE, 0, 2);
+      entry.bits = two_bits();
+      cases.push_back(entry);
+      entry = new("fas_5", HIT_FAS, 1);
+      entry.fas_frames = 5;
+      entry.jc_position = 5;
+      cases.push_back(entry);
+      entry = new("fas_7", HIT_FAS, 0);
+      entry.fas_frames = 7;
+      entry.jc_position = 6;
+      cases.push_back(entry);
+      foreach (cases[i]) run_case(cases[i]);
+      while (busy[0] || busy[1]) env.wait_frames(1);
+
+      // END
+      final_checks();
+      check_defects("end");
+      $display("RESULT checks %0d failed %0d fas_frames_hit %0d jc_bits_hit %0d", checks, failures,
+               faults.fas_hit, faults.jc_bits_hit);
+      model.report("model");
+      finish();
+    endtask
+  endclass
+
+  // TEST SELECTION
+  function automatic bit owns();
+    string name;
+    if (!$value$plusargs("TEST=%s", name)) return 0;
+    return name == "jc_loss";
+  endfunction
+
+  task automatic run(am_tb_env env);
+    am_jc_test test;
+    test = new(env);
+    test.run();
+  endtask
+endpackage
