@@ -46,7 +46,6 @@ class am_tb_line_monitor;
   bit cm_force_valid[CONTEXTS];
   int position[CONTEXTS];
   int data_count[CONTEXTS];
-  longint unsigned jc_frame_taken[CONTEXTS];  // frame whose JC gave cm_next
 
   // RECEIVER FRAMING
   bit oof;
@@ -66,7 +65,7 @@ class am_tb_line_monitor;
   longint unsigned jc_crc_errors;  // uncorrectable
   longint unsigned jc_range_errors;
   longint unsigned jc_corrected;
-  longint unsigned jc_held_back;  // JC of a frame under OOF or in a run of FAS errors
+  longint unsigned jc_held_back;  // JC of a frame under OOF
   longint unsigned oof_entries;
   longint unsigned jc_ctx_errors[CONTEXTS];
   longint unsigned jc_ctx_corrected[CONTEXTS];
@@ -226,10 +225,9 @@ class am_tb_line_monitor;
     end
   endfunction
 
-  // OOF at the fifth FAS error in a row and in frame at the second good FAS. A
-  // JC is not taken from a frame under OOF, nor from a frame in a run of five
-  // or more FAS errors, so the run that declares OOF takes back the JC of its
-  // earlier frames. Called with the FAS of the frame about to be processed.
+  // OOF from the frame with the fifth FAS error in a row up to the second good
+  // FAS, which is in frame again. A frame under OOF is not good, so its JC is
+  // not taken. Called with the FAS of the frame about to be processed.
   function void frame_alignment(bit fas_good);
     if (fas_good) begin
       fas_run = 0;
@@ -242,12 +240,6 @@ class am_tb_line_monitor;
     if (fas_run < OOF_FRAMES || oof) return;
     oof = 1;
     oof_entries++;
-    for (int c = 0; c < CONTEXTS; c++) begin
-      if (cm_next_valid[c] && jc_frame_taken[c] + longint'(fas_run) > frames + 1) begin
-        cm_next_valid[c] = 0;
-        jc_held_back++;
-      end
-    end
   endfunction
 
   function logic [WORD_BITS-1:0] payload_word(int unsigned w);
@@ -374,7 +366,7 @@ class am_tb_line_monitor;
         bit [15:0] cm;
         int outcome;
         cm_next_valid[c] = 0;
-        if (receiver_rules && (oof || fas_run >= OOF_FRAMES)) begin
+        if (receiver_rules && oof) begin
           jc_held_back++;
           continue;
         end
@@ -396,7 +388,6 @@ class am_tb_line_monitor;
         end
         cm_next[c] = int'(cm);
         cm_next_valid[c] = 1;
-        jc_frame_taken[c] = frames;
       end
     end
 

@@ -188,6 +188,7 @@ package am_top_jc_tests;
     longint unsigned model_errors;
     longint unsigned model_corrected;
     longint unsigned model_oof;
+    longint unsigned model_held;
     longint unsigned model_ctx[2];
 
     function new(am_tb_env env);
@@ -315,6 +316,7 @@ package am_top_jc_tests;
       model_errors = model.jc_crc_errors + model.jc_range_errors;
       model_corrected = model.jc_corrected;
       model_oof = model.oof_entries;
+      model_held = model.jc_held_back;
       for (int t = 0; t < 2; t++) model_ctx[t] = model.jc_ctx_errors[target[t].ctx];
       env.reg_write(REG_IRQ_STATUS, 32'h1 << IRQ_JC);
     endtask
@@ -349,9 +351,9 @@ package am_top_jc_tests;
                 $sformatf("the receiver model finds %0d uncorrectable and %0d corrected JC",
                           expect_errors, expect_corrected));
         default:
-        verdict(entry.name, expect_errors == 0 && expect_oof == 1 && model.jc_held_back > 0,
-                $sformatf("the receiver model enters OOF %0d times and holds back the JC",
-                          expect_oof));
+        verdict(entry.name, expect_errors == 0 && expect_oof == 1 && model.jc_held_back > model_held,
+                $sformatf("the receiver model enters OOF %0d times and holds back %0d JC",
+                          expect_oof, model.jc_held_back - model_held));
       endcase
 
       limit = env.cycle_count + frame_cycles(6);
