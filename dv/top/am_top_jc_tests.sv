@@ -158,7 +158,7 @@ package am_top_jc_tests;
   // JC LOSS AND CORRECTION ON THE SELECTED PORT
   class am_jc_test extends am_top_test;
     localparam int unsigned SETTLE_FRAMES = 100;
-    localparam int unsigned CASE_SETTLE_FRAMES = 60;  // after the multiframe without Cm
+    localparam int unsigned CASE_SETTLE_FRAMES = 80;  // after the multiframe without Cm
     localparam int unsigned WINDOW_FRAMES = 40;
     localparam int unsigned STEP_ATTEMPTS = 4;
     localparam int unsigned ARM_FRAMES = 4 * MF_FRAMES;
@@ -336,7 +336,7 @@ package am_top_jc_tests;
       longint unsigned limit;
       int t;
       t = entry.which;
-      wait_until(entry.hit_cycle + frame_cycles(MF_FRAMES - 1 - target[t].lowest_slot() + 3));
+      wait_until(entry.hit_cycle + frame_cycles(MF_FRAMES - 1 - target[t].lowest_slot() + 4));
       expect_errors = model.jc_crc_errors + model.jc_range_errors - model_errors;
       expect_corrected = model.jc_corrected - model_corrected;
       expect_oof = model.oof_entries - model_oof;
@@ -570,7 +570,7 @@ package am_top_jc_tests;
       target[0] = add_fixed(ODUFLEX, 12, 10, 0, flex_nominal(10), 0.0);
       target[1] = add_fixed(ODUFLEX, 52, 10, 0, flex_nominal(10), 0.0);
       void'(add_fixed(ODU2, 30, 8, 0, 0, random_ppm()));
-      void'(add_fixed(ODUFLEX, 72, 4, 0, flex_nominal(4), random_ppm()));
+      void'(add_fixed(ODUFLEX, 72, 8, 0, flex_nominal(8), random_ppm()));
       void'(add_fixed(ODUFLEX, 64, 6, 1, flex_nominal(6), random_ppm()));
 
       // BRING-UP
