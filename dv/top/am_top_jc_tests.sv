@@ -514,10 +514,16 @@ package am_top_jc_tests;
     task final_checks();
       bit [31:0] value[2];
       longint unsigned foreign;
+      longint unsigned byte_errors[2];
+      longint unsigned bip_errors[2];
+      int unsigned moves;
       string others;
       bit others_ok;
       bit targets_ok;
       foreign = 0;
+      byte_errors = '{0, 0};
+      bip_errors = '{0, 0};
+      moves = 0;
       foreach (sb.foreign[s, c]) foreign += sb.foreign[s][c];
       verdict("all", foreign == 0, $sformatf("%0d foreign words on egress and both lines", foreign));
       others = "";
@@ -530,22 +536,25 @@ package am_top_jc_tests;
                  sb.ctx_errors[c], sb.bip_ctx_errors[c], sb.ais_words[am_tb_scoreboard::EGRESS][c],
                  sb.jumps[c]);
         if (c == target[0].ctx || c == target[1].ctx) begin
-          if (sb.ctx_errors[c] != 0 || sb.bip_ctx_errors[c] != 0) targets_ok = 0;
+          byte_errors[1] += sb.ctx_errors[c];
+          bip_errors[1] += sb.bip_ctx_errors[c];
           continue;
         end
-        if (sb.gaps[c].size() != gaps_base[c]) others_ok = 0;
         others = {others, $sformatf(" %0d", c)};
-        if (sb.ctx_errors[c] != 0 || sb.bip_ctx_errors[c] != 0 || sb.jumps[c] != jumps_base[c]) begin
-          others_ok = 0;
-        end
+        byte_errors[0] += sb.ctx_errors[c];
+        bip_errors[0] += sb.bip_ctx_errors[c];
+        moves += sb.gaps[c].size() - gaps_base[c] + sb.jumps[c] - jumps_base[c];
       end
-      verdict("others", others_ok, $sformatf("0 byte errors, 0 BIP-8 errors and no gap on ctx%s", others));
+      others_ok = byte_errors[0] == 0 && bip_errors[0] == 0 && moves == 0;
+      targets_ok = byte_errors[1] == 0 && bip_errors[1] == 0;
+      verdict("others", others_ok, $sformatf("%0d byte errors, %0d BIP-8 errors and %0d gaps on ctx%s",
+                                             byte_errors[0], bip_errors[0], moves, others));
       for (int t = 0; t < 2; t++) begin
         if (sb.gaps[target[t].ctx].size() - gaps_base[target[t].ctx] != gaps_due[t]) targets_ok = 0;
       end
       verdict("targets", targets_ok,
-              $sformatf("0 byte errors, 0 BIP-8 errors and %0d and %0d egress gaps (model %0d and %0d) on ctx %0d and %0d",
-                        sb.gaps[target[0].ctx].size() - gaps_base[target[0].ctx],
+              $sformatf("%0d byte errors, %0d BIP-8 errors and %0d and %0d egress gaps (model %0d and %0d) on ctx %0d and %0d",
+                        byte_errors[1], bip_errors[1], sb.gaps[target[0].ctx].size() - gaps_base[target[0].ctx],
                         sb.gaps[target[1].ctx].size() - gaps_base[target[1].ctx], gaps_due[0],
                         gaps_due[1], target[0].ctx, target[1].ctx));
       verdict("model", model_sb.errors == 0 && model.jc_range_errors == 0,
