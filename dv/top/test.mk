@@ -7,7 +7,7 @@ TOP_RTL := -f rtl/am_top.f $(wildcard rtl/sim/*.sv) +define+AM_TB_TBUF_PROBE +de
 TOP_TESTS := dv/top/am_top_tests.sv dv/top/am_top_line_tests.sv dv/top/am_top_prot_tests.sv
 TOP_TESTS += dv/top/am_top_amp_tests.sv dv/top/am_top_looh_amp_tests.sv dv/top/am_top_egress_tests.sv
 TOP_TESTS += dv/top/am_top_fault_tests.sv dv/top/am_top_maint_tests.sv dv/top/am_top_reset_tests.sv
-TOP_TESTS += dv/top/am_top_irq_tests.sv dv/top/am_top_prot_amp_tests.sv
+TOP_TESTS += dv/top/am_top_irq_tests.sv dv/top/am_top_prot_amp_tests.sv dv/top/am_top_jc_tests.sv
 TOP_BENCH := $(TOP_RTL) $(TOP_TB) $(TOP_TESTS) dv/tb/tb_top.sv
 TOP_SIM := tb_top $(TOP_BENCH)
 
@@ -308,3 +308,14 @@ test-top-prot-wide:
 
 .PHONY: $(PROT_AMP_TESTS)
 $(PROT_AMP_TESTS): sim-top
+
+# JC lost to two bit errors or to OOF on the selected port, and JC corrected from one bit error
+JC_TESTS := test-top-jc-loss
+
+TESTS += $(JC_TESTS)
+
+test-top-jc-loss:
+	@SEED=227 scripts/vsim top-jc-loss $(TOP_SIM) -- +TEST=jc_loss
+
+.PHONY: $(JC_TESTS)
+$(JC_TESTS): sim-top
