@@ -12,6 +12,7 @@ class am_tb_line_monitor;
   bit demap_enable;
   bit check_fec;
   bit receiver_rules;  // FAS errors alone keep the frame, and OOF holds back JC as the receiver does
+  bit jc_rows_failed;  // a codeword of rows 1 to 3 of this frame fails its syndromes
   int unsigned payload_at;  // payload word of the frame being demapped
 
   // ALIGNMENT
@@ -89,6 +90,7 @@ class am_tb_line_monitor;
     demap_enable = 1;
     check_fec = 1;
     receiver_rules = 0;
+    jc_rows_failed = 0;
     frame = new[OTU_FRAME_BYTES];
     am_tb_rs::build();
     am_tb_line_code::build();
@@ -278,6 +280,20 @@ class am_tb_line_monitor;
       end
     end
 
+    // FEC ROWS OF THE JC
+    // The receiver takes no correction of a JC whose rows hold a codeword
+    // that its decoder could not correct. The line here carries no other
+    // errors, so a codeword that fails its syndromes stands for one.
+    jc_rows_failed = 0;
+    for (int r = 0; r < 3 && receiver_rules && !jc_rows_failed; r++) begin
+      for (int c = 0; c < FEC_CODEWORDS; c++) begin
+        if (!am_tb_rs::syndromes_zero(frame, OTU_COLS * r + c, FEC_CODEWORDS)) begin
+          jc_rows_failed = 1;
+          break;
+        end
+      end
+    end
+
     // BIP-8 OVER COLUMNS 8 TO 3824
     bip = 8'd0;
     for (int r = 0; r < ROWS; r++) begin
@@ -372,6 +388,7 @@ class am_tb_line_monitor;
         end
         outcome = am_tb_line_code::jc_decode(frame[OH_OPU], frame[OTU_COLS+OH_OPU],
                                              frame[2*OTU_COLS+OH_OPU], cm);
+        if (receiver_rules && jc_rows_failed && outcome == JC_CORRECTED) outcome = JC_UNCORRECTABLE;
         if (outcome == JC_UNCORRECTABLE) begin
           jc_crc_errors++;
           jc_ctx_errors[c]++;

@@ -9,7 +9,7 @@ package am_top_jc_tests;
 
   typedef enum int {
     HIT_DOUBLE,  // two JC bits, in a multiframe whose Cm steps by the given amount
-    HIT_SINGLE,  // one JC bit
+    HIT_SINGLE,  // one JC bit, in a row that the FEC decoder cannot correct
     HIT_FAS  // a run of FAS errors across the JC frame
   } am_jc_hit_e;
 
@@ -43,10 +43,6 @@ package am_top_jc_tests;
       hit_cycle = 0;
       cm = 0;
       step = 0;
-    endfunction
-
-    function bit loses();
-      return kind != HIT_SINGLE;
     endfunction
   endclass
 
@@ -341,13 +337,11 @@ package am_top_jc_tests;
       expect_corrected = model.jc_corrected - model_corrected;
       expect_oof = model.oof_entries - model_oof;
       for (int k = 0; k < 2; k++) due[k] = model.jc_ctx_errors[target[k].ctx] - model_ctx[k];
+      // A bit error passes the FEC decoder only in a codeword that it cannot
+      // correct, and the receiver takes no correction of a JC from such a row
       case (entry.kind)
-        HIT_DOUBLE:
+        HIT_DOUBLE, HIT_SINGLE:
         verdict(entry.name, expect_errors == 1 && expect_corrected == 0 && due[t] == 1,
-                $sformatf("the receiver model finds %0d uncorrectable and %0d corrected JC",
-                          expect_errors, expect_corrected));
-        HIT_SINGLE:
-        verdict(entry.name, expect_errors == 0 && expect_corrected == 1,
                 $sformatf("the receiver model finds %0d uncorrectable and %0d corrected JC",
                           expect_errors, expect_corrected));
         default:
@@ -400,7 +394,7 @@ package am_top_jc_tests;
       t = entry.which;
       entry_ctx = target[t];
       wait_until(entry.hit_cycle + frame_cycles(2 * MF_FRAMES - entry_ctx.lowest_slot() + 4));
-      if (entry.loses()) env.wait_frames(CASE_SETTLE_FRAMES);
+      env.wait_frames(CASE_SETTLE_FRAMES);
       lost = model.cm_lost[entry_ctx.ctx] - lost_base;
       ais = sb.ais_words[am_tb_scoreboard::EGRESS][entry_ctx.ctx] - ais_base;
       foreign = sb.foreign[am_tb_scoreboard::EGRESS][entry_ctx.ctx] - foreign_base;
@@ -408,15 +402,8 @@ package am_top_jc_tests;
       gap = (gap_count > 0) ? int'(sb.gaps[entry_ctx.ctx][gap_base]) : 0;
       verdict(entry.name, foreign == 0, $sformatf("%0d foreign words on egress of ctx %0d", foreign,
                                                   entry_ctx.ctx));
-      verdict(entry.name, lost == longint'(entry.loses()),
+      verdict(entry.name, lost == 1,
               $sformatf("the receiver model starts %0d multiframes without a Cm", lost));
-      if (!entry.loses()) begin
-        verdict(entry.name, gap_count == 0 && ais == 0,
-                $sformatf("%0d egress gaps and %0d ODU-AIS words (Cm step %0d)", gap_count, ais,
-                          entry.step));
-        busy[t] = 0;
-        return;
-      end
       gaps_due[t]++;
       verdict(entry.name, gap_count == 1 && gap == entry.cm && ais > 0,
               $sformatf("%0d egress gap of %0d words covered by %0d ODU-AIS words (model %0d words, Cm step %0d)",
@@ -487,10 +474,8 @@ package am_top_jc_tests;
       ais_base = sb.ais_words[am_tb_scoreboard::EGRESS][entry_ctx.ctx];
       foreign_base = sb.foreign[am_tb_scoreboard::EGRESS][entry_ctx.ctx];
       gap_base = sb.gaps[entry_ctx.ctx].size();
-      if (entry.loses()) begin
-        sb.lenient[entry_ctx.ctx] = 1;
-        sb.ais_allowed[entry_ctx.ctx] = 1;
-      end
+      sb.lenient[entry_ctx.ctx] = 1;
+      sb.ais_allowed[entry_ctx.ctx] = 1;
 
       if (entry.kind == HIT_DOUBLE && entry.want_step == 2) wait_step_up(entry);
       else wait_hit(entry);
