@@ -43,7 +43,11 @@ ports only. The unit syntheses take about two hours, and the OpenSTA session
 needs 10 GB. No synthesis log shows a latch, a combinational loop or a
 dropped initial value.
 
-The figures below are at the WC corner before placement. The last full run
+The figures below are at the WC corner before placement. Two units that
+changed later were synthesized alone at 94743ee: am_pace meets by +217.9 ps
+(197,891 cells, 26,796 flops, ``make syn-pace``) and am_gdm by +1,084.9 ps
+(90,268 cells, 17,019 flops, 2 macros, ``make syn-gdm``), the second before
+the FEC row flag was added. The last full run
 linked am_pace as a black box, so paths through am_pace are untimed in the
 block, and it reached +486.2 ps (TNS 0) over 2,388,696 cells, 322,686 flops
 and 50 macros. Its worst path runs from the mapper's read context in am_gmx

@@ -8,9 +8,8 @@ RS(255,239) FEC. PM and TCM1 to TCM6 are monitored on the ODU4 and on every LO
 ODU, each tributary is selected from either line, and each leaves at its own
 rate. The block runs on one 450 MHz clock and targets ASAP7.
 
-This is not release 1.0. The sign-off runs (`make synth`, `make pnr` and
-`make gls`) are not complete, and a known data fault after a JC error on the
-selected port is open (see Known issues).
+This is not release 1.0, because the sign-off runs (`make synth`, `make pnr`
+and `make gls`) are not complete (see Known issues).
 
 ```
                  +------------------------------------------------------------------+
@@ -111,6 +110,7 @@ unless the row names an older commit.
 | Pacing: after 200 frames, within ±2 words of an ideal clock at the true rate | ODU0 at +100 and -100 ppm 0.557 words, an 80-slot ODUflex 1.808, an ODU3 among 49 ODU0 1.444, all 80 slots with 12% of cycles busy per buffer bank 1.622 (2.0 from the NumPy model) | `make test-pace-ppm`, `test-pace-flex`, `test-pace-odu3`, `test-pace-full` |
 | Frame alignment at every bit offset | All 256 offsets acquired and descrambled | `make test-lrx` |
 | JC errors at the demapper | 24 single-bit errors corrected and counted as corrected with no word lost. 276 two-bit errors counted, each costing its context one multiframe on that port and nothing else. 4 JC lost to frames flagged OOF cost their contexts one multiframe and count nothing. 24 single-bit errors on words with the FEC flag counted as JC errors, each costing its multiframe, and 8 clean JC with the flag taken (unit level) | `make test-gdm-jcfix`, `test-gdm-jcdouble`, `test-gdm-jcoof`, `test-gdm-jcfec` |
+| JC loss on the selected port at the top level | Two-bit JC hits in multiframes whose Cm steps by +1, -1 and +2, single bits in rows with a failed FEC codeword, and FAS errors alone in 5 and 7 frames across the JC frame: each case leaves one egress gap of exactly the lost Cm, covered by ODU-AIS, 0 foreign words, the JC error counted once with IRQ_STATUS bit 10 (none for a FAS run), the context back within 0.9 words of its ideal clock after settling, and 0 byte, BIP-8 or gap events on the other contexts. 56 of 56 checks pass; the same test fails 19 checks on the tree before the JC change | `make test-top-jc-loss` |
 | Cm at both ends of its range in a full ODU4 | Cm = P = 19,080 and Cm = 0 carried and demapped | `make test-gmx-cmrange`, `test-top-cm-range` |
 | One of sixteen ODU1 in an ODU3 going to AIS | Declared and cleared after 3 frames on all seven levels, nothing on the others, 0 errors on untouched contexts | `make test-top-amp-sub-ais`, `test-top-looh-amp-ais` |
 | Egress TREADY stalls | Stalls of 45 cycles up to the specification's bound (6,169 cycles for five ODU0) move no counter and keep every context within 0.586 words of its ideal clock. A 20,000-cycle stall costs each context 1 or 2 overflows and 1 underflow, counted on that context, with 0 byte errors | `make test-top-egress-stall` |
@@ -119,7 +119,7 @@ unless the row names an older commit.
 | Coverage: 90% of lines and branches | Lines 97.9% (2,643 of 2,701) and branches 97.8% (1,783 of 1,824) over the unit benches, every unit at 90% or more, every cover point hit, on a9d631a. Exclusions and reasons are in `dv/coverage/exclusions.txt` | `make coverage` |
 | Formal: buffer isolation and table-switch atomicity at four tributaries and an 8-byte word | At 4 contexts and a 64-bit word, pointer isolation and staging queues of at most 4 entries proved unbounded, order and no loss or duplication to depth 9, pool page isolation to depth 10. Table switch proved unbounded (abc pdr) at 4 contexts and 4 slots | `make formal`, `make formal-gmx_switch` |
 | Mutants: 30 one-line faults, each caught by a test or proved equivalent, at most two waived | 44 rows: 35 killed, 8 proved equivalent (M16, M20, M28 and M43 on an older tree, on files unchanged since), 1 waived (M21) | `make mutants`, `make mutants-equiv` |
-| Timing at 450 MHz, whole block | Not finished. +486.2 ps (TNS 0) over 2,388,696 cells with am_pace as a black box and unit netlists of older trees. am_pace alone meets by +179.4 ps | `make synth`, `make syn-pace` |
+| Timing at 450 MHz, whole block | Not finished. +486.2 ps (TNS 0) over 2,388,696 cells with am_pace as a black box and unit netlists of older trees. Alone at 94743ee, am_pace meets by +217.9 ps and am_gdm (with the JC correction, before the FEC row flag) by +1,084.9 ps | `make synth`, `make syn-pace`, `make syn-gdm` |
 | Layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | Two builds met and one missed (see Layout on ASAP7). The other builds have no result | `make pnr` |
 | Gate level: one top-level test on the netlist, and reset from X | Reset from X passes in Icarus on the netlist of 0de91ba. All 15 control output bits are known in the last reset cycle and from the 16th to the 512th cycle after release, and no data output bit is unknown (938 s, 15.9 GB peak). The top-level test on the netlist has no result | `make gls-x`, `make gls-top` |
 | CI run time: half an hour (aims of 30 minutes on eight cores and 60 on two) | Eight cores: 1,182 s from a fresh clone of 5fb123a with an empty HOME on an otherwise idle machine, 191 passed, 0 failed, 1 listed (`test-top-irq-events`). The pool counted 9,232 CPU seconds. The two-core time is not yet measured | `.ci/run` |
@@ -159,9 +159,6 @@ the lrx layout is of the RTL before that field.
 
 ## Known issues
 
-- The JC correction and the rule that a context without a good JC gets no Cm
-  for the next multiframe pass their unit tests, but `test-top-irq-events`
-  has not been run with them and stays listed as failing.
 - `make synth` has not run to the end on this tree. am_pace was linked as a
   black box and the other unit netlists are of older trees, so paths through
   am_pace and the later RTL changes are untimed in the block.
@@ -207,8 +204,26 @@ the lrx layout is of the RTL before that field.
   two frames. `test-top-restart-match` checks the specified outcome.
 - A JC error, or five or more frames with FAS errors alone across a JC frame,
   costs that context one multiframe on that port and shows it as failed there
-  for about 80 ODU4 frames. With a SNC_HOLDOFF shorter than that, a single JC
-  error on the selected port can switch the selector.
+  for about 80 ODU4 frames, because no Cm is known for it. With a SNC_HOLDOFF
+  shorter than that, a single JC error on the selected port can switch the
+  selector. No top-level test checks that switch.
+- A bit error in the multiframe index of frame 78 or 79 realigns the
+  multiframe count and costs every context of that port one multiframe,
+  because every fresh Cm is dropped at a realignment. Confirming an index
+  jump over a second frame would avoid it and is not done, and no test hits
+  that index alone.
+- A carrier that loses a multiframe costs its sub-tributaries up to about 53
+  carrier frames on that port, because the AMP demux loses carrier framing
+  and each sub-tributary LO framer starts over. This figure is worked through
+  the RTL and not measured.
+- A JC with three bit errors in rows whose codewords the FEC decoder
+  corrected is corrected to a wrong Cm in 324 of 2,024 patterns, because the
+  CRC-8 has distance 4. Such patterns need a decoder miscorrection, or
+  FECD_CFG.BYPASS with errors left in a decodable row, which the FEC row flag
+  does not cover.
+- The single-bit JC correction is tested at unit level only. With the decoder
+  on, a JC bit error reaches the demapper only in a failed row, where no
+  correction is taken, and no top-level test runs with FECD_CFG.BYPASS set.
 - A context whose table nominal Cm is more than twice its true Cm never leaves
   ODU-AIS, because no register check refuses that configuration error.
 - The egress silence bound of a started context is checked by the two-chip
