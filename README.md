@@ -115,7 +115,7 @@ unless the row names an older commit.
 | One of sixteen ODU1 in an ODU3 going to AIS | Declared and cleared after 3 frames on all seven levels, nothing on the others, 0 errors on untouched contexts | `make test-top-amp-sub-ais`, `test-top-looh-amp-ais` |
 | Egress TREADY stalls | Stalls of 45 cycles up to the specification's bound (6,169 cycles for five ODU0) move no counter and keep every context within 0.586 words of its ideal clock. A 20,000-cycle stall costs each context 1 or 2 overflows and 1 underflow, counted on that context, with 0 byte errors | `make test-top-egress-stall` |
 | ODU4 monitoring | 916 injected bit errors over 150 frames: for SM, PM and every TCM the BIP-8 count, the BEI sent back and the far-end BEI counter all equal the model's 446 | `make test-top-ohm` |
-| Reset under traffic and the first access after it | No ready and no valid from the first edge of reset to the second after release, the first access and ingress word after release taken, 691 registers at their reset values | `make test-top-reset-rst_n`, `test-top-reset-access` |
+| Reset under traffic and the first access after it | No ready and no valid from the first edge of reset to the second after release, the first access and ingress word after release taken, 691 registers at their reset values (port counter 24, corrected JC, is not among them) | `make test-top-reset-rst_n`, `test-top-reset-access` |
 | Coverage: 90% of lines and branches | Lines 97.9% (2,643 of 2,701) and branches 97.8% (1,783 of 1,824) over the unit benches, every unit at 90% or more, every cover point hit, on a9d631a. Exclusions and reasons are in `dv/coverage/exclusions.txt` | `make coverage` |
 | Formal: buffer isolation and table-switch atomicity at four tributaries and an 8-byte word | At 4 contexts and a 64-bit word, pointer isolation and staging queues of at most 4 entries proved unbounded, order and no loss or duplication to depth 9, pool page isolation to depth 10. Table switch proved unbounded (abc pdr) at 4 contexts and 4 slots | `make formal`, `make formal-gmx_switch` |
 | Mutants: 30 one-line faults, each caught by a test or proved equivalent, at most two waived | 44 rows: 35 killed, 8 proved equivalent (M16, M20, M28 and M43 on an older tree, on files unchanged since), 1 waived (M21) | `make mutants`, `make mutants-equiv` |
