@@ -187,7 +187,7 @@ the lrx layout is of the RTL before that field.
   on predates the last RTL fixes.
 - CI takes 81.7 minutes on two cores, inside the 100-minute limit and over
   the half-hour aim, because the top-level tests run 20 to 240 CPU seconds
-  each and no family shares its bring-up yet.
+  each and most of them bring the block up on their own.
 - Coverage is measured on the unit benches only, because coverage makes the
   top-level build several times longer. `rtl/am_top.sv` is excluded, and its
   two cover points (a table switch during LOF on one port, both ports in LOF)
