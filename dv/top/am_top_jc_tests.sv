@@ -244,10 +244,6 @@ package am_top_jc_tests;
       return entry;
     endfunction
 
-    static function bit [31:0] flex_nominal(int unsigned slot_count);
-      return 32'(longint'(real'(PAYLOAD_WORDS * slot_count) * 0.95 * 65536.0));
-    endfunction
-
     static function real random_ppm();
       return real'($urandom_range(200)) - 100.0;
     endfunction
@@ -561,11 +557,11 @@ package am_top_jc_tests;
       // CONTEXTS
       // The first slots of the other contexts lie more than 6 frames from
       // those of the targets, so no FAS run reaches their JC.
-      target[0] = add_fixed(ODUFLEX, 12, 10, 0, flex_nominal(10), 0.0);
-      target[1] = add_fixed(ODUFLEX, 52, 10, 0, flex_nominal(10), 0.0);
+      target[0] = add_fixed(ODUFLEX, 12, 10, 0, am_top_isolation_test::flex_nominal(10), 0.0);
+      target[1] = add_fixed(ODUFLEX, 52, 10, 0, am_top_isolation_test::flex_nominal(10), 0.0);
       void'(add_fixed(ODU2, 30, 8, 0, 0, random_ppm()));
-      void'(add_fixed(ODUFLEX, 72, 8, 0, flex_nominal(8), random_ppm()));
-      void'(add_fixed(ODUFLEX, 64, 6, 1, flex_nominal(6), random_ppm()));
+      void'(add_fixed(ODUFLEX, 72, 8, 0, am_top_isolation_test::flex_nominal(8), random_ppm()));
+      void'(add_fixed(ODUFLEX, 64, 6, 1, am_top_isolation_test::flex_nominal(6), random_ppm()));
 
       // BRING-UP
       env.wait_cycles(3);
