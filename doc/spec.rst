@@ -658,10 +658,11 @@ root count is known before the codeword leaves the delay line.
 A codeword is corrected only when the Berlekamp-Massey register length L is at
 most 8 and L, the locator degree and the number of roots found are all equal.
 Otherwise it is uncorrectable and passes unchanged, byte for byte. Checking L
-matters: 9 errors taken from a weight-16 codeword give L = 8 with a degree-7
-locator that has 7 roots, and correcting those would damage 7 good bytes. With
-this rule the decoder reproduces a bounded-distance reference decoder on every
-pattern.
+matters: 9 symbols of a weight-16 word whose syndromes S1 to S15 are zero (a
+codeword of the code with roots alpha^1 to alpha^15, not of RS(255,239)) give
+L = 8 with a degree-7 locator that has 7 roots, and correcting those would
+damage 7 good bytes. With this rule the decoder reproduces a bounded-distance
+reference decoder on every pattern.
 
 After an index jump, rows can end closer together than in steady framing, and
 the decoder keeps each correction with the row it was computed for:
