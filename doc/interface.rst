@@ -44,8 +44,8 @@ Line ports
 A line port carries one 256-bit word per valid beat. Bit 255 is the first bit
 on the line. The receive side takes a word in every cycle where ``rxN_valid``
 is high and has no ready, because the gearbox cannot wait. The receiver finds
-the frame at any bit offset of the word. ``rxN_valid`` held low for
-``LRX_LOS_CYCLES`` cycles declares LOS.
+the frame at any bit offset of the word. ``rxN_valid`` held low for more than
+``LRX_LOS_CYCLES`` consecutive cycles declares LOS.
 
 A port that has been in server failure for 956 consecutive cycles or more
 writes no word toward egress that it received before the failure. After a loss
@@ -83,6 +83,17 @@ and ``txN_ready`` is low. A port whose ready has been low for more than 64
 cycles stops pulling from the multiplexer. The other port carries on without
 loss, and the stalled port later counts an overrun and recenters its skew FIFO
 on its own.
+
+While the ready of one port is low and the other port pulls, the stalled port
+falls behind the other line, and it keeps that lag after its ready returns,
+because both lines then run at the same rate. Its skew FIFO overruns, and the
+port recenters, when the lag reaches about 26 words. Neither port lags after
+reset, so from then on a stall of one port of up to 27 cycles costs nothing
+and one of 31 cycles or more overruns. The stalls of one port add up,
+less those of the other port. A recenter starts the port with a new lag, set by
+the fill of its FIFO when its first frame starts, so these two figures hold
+only until a port recenters. When both ports hold ready low together neither
+falls behind, and a common stall of up to 64 cycles loses nothing.
 
 A port whose ``TXn_EN`` bit is cleared stops pulling at once, empties its skew
 FIFO and counts one transmit overrun, which sets its IRQ_STATUS bit. The other
@@ -211,6 +222,12 @@ of contexts 0 to 79 is answered only after it has been handed to the selectors.
 Its response is raised between the 2nd and the 18th rising edge after the later
 of its address and data handshakes, and it is later than the 2nd edge only while
 the previous selector write still waits for its slot.
+For contexts C to 127 (see Builds with fewer contexts) the counter and selector
+windows return 0 on the third rising edge, as other unmapped addresses do.
+Every latency in this paragraph, and those given for the LO overhead window,
+counts the rising edges after the edge of the handshake up to the edge at which
+RVALID or BVALID rises. A read that does not wait therefore raises RVALID at the
+third edge.
 
 * A register is written only when all four ``wstrb`` bits are set. Otherwise
   the write is ignored with an OKAY response.
@@ -307,6 +324,10 @@ A receive port takes a bank that the far end announces even while this chip is
 still writing it, and no register stops that. The order in which two chips
 that face each other must make a change is given in the specification
 (Contexts and tables).
+
+The egress buffer and the pacer work with the transmit bank in force. Words
+that a receive port demaps for a context that this bank does not hold are
+therefore dropped, without a count, until this chip switches as well.
 
 Slot and context tables
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -413,6 +434,20 @@ Offset                 Name              Access  Fields
 0x180 + 4k, k = 0..24  counter live      RO      counter k in the current interval
 =====================  ================  ======  =================================================
 
+OFFSET is the number of bits that precede the first FAS bit in its word,
+counted from bit 255.
+
+Both ports leave reset in OOF, LOF, OOM and LOM, so LRX_STATUS reads 0x000F and
+IRQ_STATUS bits 0 to 3 are set right after reset. A port declares server
+failure once its first received beats have passed the decoder, or at LOS, and
+stays in server failure until in frame and in multiframe have persisted for
+LRX_LOF_FRAMES and LRX_LOM_FRAMES frames and the delay below has passed.
+
+A change of LOF or LOM in LRX_STATUS that changes the line failure reaches
+SERVER_FAIL after the delay of the decoder, at most 258 received beats plus 7
+cycles, and sets the IRQ_STATUS bit of the port one cycle later. On a line that
+delivers beats at the nominal rate this is at most 274 cycles.
+
 Level l is PM for l = 0 and TCMl otherwise. LEVEL_MODE holds level l in bits
 2l+1:2l (0 transparent, 1 source, 2 sink, 3 both) and LTX_STAT holds the
 transmitted STAT of level l in bits 3l+2:3l. TIM_ENABLE bit 8 enables SM TIM
@@ -431,8 +466,8 @@ frame as sent.
 k     Counter                          k     Counter
 ====  ===============================  ====  ===============================
 0     FEC corrected bytes              13    PM BEI
-1     FEC corrected ones               14    TCM1 BEI
-2     FEC corrected zeros              15    TCM2 BEI
+1     FEC bits corrected from 1 to 0   14    TCM1 BEI
+2     FEC bits corrected from 0 to 1   15    TCM2 BEI
 3     FEC uncorrectable codewords      16    TCM3 BEI
 4     SM BIP-8 errors                  17    TCM4 BEI
 5     SM BEI                           18    TCM5 BEI
@@ -525,6 +560,12 @@ Address             Name            Access  Fields
 0x680C + 16c        SNC_SWITCHES    RO      switches of the selector, live
 ==================  ==============  ======  =====================================================
 
+While the ports acquire frame after reset, their server failures reach the
+selectors at different times. A selector can therefore switch to protection and
+back as the failures are declared, and switch to protection again if port 1
+recovers before port 0. A non-revertive selector then stays on protection. Each
+of these switches counts in SNC_SWITCHES and sets IRQ_STATUS bit 17.
+
 The reset value of SNC_WTR is 5 minutes. A timer counts frame ticks. There is
 one tick per ODU4 frame of the transmit timebase (the mapper's word with index
 0), nominally 856,388 a second or one every 525.5 cycles. The ticks stop while
@@ -564,6 +605,11 @@ The raw defect of context c on port p is set when any of the following holds:
 The PM and TCM terms come from the LO overhead engine (``looh_snc_sf``). A
 change of SNC_CFG changes the raw defect within 20 cycles of the write
 response.
+
+A new context has no raw defect on a port whose bank in force does not hold it
+yet, unless that port is in server failure. While the two ports take the new
+bank at different times, a selector with SNC_HOLDOFF at 0 can therefore move
+to the port that does not carry the context yet, and back.
 
 Visits and hold-off
 ^^^^^^^^^^^^^^^^^^^
