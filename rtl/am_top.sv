@@ -154,6 +154,7 @@ module am_top
 
   // AMP SECOND STAGE
   logic [1:0][CONTEXTS-1:0] amp_carrier;
+  logic [1:0][CONTEXTS-1:0] amp_ing_drop;
   logic gmx_amp_rd_carrier;
   logic [CONTEXTS-1:0] gmx_amp_idle;
   logic amp_tbuf_rd_valid;
@@ -527,7 +528,11 @@ module am_top
   );
 
   // INGRESS BUFFER
-  assign ing_tbuf_wr_valid = {1'b0, ing_tvalid};
+  // A sub-tributary's words are taken and dropped here until its carrier carries it
+  logic ing_drop;
+
+  assign ing_drop = ctx_valid(ing_tdest) && amp_ing_drop[gmx_tx_bank][ctx_index(ing_tdest)];
+  assign ing_tbuf_wr_valid = {1'b0, ing_tvalid && !ing_drop};
   assign ing_tbuf_wr_word[0] = '{ctx: ing_tdest, sof: ing_tuser, data: ing_tdata};
   assign ing_tbuf_wr_word[1] = '0;
   assign ing_tready = tbuf_ing_wr_ready[0];
@@ -620,6 +625,7 @@ module am_top
       .csr_tbl_wr(csr_tbl_wr),
       .gmx_tx_bank(gmx_tx_bank),
       .amp_carrier(amp_carrier),
+      .amp_ing_drop(amp_ing_drop),
       .gmx_amp_rd_valid(gmx_tbuf_rd_valid),
       .gmx_amp_rd(gmx_amp_rd),
       .gmx_amp_idle(gmx_amp_idle),

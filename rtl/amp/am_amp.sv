@@ -10,6 +10,7 @@ module am_amp
     input  am_tbl_wr_t                     csr_tbl_wr,
     input  logic                           gmx_tx_bank,
     output logic       [1:0][CONTEXTS-1:0] amp_carrier,
+    output logic       [1:0][CONTEXTS-1:0] amp_ing_drop,  // by ODU4 bank
 
     // MAPPER READS
     input  logic                        gmx_amp_rd_valid,
@@ -60,12 +61,14 @@ module am_amp
   logic alloc_valid;
   logic [AMP_CAR_W-1:0] alloc_entry;
   logic full_rise;
+  logic [AMP_CARRIERS-1:0] mux_bank;
 
   am_amp_tbl u_tbl (
       .clk             (clk),
       .rst_n           (rst_n),
       .csr_tbl_wr_valid(csr_tbl_wr_valid),
       .csr_tbl_wr      (csr_tbl_wr),
+      .car_bank        (mux_bank),
       .tbl_ctx         (tbl_ctx),
       .tbl_carrier     (amp_carrier),
       .ctx_has_entry   (ctx_has_entry),
@@ -75,11 +78,11 @@ module am_amp
       .alloc_valid     (alloc_valid),
       .alloc_entry     (alloc_entry),
       .tbl_status      (amp_csr_status),
-      .tbl_full_rise   (full_rise)
+      .tbl_full_rise   (full_rise),
+      .tbl_drop        (amp_ing_drop)
   );
 
   // TRANSMIT MUX
-  logic [AMP_CARRIERS-1:0] mux_bank;
   logic [AMP_CARRIERS-1:0] mux_announce;
   logic [CONTEXTS-1:0][1:0] mux_jc;
   logic mux_empty;

@@ -5,8 +5,9 @@ module am_amp_tbl
     input logic clk,
     input logic rst_n,
 
-    input logic       csr_tbl_wr_valid,
-    input am_tbl_wr_t csr_tbl_wr,
+    input logic                          csr_tbl_wr_valid,
+    input am_tbl_wr_t                    csr_tbl_wr,
+    input logic       [AMP_CARRIERS-1:0] car_bank,  // bank in force of each carrier entry
 
     output am_amp_ctx_t [1:0][CONTEXTS-1:0] tbl_ctx,
     output logic [1:0][CONTEXTS-1:0] tbl_carrier,  // carrier in that bank, with a state entry
@@ -17,7 +18,8 @@ module am_amp_tbl
     output logic alloc_valid,  // an entry is taken in this cycle
     output logic [AMP_CAR_W-1:0] alloc_entry,
     output am_amp_status_t tbl_status,
-    output logic tbl_full_rise
+    output logic tbl_full_rise,
+    output logic [1:0][CONTEXTS-1:0] tbl_drop  // by ODU4 bank, ingress words dropped
 );
 
   localparam int unsigned COUNT_W = 5;
@@ -131,6 +133,12 @@ module am_amp_tbl
     end
   end
 
+  // INGRESS DROP
+  // The ingress buffer gives a sub-tributary its ring at the ODU4 flip, and its carrier takes the
+  // bank one or two carrier multiframes later. Its ingress words are dropped until its carrier's
+  // bank in force carries it, because nothing drains the ring before that.
+  logic [1:0] check_sound;
+
   for (genvar b = 0; b < 2; b++) begin : g_check
     localparam logic BANK = 1'(b);
     logic [CTX_INDEX_W-1:0] parent_at;
@@ -142,6 +150,8 @@ module am_amp_tbl
     logic [SLOT_W-1:0] first_slot;
     logic fits;
     logic sound;
+    logic in_force;  // bank in force of the parent's carrier entry
+    logic carried;
 
     assign parent_at = ctx_index(check_entry_q[b].parent);
     assign parent_enable = entry_q[b][parent_at].enable;
@@ -156,6 +166,12 @@ module am_amp_tbl
     assign fits = sub_fits(parent_kind, check_entry_q[b].kind, first_slot);
     assign sound = check_entry_q[b].enable && check_entry_q[b].sub && parent_known &&
         parent_carries && fits;
+    assign check_sound[b] = sound;
+
+    // Carried once the carrier's own bank in force places it under the same parent
+    assign in_force = car_bank[ctx_entry[parent_at]];
+    assign carried = ctx_has_entry[parent_at] && check_sound[in_force] &&
+        (check_entry_q[in_force].parent == check_entry_q[b].parent);
 
     for (genvar c = 0; c < CONTEXTS; c++) begin : g_ctx
       localparam logic [CTX_W-1:0] CTX = CTX_W'(c);
@@ -167,6 +183,14 @@ module am_amp_tbl
           placed_q[b][c] <= 1'b0;
         end else if (check_valid_q[b] && (check_ctx_q == CTX)) begin
           placed_q[b][c] <= sound;
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          tbl_drop[b][c] <= 1'b0;
+        end else if ((&check_valid_q) && (check_ctx_q == CTX)) begin
+          tbl_drop[b][c] <= sound && !carried;
         end
       end
     end
