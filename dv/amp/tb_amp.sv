@@ -19,6 +19,7 @@ module tb_amp;
   am_tbl_wr_t csr_tbl_wr = '0;
   logic gmx_tx_bank = 1'b0;
   logic [1:0][CONTEXTS-1:0] amp_carrier;
+  logic [1:0][CONTEXTS-1:0] amp_ing_drop;
   logic gmx_amp_rd_valid = 1'b0;
   am_amp_rd_t gmx_amp_rd = '0;
   logic [CONTEXTS-1:0] gmx_amp_idle = '0;
@@ -56,6 +57,7 @@ module tb_amp;
       .csr_tbl_wr          (csr_tbl_wr),
       .gmx_tx_bank         (gmx_tx_bank),
       .amp_carrier         (amp_carrier),
+      .amp_ing_drop        (amp_ing_drop),
       .gmx_amp_rd_valid    (gmx_amp_rd_valid),
       .gmx_amp_rd          (gmx_amp_rd),
       .gmx_amp_idle        (gmx_amp_idle),
@@ -245,6 +247,7 @@ module tb_amp;
   // INGRESS BUFFER MODEL
   logic [WORD_BITS-1:0] fifo_data[CONTEXTS][$];
   int client_seq[CONTEXTS];
+  int client_dropped[CONTEXTS];  // words sent while the DUT asked for them to be dropped
   int fill_max[CONTEXTS];
   // A read seen at a clock edge returns TBUF_RD_LATENCY cycles after it was presented
   localparam int unsigned PIPE = TBUF_RD_LATENCY - 1;
@@ -287,7 +290,11 @@ module tb_amp;
           client_acc[c] += client_rate[c];
           if (client_acc[c] >= 1.0) begin
             client_acc[c] -= 1.0;
-            fifo_data[c].push_back(client_word(c, client_seq[c]));
+            if (amp_ing_drop[gmx_tx_bank][c]) begin
+              client_dropped[c]++;
+            end else begin
+              fifo_data[c].push_back(client_word(c, client_seq[c]));
+            end
             client_seq[c]++;
           end
         end
@@ -812,6 +819,64 @@ module tb_amp;
     end
   endtask
 
+  // Three new sub-tributaries whose clients start at the ODU4 switch, one of each kind. Their
+  // carriers take the new bank one or two carrier multiframes later, and the words sent until
+  // then must be dropped, so that each one starts near its target fill, from a frame start, and
+  // carries every later word.
+  localparam int unsigned SWITCH_ODU2 = 17;
+  localparam int unsigned SWITCH_ODU1 = 16;
+  localparam int unsigned SWITCH_IN_ODU2 = 24;
+
+  task automatic setup_switch_start();
+    set_carrier(0, 0, ODU3);
+    for (int s = 0; s < 8; s++) set_sub(0, 1 + s, 0, ODU1, 16'(1) << s);
+    set_carrier(0, 20, ODU2);
+    for (int s = 0; s < 3; s++) set_sub(0, 21 + s, 20, ODU1, 16'(1) << s);
+    desc[1] = desc[0];
+    load_both_banks();
+    repeat (200) @(posedge clk);
+    carrier_rate[0] = 0.6;
+    carrier_rate[20] = 0.6 * 3662.65 / 14712.68;
+    for (int s = 0; s < 8; s++) start_client(1 + s, 0, 473.98, -ppm_spread + 25.0 * real'(s));
+    for (int s = 0; s < 3; s++) start_client(21 + s, 20, 475.99, ppm_spread - 100.0 * real'(s));
+  endtask
+
+  task automatic switch_start();
+    int idle;
+    int subs[3];
+    idle = 1 - int'(gmx_tx_bank);
+    subs = '{SWITCH_ODU2, SWITCH_ODU1, SWITCH_IN_ODU2};
+    set_sub(idle, SWITCH_ODU2, 0, ODU2, 16'h0F00);
+    set_sub(idle, SWITCH_ODU1, 0, ODU1, 16'h1000);
+    set_sub(idle, SWITCH_IN_ODU2, 20, ODU1, 16'h0008);
+    foreach (subs[i]) write_ctx(idle, subs[i]);
+    repeat (200) @(posedge clk);
+    gmx_tx_bank <= 1'(idle);
+    @(posedge clk);
+    start_client(SWITCH_ODU2, 0, 1903.93, 50.0);
+    start_client(SWITCH_ODU1, 0, 473.98, 50.0);
+    start_client(SWITCH_IN_ODU2, 20, 475.99, 50.0);
+    $display("RESULT clients of ctx %0d, %0d and %0d start at the switch, cycle %0d", SWITCH_ODU2,
+             SWITCH_ODU1, SWITCH_IN_ODU2, cycle);
+
+    // The live table is copied into the old bank once both carriers have taken it
+    wait (car_bank[0] == idle && car_bank[20] == idle);
+    desc[1-idle] = desc[idle];
+    foreach (subs[i]) write_ctx(1 - idle, subs[i]);
+    run_frames(0, 16 * 8);
+    foreach (subs[i]) begin
+      int c;
+      c = subs[i];
+      $display("RESULT ctx %0d: %0d words dropped, first on the line %0d, fill max %0d of %0d", c,
+               client_dropped[c], line_first_seq[c], fill_max[c], page_share(c));
+      if (client_dropped[c] == 0) fail_check($sformatf("ctx %0d: no word dropped", c));
+      if (line_first_seq[c] < 0) fail_check($sformatf("ctx %0d never carried data", c));
+      if (fill_max[c] > page_share(c)) begin
+        fail_check($sformatf("ctx %0d: fill %0d beyond its own pages", c, fill_max[c]));
+      end
+    end
+  endtask
+
   // A fault on carrier 0 at port 1 only, optionally with a table switch inside it
   task automatic port1_fault(input fault_e mode, input bit with_switch);
     for (int c = 1; c <= 16; c++) begin
@@ -1002,6 +1067,9 @@ module tb_amp;
         burst = 1'b1;
         setup_odu3_odu1(1'b1, 16);
       end
+      "switch_start": begin
+        setup_switch_start();
+      end
       "reslot", "reslot_jc", "loss", "lck", "tap", "new_carrier", "new_carrier_jc", "miss", "start",
           "fault_odu0", "fault_disabled", "fault_sub", "fault_odu2e", "fault_range", "fault_fit":
       begin
@@ -1045,6 +1113,10 @@ module tb_amp;
         run_frames(0, 16 * 3);
         start_burst();
         run_frames(0, 16 * 2);
+      end
+      "switch_start": begin
+        run_frames(0, 16 * 3);
+        switch_start();
       end
       "tap": begin
         tap_ctx = 7;

@@ -98,6 +98,7 @@ module tb_amp_looh;
       .csr_tbl_wr          (csr_tbl_wr),
       .gmx_tx_bank         (1'b0),
       .amp_carrier         (amp_carrier),
+      .amp_ing_drop        (),
       .gmx_amp_rd_valid    (gmx_amp_rd_valid),
       .gmx_amp_rd          (gmx_amp_rd),
       .gmx_amp_idle        ('0),

@@ -77,3 +77,9 @@ TESTS += $(addprefix test-amp-fault-,$(AMP_FAULTS))
 .PHONY: $(addprefix test-amp-fault-,$(AMP_FAULTS))
 $(addprefix test-amp-fault-,$(AMP_FAULTS)): test-amp-fault-%: sim-amp
 	@scripts/vsim amp-fault-$* $(AMP_SIM) -- +test=fault_$*
+
+TESTS += test-amp-switch-start
+
+.PHONY: test-amp-switch-start
+test-amp-switch-start: sim-amp
+	@scripts/vsim amp-switch-start $(AMP_SIM) -- +test=switch_start
