@@ -10,6 +10,7 @@ TOP_TESTS += dv/top/am_top_fault_tests.sv dv/top/am_top_maint_tests.sv dv/top/am
 TOP_TESTS += dv/top/am_top_irq_tests.sv dv/top/am_top_prot_amp_tests.sv dv/top/am_top_jc_tests.sv
 TOP_TESTS += dv/top/am_top_prot_jc_tests.sv
 TOP_TESTS += dv/top/am_top_probe_tests.sv
+TOP_TESTS += dv/top/am_top_drain_tests.sv
 TOP_BENCH := $(TOP_RTL) $(TOP_TB) $(TOP_TESTS) dv/tb/tb_top.sv
 TOP_SIM := tb_top $(TOP_BENCH)
 
@@ -354,3 +355,10 @@ test-top-probe-reslot-tcm:
 
 .PHONY: $(PROBE_TESTS)
 $(PROBE_TESTS): sim-top
+
+# A failed context's buffered words leave egress ahead of its ODU-AIS, after a loss of signal
+# and after a lost JC on the selected port
+TESTS += test-top-pace-drain
+.PHONY: test-top-pace-drain
+test-top-pace-drain: sim-top
+	@SEED=257 scripts/vsim top-pace-drain $(TOP_SIM) -- +TEST=pace_drain
