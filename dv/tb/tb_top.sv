@@ -131,6 +131,7 @@ module tb_top;
     else if (am_top_irq_tests::owns()) am_top_irq_tests::run(env);
     else if (am_top_prot_amp_tests::owns()) am_top_prot_amp_tests::run(env);
     else if (am_top_probe_tests::owns()) am_top_probe_tests::run(env);
+    else if (am_top_sub_start_tests::owns()) am_top_sub_start_tests::run(env);
     else if (am_top_drain_tests::owns()) am_top_drain_tests::run(env);
     else am_top_line_tests::run(env);
     $finish;

@@ -10,7 +10,7 @@ TOP_TESTS += dv/top/am_top_fault_tests.sv dv/top/am_top_maint_tests.sv dv/top/am
 TOP_TESTS += dv/top/am_top_irq_tests.sv dv/top/am_top_prot_amp_tests.sv dv/top/am_top_jc_tests.sv
 TOP_TESTS += dv/top/am_top_prot_jc_tests.sv
 TOP_TESTS += dv/top/am_top_probe_tests.sv
-TOP_TESTS += dv/top/am_top_drain_tests.sv
+TOP_TESTS += dv/top/am_top_sub_start_tests.sv dv/top/am_top_drain_tests.sv
 TOP_BENCH := $(TOP_RTL) $(TOP_TB) $(TOP_TESTS) dv/tb/tb_top.sv
 TOP_SIM := tb_top $(TOP_BENCH)
 
@@ -362,3 +362,9 @@ TESTS += test-top-pace-drain
 .PHONY: test-top-pace-drain
 test-top-pace-drain: sim-top
 	@SEED=257 scripts/vsim top-pace-drain $(TOP_SIM) -- +TEST=pace_drain
+
+# A sub-tributary and its carrier added by one table switch, with the client started at the request
+TESTS += test-top-amp-start
+.PHONY: test-top-amp-start
+test-top-amp-start: sim-top
+	@SEED=251 scripts/vsim top-amp-start $(TOP_SIM) -- +TEST=sub_switch_start
