@@ -114,6 +114,15 @@ tables).
 never because one context is full. A context whose buffer overflows loses its
 own words, is recentered at its next frame start and counts the event.
 
+The words of a sub-tributary that its carrier does not carry yet are also
+accepted and dropped, with no event and no count. A sub-tributary added at a
+table switch drops its words until its carrier shows the new bank in TX_BANK
+of CARRIER_STATUS, one or two carrier multiframes after TX_BANK of TABLE_CTRL
+flips, and for at most C + 2 cycles (82 in the full build) after that. Its
+client can therefore start at the SWITCH write. On the line the sub-tributary
+is sent as ODU-AIS until its buffer holds its target fill, and from its next
+frame start on it carries every word in order.
+
 The egress buffer never holds back the words demapped from either port. A
 word whose bank queue in the egress buffer is full is dropped, and its context
 takes this as an overflow. The context loses the word, is recentered at its
@@ -734,7 +743,8 @@ second stage).
 SUB_JC holds in bits 1:0 the JC in force on transmit for sub-tributary c, and
 in bits 3:2 and 5:4 the JC in force on receive ports 0 and 1. It reads 0 for a
 context that is not a sub-tributary. FULL is set while a carrier has found no
-free state entry, and such a carrier is not carried.
+free state entry. Such a carrier is not carried, and the ingress words of its
+sub-tributaries are dropped with no count.
 
 IRQ_STATUS bit 18 is set when a carrier enters or leaves failure on either
 port, when a received JC has three copies that differ, and when FULL rises.

@@ -230,12 +230,13 @@ Justification:
   without loss.
 * A newly enabled sub-tributary is sent as ODU-AIS at its positions until its
   fill reaches T. It then reads words and sends AIS in their place until the
-  first frame start, and carries data from that word on. A sub-tributary whose
-  ingress has stopped (GMX_CFG) is sent as ODU-AIS with its own frame counter.
-  A data position whose buffer is empty carries an all-ones word. This also
-  covers a read that misses because the sub-tributary was flushed at a table
-  flip after its position was decided. The fill word is not shown to the
-  transmit tap.
+  first frame start, and carries data from that word on. Its fill starts from
+  zero, because its ingress words are dropped until its carrier carries it
+  (see Carrier tables). A sub-tributary whose ingress has stopped (GMX_CFG)
+  is sent as ODU-AIS with its own frame counter. A data position whose
+  buffer is empty carries an all-ones word. This also covers a read that
+  misses because the sub-tributary was flushed at a table flip after its
+  position was decided. The fill word is not shown to the transmit tap.
 * A sub-tributary that waits as ODU-AIS never drains its buffer. It has data
   positions in every carrier frame, so it leaves AIS at one of them, and a
   drain at a fixed stuff or justification position after a burst that lifts
@@ -276,6 +277,23 @@ Carrier tables:
   announced bank takes the ODU4 transmit bank in force. A carrier therefore
   follows an ODU4 table switch one or two carrier multiframes after it, and
   every frame of the multiframe before its flip announces the new bank.
+* The ingress buffer gives a new sub-tributary its ring at the ODU4 flip, one
+  or two carrier multiframes before its carrier takes the bank that holds it.
+  Nothing reads that ring in between, so the words that its client sends are
+  taken and dropped in front of the buffer, with no count and no event, until
+  the carrier's bank in force holds the sub-tributary under the same parent.
+  For each ODU4 bank, the carrier sweep of am_amp flags every sub-tributary
+  entry that is not faulty and that its carrier does not carry yet, and
+  am_top drops the ingress words of a context flagged in the transmit bank
+  in force. A sub-tributary whose parent has no carrier state entry is
+  flagged as well.
+* The flag of the bank in force clears at most the context count plus 2 cycles
+  (82 in the full build) after the carrier takes the bank. The sub-tributary
+  still waits as ODU-AIS then, so the words dropped in those cycles all come
+  before its first data frame.
+* A re-slotted sub-tributary, or one whose carrier moves or changes its own
+  entry, has the same parent in both banks and is never flagged. One that
+  moves to another carrier is flagged until the new carrier takes the bank.
 * Sub-tributary entries are always read in the carrier's own bank. Adding,
   removing or re-slotting a sub-tributary leaves the carrier's own entry as it
   is, so the carrier and its other sub-tributaries continue without a gap.
