@@ -407,3 +407,19 @@ in the same form.
        change and then takes only a frame start that carries the FAS, because
        the receive framer flags the old phase until LO frame loss.
      - test-top-probe-reslot-tcm, test-looh-restart
+   * - Q2
+     - An ODU1 and its ODU2 carrier are added by one switch, and the ODU1's
+       client starts at the request at +50 ppm. The ingress buffer gives the
+       ODU1 its ring at the ODU4 flip, but the carrier takes the new bank about
+       44,000 cycles later and nothing reads the ring before that. The ODU1
+       counts 3 ingress overflows, starts far above its target fill, loses 374
+       words at a recenter and carries 220 all-ones words. An ODU1 and an ODU2
+       in an ODU3 fail the same way.
+     - major
+     - A sub-tributary's ingress words are dropped in front of the buffer, with
+       no count, until its carrier's bank in force carries it, so its fill
+       starts from zero and the start rule holds. The AMP unit flags such
+       contexts on its carrier sweep. The egress side needs no change, because
+       its pacer sends the new sub-tributary as ODU-AIS until the demux
+       delivers its words.
+     - test-top-amp-start, test-amp-switch-start
