@@ -10,7 +10,7 @@ module am_amp
     input  am_tbl_wr_t                     csr_tbl_wr,
     input  logic                           gmx_tx_bank,
     output logic       [1:0][CONTEXTS-1:0] amp_carrier,
-    output logic       [1:0][CONTEXTS-1:0] amp_ing_drop,  // by ODU4 bank
+    output logic       [1:0][CONTEXTS-1:0] amp_ing_drop,      // by ODU4 bank
 
     // MAPPER READS
     input  logic                        gmx_amp_rd_valid,

@@ -7,7 +7,7 @@ module am_amp_tbl
 
     input logic                          csr_tbl_wr_valid,
     input am_tbl_wr_t                    csr_tbl_wr,
-    input logic       [AMP_CARRIERS-1:0] car_bank,  // bank in force of each carrier entry
+    input logic       [AMP_CARRIERS-1:0] car_bank,          // bank in force of each carrier entry
 
     output am_amp_ctx_t [1:0][CONTEXTS-1:0] tbl_ctx,
     output logic [1:0][CONTEXTS-1:0] tbl_carrier,  // carrier in that bank, with a state entry
