@@ -260,8 +260,10 @@ package am_top_sub_start_tests;
       $display("RESULT %s ctx %0d first_slot %0d ingress_fill_max %0d egress_fill_max %0d", name, c,
                sub.carrier_slots[0], env.fill_max[0][c], env.fill_max[1][c]);
       verdict(name, counters[0] == 0 && !events[IRQ_INGRESS_OVERFLOW],
-              $sformatf("ctx %0d counts %0d ingress overflows, IRQ_STATUS bit 8 %0b (first seen at cycle %0d)",
-                        c, counters[0], events[IRQ_INGRESS_OVERFLOW], overflow_cycle));
+              $sformatf("ctx %0d counts %0d ingress overflows, IRQ_STATUS bit 8 %0b%s", c,
+                        counters[0], events[IRQ_INGRESS_OVERFLOW],
+                        (overflow_cycle == 0) ? "" :
+                            $sformatf(" (first seen set at cycle %0d)", overflow_cycle)));
       written = sub.entry.client.stream.next_seq;
       for (int p = 0; p < PORTS; p++) begin
         line_words = sb.line_started[p] ? sb.line_next[p] - sb.first_seq[p] : 0;
