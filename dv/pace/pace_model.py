@@ -364,7 +364,7 @@ class PeriodEstimate:
         self.last[ctx] = now
 
 
-def run_model(lines, cycles, ctxs):
+def run_model(lines, cycles, ctxs, window_start):
     """Cycle model of the loop and of the three-stage scheduler, in floating point."""
     ids = [c.ctx for c in ctxs]
     m = len(ids)
@@ -403,6 +403,9 @@ def run_model(lines, cycles, ctxs):
     credit = OUT_DEPTH
     ready = True
     count = [0] * m
+    # Lowest and highest count less rate times time, just before and after every word
+    low = [math.inf] * m
+    high = [-math.inf] * m
     samples = []
     trace = []
     underflows = []
@@ -413,6 +416,9 @@ def run_model(lines, cycles, ctxs):
 
     for t in range(cycles):
         lag_now = list(lag)
+        if t == window_start:
+            for i, c in enumerate(ctxs):
+                low[i] = high[i] = count[i] - c.rate * t
 
         # Restart at the flip of the cycle before. The context waits for its target fill again,
         # its next Cm only sets its arrival time, and a nominal rate job is queued for it.
@@ -558,8 +564,13 @@ def run_model(lines, cycles, ctxs):
 
         # Egress output
         if out and ready and not drop:
-            count[out.pop(0)] += 1
+            sent = out.pop(0)
+            count[sent] += 1
             credit += 1
+            if t >= window_start:
+                after = count[sent] - ctxs[sent].rate * t
+                low[sent] = min(low[sent], after - 1)
+                high[sent] = max(high[sent], after)
         done = flight.pop()
         if done >= 0:
             out.append(done)
@@ -603,7 +614,11 @@ def run_model(lines, cycles, ctxs):
             samples.append((t + 1, list(count)))
             trace.append((t + 1, list(fill), lag_now))
             next_sample += FRAME_CYCLES
-    return samples, underflows, trace, cases
+    for i, c in enumerate(ctxs):
+        low[i] = min(low[i], count[i] - c.rate * cycles)
+        high[i] = max(high[i], count[i] - c.rate * cycles)
+    spread = [(high[i] - low[i]) / 2 for i in range(m)]
+    return samples, underflows, trace, cases, spread
 
 
 def main():
@@ -620,7 +635,9 @@ def main():
         for name in ("expect.txt", "underflow.txt", "trace.txt", "cases.txt"):
             open(os.path.join(args.outdir, name), "w").close()
         return
-    samples, underflows, trace, cases = run_model(lines, cycles, ctxs)
+    settle = opts["settle"] if opts["ideal_from"] is None else opts["ideal_from"]
+    samples, underflows, trace, cases, spread = run_model(lines, cycles, ctxs,
+                                                          round(settle * FRAME_CYCLES))
     # Restart cases that the scenario sets out to reach, for the bench to find in the pacer
     with open(os.path.join(args.outdir, "cases.txt"), "w") as f:
         if opts["cases"]:
@@ -634,18 +651,12 @@ def main():
     with open(os.path.join(args.outdir, "underflow.txt"), "w") as f:
         for t, ctx in underflows:
             f.write("%d %d\n" % (t, ctx))
-    settle = opts["settle"] if opts["ideal_from"] is None else opts["ideal_from"]
-    worst = 0.0
     with open(os.path.join(args.outdir, "expect.txt"), "w") as f:
         for t, count in samples:
             f.write("%d %s\n" % (t, " ".join(str(v) for v in count)))
-    for i, c in enumerate(ctxs):
-        if not c.steady:
-            continue
-        dev = [cnt[i] - c.rate * t for t, cnt in samples[settle:]]
-        worst = max(worst, (max(dev) - min(dev)) / 2)
-    print("model worst deviation from the ideal clock after %d frames: %.3f words" %
-          (settle, worst))
+    worst = max([(spread[i], c.ctx) for i, c in enumerate(ctxs) if c.steady], default=(0.0, -1))
+    print("model worst deviation from the ideal clock at every word after %d frames: "
+          "%.3f words (context %d)" % (settle, worst[0], worst[1]))
     print("model underflows: %d" % len(underflows))
 
 

@@ -58,7 +58,7 @@ module tb_pace;
   int unsigned ctx_count;
   int unsigned frame_milli;
   int unsigned settle_frames;
-  int unsigned ideal_from;  // first frame held to the ideal clock
+  int unsigned ideal_from;  // frames of settling before the ideal clock check
   int unsigned measure;
   int unsigned traced;
   int trace_fd;
@@ -141,9 +141,15 @@ module tb_pace;
   int unsigned reads_against_flag = 0;
 
   // MEASUREMENT
+  // Count less rate times time falls between words and steps up by one at each word, so its
+  // extremes over the window are the values just before and just after a word and at the two
+  // ends of the window.
   real worst_model = 0.0;
   real dev_min[MAX_CTX];
   real dev_max[MAX_CTX];
+  int ctx_index[CONTEXTS];
+  logic window_open = 1'b0;
+  int unsigned window_start;
   int unsigned samples = 0;
 
   // RESTART CASES REACHED
@@ -439,6 +445,7 @@ module tb_pace;
     ais0 = '1;
     ais0[WORD_BITS-1-:LANE_BITS] = {24'hF6F628, ais_mfas[c], 24'h0, 8'hFF};
     egress_count[c]++;
+    judge_word(c);
     if (egr_tuser && egr_tdata[WORD_BITS-1-:24] == 24'hF6F628) begin
       if (ais_active[c] && ais_index[c] != 0) fail($sformatf("AIS frame of %0d cut short", c));
       if (ais_active[c] && egr_tdata != ais0) fail($sformatf("AIS word 0 of %0d", c));
@@ -586,7 +593,37 @@ module tb_pace;
     end
   endtask
 
-  // Counts at each ODU4 frame against the model and the ideal clock
+  // IDEAL CLOCK
+  task automatic note_deviation(int i, real dev);
+    if (dev < dev_min[i]) dev_min[i] = dev;
+    if (dev > dev_max[i]) dev_max[i] = dev;
+  endtask
+
+  task automatic open_window();
+    window_open = 1'b1;
+    for (int i = 0; i < ctx_count; i++) begin
+      dev_min[i] = real'(egress_count[ctx_id[i]]) - ctx_rate[i] * real'(cycle);
+      dev_max[i] = dev_min[i];
+    end
+  endtask
+
+  task automatic close_window();
+    for (int i = 0; i < ctx_count; i++) begin
+      note_deviation(i, real'(egress_count[ctx_id[i]]) - ctx_rate[i] * real'(cycle));
+    end
+  endtask
+
+  task automatic judge_word(int ctx);
+    int  i;
+    real after;
+    i = ctx_index[ctx];
+    if (!window_open || i < 0) return;
+    after = real'(egress_count[ctx]) - ctx_rate[i] * real'(cycle);
+    note_deviation(i, after - 1.0);
+    note_deviation(i, after);
+  endtask
+
+  // Counts at each ODU4 frame against the model
   task automatic sample_counts();
     int t;
     int value;
@@ -596,18 +633,12 @@ module tb_pace;
     frame = samples;
     if (traced != 0) sample_trace();
     for (int i = 0; i < ctx_count; i++) begin
-      real dev;
       void'($fscanf(expect_fd, "%d", value));
       if (frame > int'(settle_frames)) begin
         real diff;
         diff = real'(egress_count[ctx_id[i]]) - real'(value);
         if (diff < 0) diff = -diff;
         if (diff > worst_model) worst_model = diff;
-      end
-      if (frame > int'(ideal_from)) begin
-        dev = real'(egress_count[ctx_id[i]]) - ctx_rate[i] * real'(t);
-        if (frame == int'(ideal_from) + 1 || dev < dev_min[i]) dev_min[i] = dev;
-        if (frame == int'(ideal_from) + 1 || dev > dev_max[i]) dev_max[i] = dev;
       end
     end
   endtask
@@ -699,6 +730,11 @@ module tb_pace;
       floor_checked[c] = 1'b0;
     end
     for (int i = 0; i < ctx_count; i++) sel_pace_port[ctx_id[i]] = 1'(ctx_port[i]);
+    for (int c = 0; c < CONTEXTS; c++) ctx_index[c] = -1;
+    for (int i = 0; i < ctx_count; i++) begin
+      if (ctx_steady[i] != 0) ctx_index[ctx_id[i]] = i;
+    end
+    window_start = int'(real'(ideal_from) * real'(frame_milli) / 1000.0);
     watchdog = total_cycles + 20000;
 
     repeat (3) @(negedge clk);
@@ -711,6 +747,7 @@ module tb_pace;
       @(negedge clk);
       apply_events();
       @(posedge clk);
+      if (!window_open && cycle >= window_start) open_window();
       observe();
       cycle++;
       check_floor();
@@ -721,6 +758,7 @@ module tb_pace;
     worst_ideal = 0.0;
     worst_ctx   = 0;
     if (measure != 0) begin
+      close_window();
       for (int i = 0; i < ctx_count; i++) begin
         real half;
         if (ctx_steady[i] == 0) continue;
@@ -734,7 +772,7 @@ module tb_pace;
                worst_ideal, worst_ctx);
       for (int i = 0; i < ctx_count; i++) begin
         if (ctx_steady[i] == 0) continue;
-        $display("RESULT context %0d deviation_from_ideal_words %0.3f from frame %0d",
+        $display("RESULT context %0d deviation_from_ideal_words %0.3f from frame %0d, every word",
                  ctx_id[i], (dev_max[i] - dev_min[i]) / 2.0, ideal_from + 1);
       end
       $display("RESULT worst_difference_from_model_words %0.3f", worst_model);
