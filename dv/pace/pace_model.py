@@ -31,8 +31,9 @@ PRELOAD_CYCLE = 100  # before the tables are in force, so no context has left it
 FLUSH_LAG = 2  # cycles from a flip to the buffer flush, with a table walk of 2 cycles
 SETTLE_CYCLES = 7  # cycles from the flush until a restarted context may leave its wait
 
-NOMINAL = {"odu0": 454.00, "odu1": 911.82, "odu2": 3662.65, "odu3": 14712.68}
-SLOTS = {"odu0": 1, "odu1": 2, "odu2": 8, "odu3": 31}
+NOMINAL = {"odu0": 454.00, "odu1": 911.82, "odu2": 3662.65, "odu2e": 3794.84, "odu3": 14712.68}
+SLOTS = {"odu0": 1, "odu1": 2, "odu2": 8, "odu2e": 8, "odu3": 31}
+WORDS_PER_GBIT = 364.905  # ODUflex words per multiframe for each Gbit/s
 
 
 class Context:
@@ -122,6 +123,20 @@ def scenario(name, rng):
                 (49, 1, 0), (56, 53, 0)]):
             ctxs.append(Context(ctx, "odu0", 66 + i, 1, NOMINAL["odu0"], ppm, port))
         opts.update(frames=600, settle=200, refuse=0.12, drop=0.02, banks=True, late=0.01)
+    elif name == "highrate":
+        # Several high-rate contexts on 79 slots, with the egress buffer's busy banks of a full
+        # ODU4 and TREADY high throughout
+        for ctx, kind, slot, slots, cm, ppm, port in [
+                (34, "odu3", 0, 31, NOMINAL["odu3"], 0, 1),
+                (12, "flex", 31, 20, 24 * WORDS_PER_GBIT, 0, 0),
+                (50, "odu2", 51, 8, NOMINAL["odu2"], 0, 0),
+                (27, "odu2e", 59, 8, NOMINAL["odu2e"], 0, 1),
+                (5, "odu1", 67, 2, NOMINAL["odu1"], 100, 0)]:
+            ctxs.append(Context(ctx, kind, slot, slots, cm, ppm, port))
+        for i, (ctx, ppm) in enumerate([(0, -100), (9, 100), (18, -73), (41, 58), (45, -21),
+                                        (58, 94), (63, -46), (66, 12), (72, 81), (79, -88)]):
+            ctxs.append(Context(ctx, "odu0", 69 + i, 1, NOMINAL["odu0"], ppm, i % 2))
+        opts.update(frames=600, settle=200, refuse=0.12, drop=0.0, banks=True, late=0.01)
     elif name == "transient":
         # Two contexts start 64 and 10 words above their target fill, from a burst that arrives
         # in one cycle, and step from +100 to -100 ppm (and back) at multiframe 3. Fill and
