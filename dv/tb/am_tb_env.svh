@@ -52,6 +52,7 @@ class am_tb_env;
   am_tb_rx_gearbox rx_gearbox[PORTS];
   am_tb_ingress ingress;
   am_tb_sink sink;
+  am_tb_pace_meter pace_meter;
   am_tb_client clients[CONTEXTS];
   bit active[CONTEXTS];
   bit starve_check[PORTS];
@@ -86,6 +87,7 @@ class am_tb_env;
     scoreboard = new();
     ingress = new();
     sink = new();
+    pace_meter = new();
     for (int p = 0; p < PORTS; p++) begin
       monitor[p] = new(p, tables, scoreboard);
       tx_gearbox[p] = new(LINE_RATE);
@@ -208,6 +210,7 @@ class am_tb_env;
     if (egr_vif.tvalid && egr_vif.tready && reset_off) begin
       egress_words++;
       egress_count[egr_vif.tdest]++;
+      pace_meter.word(int'(egr_vif.tdest), egress_count[egr_vif.tdest], cycle_count);
       scoreboard.check_word(am_tb_scoreboard::EGRESS, egr_vif.tdest, egr_vif.tdata, 1,
                             egr_vif.tuser, cycle_count);
     end

@@ -9,6 +9,7 @@ package am_tb_pkg;
   `include "am_tb_framer.svh"
   `include "am_tb_ohm.svh"
   `include "am_tb_axil.svh"
+  `include "am_tb_pace_meter.svh"
   `include "am_tb_env.svh"
   `include "am_tb_looh_model.svh"
   `include "am_tb_amp_model.svh"

@@ -21,38 +21,37 @@ package am_top_egress_tests;
     localparam int unsigned COUNTER_EGRESS_UNDERFLOW = 3;
 
     int unsigned stall_max;
-    bit measuring;
-    int unsigned band;  // a recenter moves the ideal clock, so each one opens a new band
-    real dev_min[2][CONTEXTS];
-    real dev_max[2][CONTEXTS];
-    bit dev_seen[2][CONTEXTS];
-    int unsigned samples;
+
+    // Deviation from the ideal clock in each band. A recenter moves the ideal clock, so the
+    // long stall opens a new band.
+    bit band_seen[2][CONTEXTS];
+    real band_half[2][CONTEXTS];
+    longint unsigned band_words[2][CONTEXTS];
 
     function new(am_tb_env env);
       super.new(env);
-      measuring = 0;
-      band = 0;
-      samples = 0;
-      foreach (dev_seen[b, c]) dev_seen[b][c] = 0;
+      foreach (band_seen[b, c]) band_seen[b][c] = 0;
     endfunction
 
-    // Egress count against the ideal clock of each client, once per frame while measuring
-    task sample_loop();
-      forever begin
-        env.wait_frames(1);
-        if (!measuring) continue;
-        samples++;
-        foreach (plan[i]) begin
-          int unsigned c;
-          real dev;
-          c = plan[i].ctx;
-          dev = real'(env.egress_count[c]) - plan[i].client.words_per_cycle * real'(env.cycle_count);
-          if (!dev_seen[band][c] || dev < dev_min[band][c]) dev_min[band][c] = dev;
-          if (!dev_seen[band][c] || dev > dev_max[band][c]) dev_max[band][c] = dev;
-          dev_seen[band][c] = 1;
-        end
+    // Egress count against the ideal clock of each client, at every word while measuring
+    function void measure(bit on);
+      foreach (plan[i]) begin
+        if (on) env.pace_meter.start(plan[i].ctx, plan[i].client.words_per_cycle);
+        else env.pace_meter.pause(plan[i].ctx);
       end
-    endtask
+    endfunction
+
+    function void close_band(int b);
+      foreach (plan[i]) begin
+        int unsigned c;
+        c = plan[i].ctx;
+        env.pace_meter.pause(c);
+        band_seen[b][c] = env.pace_meter.seen[c];
+        band_half[b][c] = env.pace_meter.half_range(c);
+        band_words[b][c] = env.pace_meter.words[c];
+        env.pace_meter.clear(c);
+      end
+    endfunction
 
     task read_events(output bit [31:0] value[CONTEXTS][4]);
       foreach (plan[i]) begin
@@ -64,12 +63,12 @@ package am_top_egress_tests;
 
     // TREADY low for the given cycles, then the catch-up and a measuring window
     task stall(int unsigned cycles, real load);
-      measuring = 0;
+      measure(0);
       note($sformatf("egress TREADY low for %0d cycles", cycles));
       env.sink.stall_left = cycles;
       env.wait_cycles(cycles + int'(real'(cycles) / (1.0 - load)));
       env.wait_frames(10);
-      measuring = 1;
+      measure(1);
       env.wait_frames(WINDOW_FRAMES);
     endtask
 
@@ -110,8 +109,7 @@ package am_top_egress_tests;
         jumps_first[plan[i].ctx] = env.scoreboard.jumps[plan[i].ctx];
         unaligned_first[plan[i].ctx] = env.scoreboard.unaligned_resumes[plan[i].ctx];
       end
-      measuring = 0;
-      band = 1;
+      close_band(0);
       note($sformatf("egress TREADY low for %0d cycles", LONG_STALL));
       env.sink.stall_left = LONG_STALL;
 
@@ -121,7 +119,7 @@ package am_top_egress_tests;
         foreach (plan[i]) env.scoreboard.resync_context(am_tb_scoreboard::EGRESS, plan[i].ctx);
         env.wait_frames(1);
       end
-      measuring = 1;
+      measure(1);
       env.wait_frames(WINDOW_FRAMES);
       read_events(last);
       foreach (plan[i]) begin
@@ -159,17 +157,19 @@ package am_top_egress_tests;
     endtask
 
     task report_bands();
+      close_band(1);
       for (int b = 0; b < 2; b++) begin
         foreach (plan[i]) begin
           int unsigned c;
           real half;
           c = plan[i].ctx;
-          if (!dev_seen[b][c]) begin
-            env.scoreboard.error($sformatf("ctx %0d has no egress samples in band %0d", c, b));
+          if (!band_seen[b][c]) begin
+            env.scoreboard.error($sformatf("ctx %0d has no egress words in band %0d", c, b));
             continue;
           end
-          half = (dev_max[b][c] - dev_min[b][c]) / 2.0;
-          $display("RESULT band%0d_ctx%0d_deviation_from_ideal_words %0.3f", b, c, half);
+          half = band_half[b][c];
+          $display("RESULT band%0d_ctx%0d_deviation_from_ideal_words %0.3f over %0d words", b, c,
+                   half, band_words[b][c]);
           if (half > IDEAL_TOLERANCE) begin
             env.scoreboard.error(
                 $sformatf("ctx %0d strays %0.3f words from its ideal clock in band %0d", c, half, b
@@ -177,7 +177,6 @@ package am_top_egress_tests;
           end
         end
       end
-      $display("RESULT ideal_clock_samples %0d", samples);
     endtask
 
     task run();
@@ -192,13 +191,10 @@ package am_top_egress_tests;
       foreach (plan[i]) start(plan[i]);
       env.sink.stall_percent = 0;
       env.sink.burst_percent_x10 = 0;
-      fork
-        sample_loop();
-      join_none
       env.wait_frames(120);
       set_ais_allowed(0);
       env.wait_frames(SETTLE_FRAMES - 120);
-      measuring = 1;
+      measure(1);
       env.wait_frames(WINDOW_FRAMES);
 
       // LONGEST ABSORBED STALL, from the margin of an ODU0 with its pool cap

@@ -206,10 +206,6 @@ package am_top_jc_tests;
     int unsigned checks;
     int unsigned failures;
 
-    // Egress count against the ideal clock of each target, once per frame
-    longint unsigned sample_cycle[$];
-    real sample_dev[2][$];
-
     // Counts at the last scan check, registers and model
     bit [31:0] base_errors;
     bit [31:0] base_corrected;
@@ -295,33 +291,6 @@ package am_top_jc_tests;
       sb.lenient[c] = 0;
       sb.ais_allowed[c] = 0;
       for (int s = 0; s < am_tb_scoreboard::SINKS; s++) sb.resync_context(s, c);
-    endfunction
-
-    task sample_loop();
-      forever begin
-        env.wait_frames(1);
-        sample_cycle.push_back(env.cycle_count);
-        for (int t = 0; t < 2; t++) begin
-          sample_dev[t].push_back(real'(env.egress_count[target[t].ctx]) -
-                                  target[t].client.words_per_cycle * real'(env.cycle_count));
-        end
-      end
-    endtask
-
-    // Half the spread of the deviation over a span, which is how far the
-    // egress count strays from the best ideal clock at the true rate
-    function real ideal_spread(int t, longint unsigned first, longint unsigned last);
-      real low;
-      real high;
-      bit seen;
-      seen = 0;
-      foreach (sample_cycle[i]) begin
-        if (sample_cycle[i] < first || sample_cycle[i] > last) continue;
-        if (!seen || sample_dev[t][i] < low) low = sample_dev[t][i];
-        if (!seen || sample_dev[t][i] > high) high = sample_dev[t][i];
-        seen = 1;
-      end
-      return seen ? (high - low) / 2.0 : 1.0e9;
     endfunction
 
     task wait_until(longint unsigned cycle);
@@ -422,7 +391,6 @@ package am_top_jc_tests;
       longint unsigned lost;
       longint unsigned ais;
       longint unsigned foreign;
-      longint unsigned window_start;
       int unsigned gap_count;
       int gap;
       int t;
@@ -445,11 +413,13 @@ package am_top_jc_tests;
               $sformatf("%0d egress gap of %0d words covered by %0d ODU-AIS words (model %0d words, Cm step %0d)",
                         gap_count, gap, ais, entry.cm, entry.step));
 
-      // IDEAL CLOCK
+      // IDEAL CLOCK, at every egress word
       strict(entry_ctx.ctx);
-      window_start = env.cycle_count;
+      env.pace_meter.clear(entry_ctx.ctx);
+      env.pace_meter.start(entry_ctx.ctx, entry_ctx.client.words_per_cycle);
       env.wait_frames(WINDOW_FRAMES);
-      spread = ideal_spread(t, window_start, env.cycle_count);
+      env.pace_meter.pause(entry_ctx.ctx);
+      spread = env.pace_meter.half_range(entry_ctx.ctx);
       verdict(entry.name, spread <= IDEAL_TOLERANCE,
               $sformatf("ctx %0d within %0.3f words of its ideal clock over %0d frames after settling",
                         entry_ctx.ctx, spread, WINDOW_FRAMES));
@@ -646,9 +616,6 @@ package am_top_jc_tests;
       foreach (plan[i]) strict(plan[i].ctx);
       foreach (plan[i]) model_sb.add_stream(plan[i].client.stream, 0);
       faults.rx_view = model;
-      fork
-        sample_loop();
-      join_none
       env.wait_frames(4);
       foreach (plan[i]) begin
         gaps_base[plan[i].ctx]  = sb.gaps[plan[i].ctx].size();

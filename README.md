@@ -110,14 +110,14 @@ unless the row names an older commit.
 | Pacing: after 200 frames, within ±2 words of an ideal clock at the true rate | ODU0 at +100 and -100 ppm 0.557 words, an 80-slot ODUflex 1.808, an ODU3 among 49 ODU0 1.444, all 80 slots with 12% of cycles busy per buffer bank 1.622 (2.0 from the NumPy model) | `make test-pace-ppm`, `test-pace-flex`, `test-pace-odu3`, `test-pace-full` |
 | Frame alignment at every bit offset | All 256 offsets acquired and descrambled | `make test-lrx` |
 | JC errors at the demapper | 24 single-bit errors corrected and counted as corrected with no word lost. 276 two-bit errors counted, each costing its context one multiframe on that port and nothing else. 4 JC lost to frames flagged OOF cost their contexts one multiframe and count nothing. 24 single-bit errors on words with the FEC flag counted as JC errors, each costing its multiframe, and 8 clean JC with the flag taken (unit level) | `make test-gdm-jcfix`, `test-gdm-jcdouble`, `test-gdm-jcoof`, `test-gdm-jcfec` |
-| JC loss on the selected port at the top level | Two-bit JC hits in multiframes whose Cm steps by +1, -1 and +2, single bits in rows with a failed FEC codeword, and FAS errors alone in 5 and 7 frames across the JC frame: each case leaves one egress gap of exactly the lost Cm, covered by ODU-AIS, 0 foreign words, the JC error counted once with IRQ_STATUS bit 10 (none for a FAS run), the context back within 0.9 words of its ideal clock after settling, and 0 byte, BIP-8 or gap events on the other contexts. 56 of 56 checks pass; the same test fails 19 checks on the tree before the JC change | `make test-top-jc-loss` |
+| JC loss on the selected port at the top level | Two-bit JC hits in multiframes whose Cm steps by +1, -1 and +2, single bits in rows with a failed FEC codeword, and FAS errors alone in 5 and 7 frames across the JC frame: each case leaves one egress gap of exactly the lost Cm, covered by ODU-AIS, 0 foreign words, the JC error counted once with IRQ_STATUS bit 10 (none for a FAS run), the context back within 1.3 words of its ideal clock after settling (judged at every egress word), and 0 byte, BIP-8 or gap events on the other contexts. 56 of 56 checks pass; the same test fails 19 checks on the tree before the JC change | `make test-top-jc-loss` |
 | JC correction at the top level with the FEC decoder in bypass | Six single-bit hits over JC1 to JC3 (two in multiframes whose Cm steps by -1 and +1): each counted once in port counter 24, no JC error, no IRQ_STATUS bit 10, no word lost, and the 1 SM and 1 PM BIP-8 error and the BEI that the flipped bit costs. Three two-bit hits: each one JC error with bit 10 and one egress gap of exactly the lost Cm covered by ODU-AIS. 0 byte, BIP-8 or gap events on the other contexts, 86 checks | `make test-top-jc-bypass` |
 | JC error on the working port against the SNC hold-off | A two-bit JC error costs that context one multiframe on that port and shows it failed there for 79.9 frames. With 1+1 and a 30-frame hold-off the selector declares SF and moves once, leaving one gap of 1,682 words covered by ODU-AIS. With SNC/P on TCM2 and a 100-frame hold-off it stays on working, with one gap of exactly the lost Cm (4,532 words) covered by ODU-AIS. 0 byte, BIP-8, gap or move events on the other contexts, 37 of 37 checks | `make test-top-snc-jc-holdoff` |
 | Table switches that move carriers and reuse context numbers | An ODU2 carrier moved to free slots while a direct ODU2 takes its old slots in the same switch, then swapped with a direct ODU2: 11 untouched contexts clean, AMP_STATUS 2 at every read. Seven ODU2 carriers replaced twice, the third set reusing the first set's context numbers in swapped roles: AMP_STATUS 8, 15, 8 in both switches, FULL never set | `make test-top-probe-carrier-move`, `test-top-probe-carrier-churn` |
 | Re-slot and swap of a context with sink and source TCM levels | An ODU2 with TCM1 to TCM3 sink and TCM4 source re-slotted, swapped and re-slotted again: 0 changed payload words on it (the overhead taps and the egress stage find its LO frame again after each flush), 0 errors on the untouched contexts | `make test-top-probe-reslot-tcm`, `test-looh-restart` |
 | Cm at both ends of its range in a full ODU4 | Cm = P = 19,080 and Cm = 0 carried and demapped | `make test-gmx-cmrange`, `test-top-cm-range` |
 | One of sixteen ODU1 in an ODU3 going to AIS | Declared and cleared after 3 frames on all seven levels, nothing on the others, 0 errors on untouched contexts | `make test-top-amp-sub-ais`, `test-top-looh-amp-ais` |
-| Egress TREADY stalls | Stalls of 45 cycles up to the specification's bound (6,169 cycles for five ODU0) move no counter and keep every context within 0.586 words of its ideal clock. A 20,000-cycle stall costs each context 1 or 2 overflows and 1 underflow, counted on that context, with 0 byte errors | `make test-top-egress-stall` |
+| Egress TREADY stalls | Stalls of 45 cycles up to the specification's bound (6,169 cycles for five ODU0) move no counter and keep every context within 1.091 words of its ideal clock, judged at every egress word. A 20,000-cycle stall costs each context 1 or 2 overflows and 1 underflow, counted on that context, with 0 byte errors | `make test-top-egress-stall` |
 | ODU4 monitoring | 916 injected bit errors over 150 frames: for SM, PM and every TCM the BIP-8 count, the BEI sent back and the far-end BEI counter all equal the model's 446 | `make test-top-ohm` |
 | Reset under traffic and the first access after it | No ready and no valid from the first edge of reset to the second after release, the first access and ingress word after release taken, 1,348 registers at their reset values, among them port counter 24 (corrected JC) after a corrected JC on each line before every reset | `make test-top-reset-rst_n`, `test-top-reset-access` |
 | Coverage: 90% of lines and branches | Lines 97.7% (2,675 of 2,738) and branches 97.7% (1,803 of 1,846) over the unit benches, every unit at 90% or more, every cover point hit, on ab88057. Exclusions and reasons are in `dv/coverage/exclusions.txt` | `make coverage` (in `.ci/run`) |
