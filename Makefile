@@ -32,6 +32,7 @@ LONG_TESTS += test-top-looh-amp-bip test-top-looh-amp-clean test-top-odu0-p0
 LONG_TESTS += test-top-odu0-p1 test-top-odu0-p0-c8 test-top-prot-both test-top-prot-commands test-top-amp-carriers
 LONG_TESTS += test-top-amp-regs test-top-prot-switch test-top-prot-isolation test-top-amp-r5
 LONG_TESTS += test-top-looh-bip test-top-amp-r4 test-top-amp-protection test-top-prot-defect
+LONG_TESTS += test-top-pace-load
 LONG_TESTS += test-pace-burst test-pace-odu3 test-fecd
 LONG_BUILDS := sim-top sim-top-c8 sim-top-facing sim-amp-looh sim-amp sim-formal-sva sim-fecd
 

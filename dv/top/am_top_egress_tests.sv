@@ -215,20 +215,136 @@ package am_top_egress_tests;
     endtask
   endclass
 
+  // PACING AT FULL ODU4 LOAD
+  // Every slot is in use, with the high-rate contexts side by side, on clean looped lines and with
+  // TREADY high throughout. Each context's egress count is judged at every word against an ideal
+  // clock at its client's rate, which is the true rate of the tributary at the far end.
+  class am_top_pace_load_test extends am_top_test;
+    localparam real IDEAL_TOLERANCE = 2.0;
+    localparam int unsigned SETTLE_FRAMES = 200;
+    localparam int unsigned WINDOW_CYCLES = 60_000;
+    localparam int unsigned ODU0_COUNT = 11;
+    localparam real FLEX_RATE_GBITS = 24.0;
+    localparam real WORDS_PER_GBIT = 364.905;  // CM_NOMINAL of an ODUflex per Gbit/s
+
+    function new(am_tb_env env);
+      super.new(env);
+    endfunction
+
+    function am_top_context add_context(am_odu_kind_e kind, int unsigned slot_count, real ppm,
+                                        bit [31:0] nominal = 0);
+      am_top_context entry;
+      entry = new();
+      entry.ctx = free_context();
+      entry.kind = kind;
+      entry.nominal = nominal;
+      take_slots(slot_count, entry.slots);
+      entry.port = $urandom_range(PORTS - 1);
+      entry.client = env.add_client(entry.ctx, kind, ppm, nominal);
+      plan.push_back(entry);
+      $display("RESULT ctx %0d kind %s slots %0d first %0d port %0d ppm %0.0f", entry.ctx,
+               kind.name(), slot_count, entry.lowest_slot(), entry.port, ppm);
+      return entry;
+    endfunction
+
+    task run();
+      bit [31:0] first[CONTEXTS][CTX_COUNTERS];
+      bit [31:0] last[CONTEXTS][CTX_COUNTERS];
+      bit [31:0] flex_nominal;
+      int unsigned slots;
+      real load;
+      real worst;
+      env.watchdog_cycles = 600_000;
+      env.sink.stall_percent = 0;
+      env.sink.burst_percent_x10 = 0;
+
+      // CONTEXTS
+      reset_first();
+      flex_nominal = 32'(longint'(FLEX_RATE_GBITS * WORDS_PER_GBIT * 65536.0 + 0.5));
+      void'(add_context(ODU3, 31, 0.0));
+      void'(add_context(ODUFLEX, 20, 0.0, flex_nominal));
+      void'(add_context(ODU2, 8, 0.0));
+      void'(add_context(ODU2E, 8, 0.0));
+      void'(add_context(ODU1, 2, 100.0));
+      for (int i = 0; i < ODU0_COUNT; i++) begin
+        void'(add_context(ODU0, 1, -100.0 + 200.0 * real'(i) / real'(ODU0_COUNT - 1)));
+      end
+      slots = 0;
+      load = 0.0;
+      foreach (plan[i]) begin
+        slots += plan[i].slots.size();
+        load += plan[i].client.words_per_cycle;
+      end
+      $display("RESULT slots_in_use %0d egress_load_words_per_cycle %0.4f", slots, load);
+
+      // BRING-UP AND SETTLING
+      // A forced switch to port 1 restarts its context in the pacer, so the clients start once
+      // every selector has settled and the window opens 200 frames after that
+      bring_up();
+      wait_selectors(this, "bring_up");
+      foreach (plan[i]) start(plan[i]);
+      env.wait_frames(SETTLE_FRAMES);
+      set_ais_allowed(0);
+
+      // WINDOW
+      foreach (plan[i]) read_context_counters(plan[i].ctx, first[plan[i].ctx]);
+      $display("RESULT window_start_frames_after_switch %0.1f",
+               real'(env.cycle_count - switched_at) * LINE_RATE / OTU_BEATS);
+      foreach (plan[i]) begin
+        env.pace_meter.clear(plan[i].ctx);
+        env.pace_meter.start(plan[i].ctx, plan[i].client.words_per_cycle);
+      end
+      env.wait_cycles(WINDOW_CYCLES);
+      foreach (plan[i]) env.pace_meter.pause(plan[i].ctx);
+      foreach (plan[i]) read_context_counters(plan[i].ctx, last[plan[i].ctx]);
+
+      // VERDICT
+      worst = 0.0;
+      foreach (plan[i]) begin
+        int unsigned c;
+        real half;
+        c = plan[i].ctx;
+        half = env.pace_meter.half_range(c);
+        if (half > worst) worst = half;
+        $display("RESULT ctx%0d_%s_deviation_from_ideal_words %0.3f over %0d words", c,
+                 plan[i].kind.name(), half, env.pace_meter.words[c]);
+        if (half > IDEAL_TOLERANCE) begin
+          env.scoreboard.error($sformatf("ctx %0d (%s) strays %0.3f words from its ideal clock", c,
+                                         plan[i].kind.name(), half));
+        end
+        for (int k = 0; k < CTX_COUNTERS; k++) begin
+          if (last[c][k] != first[c][k]) begin
+            env.scoreboard.error($sformatf("ctx %0d counter %0d moved from %0d to %0d in the window",
+                                           c, k, first[c][k], last[c][k]));
+          end
+        end
+      end
+      $display("RESULT worst_deviation_from_ideal_words %0.3f window_cycles %0d", worst,
+               WINDOW_CYCLES);
+      check_defects("end of the window");
+      finish();
+    endtask
+  endclass
+
   function automatic bit owns();
     string name;
     if (!$value$plusargs("TEST=%s", name)) return 0;
-    return name.substr(0, 6) == "egress_";
+    return name.substr(0, 6) == "egress_" || name == "pace_load";
   endfunction
 
   task automatic run(am_tb_env env);
     string name;
     am_top_egress_stall_test stall_test;
+    am_top_pace_load_test load_test;
     void'($value$plusargs("TEST=%s", name));
     case (name)
       "egress_stall": begin
         stall_test = new(env);
         stall_test.run();
+      end
+      "pace_load": begin
+        load_test = new(env);
+        load_test.run();
       end
       default: $fatal(1, "unknown test %s", name);
     endcase

@@ -43,6 +43,7 @@ package am_top_tests;
     bit used_slot[SLOTS];
     bit used_ctx[CONTEXTS];
     am_tb_link_e link[PORTS];
+    longint unsigned switched_at;  // cycle at which TABLE_CTRL last showed a switch done
     longint unsigned clean_since[PORTS];
     longint unsigned lock_cycles[$];
     am_tb_looh_stream streams[CONTEXTS];  // contexts with LO overhead only
@@ -52,6 +53,7 @@ package am_top_tests;
       this.env = env;
       clean_since[0] = 0;
       clean_since[1] = 0;
+      switched_at = 0;
       foreach (used_slot[s]) used_slot[s] = 0;
       foreach (used_ctx[c]) used_ctx[c] = 0;
       foreach (streams[c]) begin
@@ -205,6 +207,7 @@ package am_top_tests;
         env.reg_read(REG_TABLE_CTRL, value);
         if (value[8] == target && !value[9]) begin
           bank = target;
+          switched_at = env.cycle_count;
           return;
         end
         env.wait_frames(1);

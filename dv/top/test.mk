@@ -213,6 +213,13 @@ TESTS += test-top-egress-stall
 test-top-egress-stall:
 	@SEED=11 scripts/vsim top-egress-stall $(TOP_SIM) -- +TEST=egress_stall
 
+# Every slot in use with the high-rate contexts side by side, judged against the ideal clock at
+# every egress word
+TESTS += test-top-pace-load
+.PHONY: test-top-pace-load
+test-top-pace-load:
+	@SEED=239 scripts/vsim top-pace-load $(TOP_SIM) -- +TEST=pace_load
+
 # Frame overhead errors, short failures of the selected port, loss of multiframe and a far-end
 # restart with a matching MFAS
 FAULT_TESTS := test-top-oh-errors test-top-short-fail test-top-oom-lom test-top-restart-match

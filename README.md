@@ -107,7 +107,7 @@ unless the row names an older commit.
 | FEC: for 9 to 16 errors, the outcome matches the reference decoder | 1,473 codewords with 9 to 16 errors, every byte and the uncorrectable count equal to reedsolo's | `make test-fecd` |
 | Protection: the selector moves within 3 ODU4 frames of defect declaration | All 80 contexts move on a fibre cut or random data in 162 cycles (0.308 frames). PM LCK 189 and PM AIS 49 cycles (1+1), TCM3 AIS 109 and TCM5 LTC 199 cycles (SNC/P), worst 0.38 frames. Carriers on all 80 slots with random commands: worst 162 cycles (0.31 frames) | `make test-top-protection`, `test-top-prot-defect`, `test-top-prot-wide` |
 | Hold-off, WTR and commands | WTR of 30 frames returns to working 14,645 to 16,003 cycles (27.9 to 30.5 frames) after the reads around the last SF clear. A hold-off of 40 frames declares after 20,904 cycles (39.8 frames). Lockout, forced and manual switches against SF and both ports failing agree with the selector model | `make test-top-prot-wtr`, `test-top-prot-holdoff`, `test-top-prot-commands`, `test-top-prot-both` |
-| Pacing: after 200 frames, within ±2 words of an ideal clock at the true rate | ODU0 at +100 and -100 ppm 0.557 words, an 80-slot ODUflex 1.808, an ODU3 among 49 ODU0 1.444, all 80 slots with 12% of cycles busy per buffer bank 1.622 (2.0 from the NumPy model) | `make test-pace-ppm`, `test-pace-flex`, `test-pace-odu3`, `test-pace-full` |
+| Pacing: after 200 frames, within ±2 words of an ideal clock at the true rate | ODU0 at +100 and -100 ppm 0.557 words, an 80-slot ODUflex 1.808, an ODU3 among 49 ODU0 1.444, all 80 slots with 12% of cycles busy per buffer bank 1.622 (2.0 from the NumPy model). At the top level on all 80 slots, judged at every egress word: an ODU3 3.715 and a 20-slot ODUflex 2.197 (missed, see Known issues), an ODU2, an ODU2e, an ODU1 and 11 ODU0 0.635 to 1.643 | `make test-pace-ppm`, `test-pace-flex`, `test-pace-odu3`, `test-pace-full`, `test-top-pace-load` |
 | Frame alignment at every bit offset | All 256 offsets acquired and descrambled | `make test-lrx` |
 | JC errors at the demapper | 24 single-bit errors corrected and counted as corrected with no word lost. 276 two-bit errors counted, each costing its context one multiframe on that port and nothing else. 4 JC lost to frames flagged OOF cost their contexts one multiframe and count nothing. 24 single-bit errors on words with the FEC flag counted as JC errors, each costing its multiframe, and 8 clean JC with the flag taken (unit level) | `make test-gdm-jcfix`, `test-gdm-jcdouble`, `test-gdm-jcoof`, `test-gdm-jcfec` |
 | JC loss on the selected port at the top level | Two-bit JC hits in multiframes whose Cm steps by +1, -1 and +2, single bits in rows with a failed FEC codeword, and FAS errors alone in 5 and 7 frames across the JC frame: each case leaves one egress gap of exactly the lost Cm, covered by ODU-AIS, 0 foreign words, the JC error counted once with IRQ_STATUS bit 10 (none for a FAS run), the context back within 1.3 words of its ideal clock after settling (judged at every egress word), and 0 byte, BIP-8 or gap events on the other contexts. 56 of 56 checks pass; the same test fails 19 checks on the tree before the JC change | `make test-top-jc-loss` |
@@ -176,6 +176,11 @@ and tbuf-small.
 
 ## Known issues
 
+- The pacing target is missed at full ODU4 load. With all 80 slots in use,
+  judged at every egress word over 60,000 cycles, an ODU3 strays 3.715 words
+  and a 20-slot ODUflex 2.197 words from the ideal clock
+  (`test-top-pace-load`). Each 10,000-cycle slice of the ODU3 already spans
+  2.3 to 2.9 words, and it drifts about 2 words over the window.
 - The sign-off runs are of the RTL of aba39b0. After them, am_tbuf gained an
   output that reports the contexts whose words it drops, and am_looh and
   am_top use it, so the synthesis, layout and netlist figures of those three
