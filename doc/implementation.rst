@@ -695,10 +695,18 @@ Simulation builds
 
 The top-level benches are built without coverage, because coverage adds about
 75,000 points (one per instance) and makes the build several times longer.
-``make COVERAGE=1 test-top-<name>`` still measures one. The top-level model
-runs 3,200 to 3,800 cycles per CPU second, and about 90% of a run is spent in
-the RTL model.
+``make COVERAGE=1 test-top-<name>`` still measures one. A plain -O1 build of
+the top-level model runs 3,200 to 3,800 cycles per CPU second, and about 90%
+of a run is spent in the RTL model.
 
+* ``sim-top`` is built with profile feedback from gcc. Its per-cycle code is
+  first built with counters and run on three short tests (a direct mix, AMP
+  carriers, and LO overhead on carriers), and then built again from the
+  counts. The model holds about 10 MB of code that runs every cycle, and the
+  profile lays out the common paths together. A top-level test then takes 20
+  to 40% less CPU time, and the build takes about 2.5 times as long (927
+  against 371 CPU seconds on a loaded machine). The other builds are left
+  plain, because each serves few test runs.
 * ``sim-top-c8`` compiles its per-cycle code at -Og, because it serves one
   test.
 * ``sim-top-facing`` splits its functions at 2,000 statements, because

@@ -11,7 +11,13 @@ TOP_TESTS += dv/top/am_top_irq_tests.sv dv/top/am_top_prot_amp_tests.sv dv/top/a
 TOP_TESTS += dv/top/am_top_prot_jc_tests.sv
 TOP_TESTS += dv/top/am_top_probe_tests.sv
 TOP_BENCH := $(TOP_RTL) $(TOP_TB) $(TOP_TESTS) dv/tb/tb_top.sv
-TOP_SIM := tb_top $(TOP_BENCH)
+
+# The one-chip build serves most tests, so it is built from the profile of short runs of a
+# direct mix, AMP carriers and LO overhead on carriers. The last two are cut at 60 frames, ahead
+# of their end checks.
+TOP_PROFILE := --profile-run=+TEST=isolation_mix,+FRAMES=60 --profile-run=+TEST=amp_carriers,+FRAMES=60
+TOP_PROFILE += --profile-run=+TEST=looh_amp_clean,+FRAMES=60
+TOP_SIM := tb_top $(TOP_BENCH) $(TOP_PROFILE)
 
 TESTS += test-top-tb-selftest test-top-odu0-p0 test-top-odu0-p1 test-top-tx-stall test-top-failures
 TESTS += test-top-isolation test-top-cm-range test-top-protection
@@ -238,7 +244,7 @@ $(filter-out test-top-tb-selftest test-top-facing% %-c8,$(filter test-top-%,$(TE
 test-top-facing test-top-facing-s2 test-top-facing-s3: sim-top-facing
 
 # The same bench at the 8 contexts of the layout and netlist builds
-TOP_C8_SIM := $(TOP_SIM) +define+AM_CONTEXTS=8
+TOP_C8_SIM := tb_top $(TOP_BENCH) +define+AM_CONTEXTS=8
 
 TESTS += test-top-odu0-p0-c8
 SIM_BUILDS += sim-top-c8
