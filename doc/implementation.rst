@@ -703,7 +703,7 @@ of a run is spent in the RTL model.
   first built with counters and run on three short tests (a direct mix, AMP
   carriers, and LO overhead on carriers), and then built again from the
   counts. The model holds about 10 MB of code that runs every cycle, and the
-  profile lays out the common paths together. A top-level test then takes 20
+  profile lays out the common paths together. A top-level test then takes 10
   to 40% less CPU time, and the build takes about 2.5 times as long (927
   against 371 CPU seconds on a loaded machine). The other builds are left
   plain, because each serves few test runs.
