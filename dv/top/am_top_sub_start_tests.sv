@@ -64,9 +64,10 @@ package am_top_sub_start_tests;
       return demux[port][carrier].start_cycle;
     endfunction
 
-    function void line_note(int port, string message);
+    // The first gap is always shown, because it names the recenter
+    function void line_note(int port, string message, bit always_show = 0);
       notes[port]++;
-      if (notes[port] <= NOTE_LIMIT) begin
+      if (notes[port] <= NOTE_LIMIT || always_show) begin
         $display("NOTE %0t: line%0d ctx %0d (carrier frame sent at cycle %0d): %s", $time, port,
                  watched, frame_cycle(port), message);
       end
@@ -103,7 +104,7 @@ package am_top_sub_start_tests;
         gaps[port]++;
         lost[port] += seq - line_next[port];
         line_note(port, $sformatf("seq %0d where %0d was due, %0d words lost", seq, line_next[port],
-                                  seq - line_next[port]));
+                                  seq - line_next[port]), gaps[port] == 1);
       end else if (seq < line_next[port]) begin
         repeats[port]++;
         line_note(port, $sformatf("seq %0d where %0d was due, a repeat", seq, line_next[port]));
