@@ -171,6 +171,15 @@ def scenario(name, rng):
         opts["outage"] = [([13], 200, 240)]
         opts["zero"] = [([13], 240, 300)]
         opts["readd"] = [(13, 300, 310)]
+    elif name == "drain":
+        # Contexts whose copy fails with words still buffered, for a long outage and for one of
+        # two frames, as after a lost JC. Each must send its buffered words before ODU-AIS.
+        ctxs.append(Context(3, "odu0", 0, 1, NOMINAL["odu0"], +50, 0, steady=False))
+        ctxs.append(Context(17, "odu2", 1, 8, NOMINAL["odu2"], -20, 1, steady=False))
+        ctxs.append(Context(40, "odu1", 9, 2, NOMINAL["odu1"], +30, 0, steady=False))
+        ctxs.append(Context(62, "odu0", 40, 1, NOMINAL["odu0"], -80, 1))
+        opts.update(frames=340, measure=False)
+        opts["outage"] = [([3], 220, 240), ([17], 230, 232), ([40], 250, 300), ([17], 290, 292)]
     elif name in ("early", "stale"):
         # An ODUflex whose CM_NOMINAL is 300 words below its true Cm restarts at a flip in
         # multiframe 1. Three ODU0 of lower context number report their Cm in the cycles before
@@ -389,7 +398,9 @@ def run_model(lines, cycles, ctxs):
     rate = [0.0] * m
     fill = [0] * m
     avail = [0] * m
-    reads = [-1] * FILL_LAG
+    # Reads committed 1 to FILL_LAG - 1 cycles ago, which the fill does not show yet
+    reads = [-1] * (FILL_LAG - 1)
+    counted = -1
     cand = -1
     alt = -1
     reads_done = [0] * m
@@ -593,8 +604,11 @@ def run_model(lines, cycles, ctxs):
             rate[i] = new_rate
             avail[i] = max(fill[i] - pending[i] - (1 if commit == i else 0), 0)
         reads = [commit] + reads[:-1]
+        # The buffer counts an accepted read in its fill one cycle after it takes the read
+        if counted >= 0:
+            fill[counted] = max(fill[counted] - 1, 0)
+        counted = accepted
         if accepted >= 0:
-            fill[accepted] -= 1
             reads_done[accepted] += 1
         request = commit
         refund = refused

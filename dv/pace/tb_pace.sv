@@ -13,6 +13,7 @@ module tb_pace;
   localparam int unsigned POOL_CAP = 64;
   localparam real MF_CYCLES = 42038.0;
   localparam real FLOOR_TOLERANCE = 2.0;  // words behind the slowest rate that ODU-AIS may take
+  localparam int unsigned AIS_SLACK = 64;  // cycles from the choice of an AIS word to egress
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -76,8 +77,12 @@ module tb_pace;
   string next_text;
 
   // BUFFER MODEL
+  // The egress buffer counts a read in its fill two cycles after the request, so the fill shows
+  // a word taken here for one more cycle.
   int unsigned queue_seq[CONTEXTS][$];
+  int unsigned queue_cycle[CONTEXTS][$];
   int unsigned push_seq[CONTEXTS];
+  int unsigned fill_unseen[CONTEXTS];
   int due_cycle[$];
   am_ctx_word_t due_word[$];
 
@@ -220,6 +225,7 @@ module tb_pace;
         "W": begin
           void'($sscanf(next_text, "%d %s %d", at, kind, a));
           queue_seq[a].push_back(push_seq[a]);
+          queue_cycle[a].push_back(cycle);
           push_seq[a]++;
           note_fill(a);
         end
@@ -293,6 +299,8 @@ module tb_pace;
         for (int c = 0; c < CONTEXTS; c++) begin
           if (tbuf_pace_moved[c]) begin
             queue_seq[c].delete();
+            queue_cycle[c].delete();
+            fill_unseen[c] = 0;
             jump_allowed[c] = 1'b1;
           end
         end
@@ -307,7 +315,10 @@ module tb_pace;
     for (int c = 0; c < CONTEXTS; c++) begin
       tbuf_pace_busy[c] = refuse_banks[(c+read_count[c])%TBUF_BANKS];
     end
-    for (int c = 0; c < CONTEXTS; c++) tbuf_pace_fill[c] = FILL_W'(queue_seq[c].size());
+    for (int c = 0; c < CONTEXTS; c++) begin
+      tbuf_pace_fill[c] = FILL_W'(queue_seq[c].size() + fill_unseen[c]);
+      fill_unseen[c] = 0;
+    end
     tbuf_pace_rd_valid = 1'b0;
     tbuf_pace_rd_word  = '0;
     if (due_cycle.size() != 0 && due_cycle[0] == int'(cycle)) begin
@@ -364,6 +375,8 @@ module tb_pace;
     #200 rst_n = 1'b0;
     for (int c = 0; c < CONTEXTS; c++) begin
       queue_seq[c].delete();
+      queue_cycle[c].delete();
+      fill_unseen[c] = 0;
       seq_known[c]  = 1'b0;
       ais_active[c] = 1'b0;
     end
@@ -413,6 +426,8 @@ module tb_pace;
         int unsigned  seq;
         am_ctx_word_t w;
         seq = queue_seq[c].pop_front();
+        void'(queue_cycle[c].pop_front());
+        fill_unseen[c]++;
         w.ctx = 7'(c);
         w.sof = seq % ODU_WORDS == 0;
         w.data = data_word(c, seq);
@@ -443,6 +458,12 @@ module tb_pace;
       if (ais_active[c] && ais_index[c] != 0) fail($sformatf("AIS frame of %0d cut short", c));
       if (ais_active[c] && egr_tdata != ais0) fail($sformatf("AIS word 0 of %0d", c));
       if (!copy_failed[c]) fail($sformatf("AIS from context %0d, whose copy never failed", c));
+      // Data to ODU-AIS only once the buffer is empty. A word that came after the choice may wait.
+      if (!ais_active[c] && queue_cycle[c].size() != 0 &&
+          cycle > queue_cycle[c][0] + AIS_SLACK) begin
+        fail($sformatf("ODU-AIS from context %0d with %0d words buffered since cycle %0d", c,
+                       queue_cycle[c].size(), queue_cycle[c][0]));
+      end
       ais_starts[c]++;
       if (floor_armed[c]) begin
         floor_armed[c] = 1'b0;
@@ -682,6 +703,7 @@ module tb_pace;
     egr_tready = 1'b1;
     for (int c = 0; c < CONTEXTS; c++) begin
       push_seq[c] = 0;
+      fill_unseen[c] = 0;
       seq_known[c] = 1'b0;
       jump_allowed[c] = 1'b0;
       ctx_removed[c] = 1'b0;

@@ -1,4 +1,4 @@
-PACE_CASES := ppm flex odu3 stress reslot burst full underflow transient restart zero readd early stale
+PACE_CASES := ppm flex odu3 stress reslot burst full underflow transient restart zero readd early stale drain
 TESTS += $(addprefix test-pace-,$(PACE_CASES))
 SIM_BUILDS += sim-pace
 
