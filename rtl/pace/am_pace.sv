@@ -361,23 +361,25 @@ module am_pace
 
   // READS NOT YET IN THE FILL
   // The buffer answers a read two cycles after its commit. A refused read leaves the reads
-  // pending here and gives its word of lag back to its context.
+  // pending here and gives its word of lag back to its context. The fill shows a read from the
+  // FILL_LAG-th cycle after its commit, so only reads of the cycles before that are pending.
   localparam int unsigned REFUSE_LAG = 2;
-  localparam int unsigned PENDING_W = $clog2(FILL_LAG + 1);
+  localparam int unsigned PENDING_CYCLES = FILL_LAG - 1;
+  localparam int unsigned PENDING_W = $clog2(PENDING_CYCLES + 1);
   logic commit_valid;
   logic [CTX_W-1:0] commit_ctx;
   logic commit_ais;
-  logic [FILL_LAG-1:0] read_valid_q;
-  logic [FILL_LAG-1:0][CTX_W-1:0] read_ctx_q;
-  logic [FILL_LAG:0] read_valid;
-  logic [FILL_LAG:0][CTX_W-1:0] read_ctx;
+  logic [PENDING_CYCLES-1:0] read_valid_q;
+  logic [PENDING_CYCLES-1:0][CTX_W-1:0] read_ctx_q;
+  logic [PENDING_CYCLES:0] read_valid;
+  logic [PENDING_CYCLES:0][CTX_W-1:0] read_ctx;
   logic refund_valid;
   logic [CTX_W-1:0] refund_ctx;
 
   always_comb begin
     read_valid  = {read_valid_q, commit_valid && !commit_ais};
     read_ctx[0] = commit_ctx;
-    for (int unsigned k = 0; k < FILL_LAG; k++) begin
+    for (int unsigned k = 0; k < PENDING_CYCLES; k++) begin
       read_ctx[k+1] = read_ctx_q[k];
     end
     refund_valid = tbuf_pace_rd_refused && read_valid[REFUSE_LAG];
@@ -392,8 +394,8 @@ module am_pace
       read_valid_q <= '0;
       read_ctx_q   <= '0;
     end else begin
-      read_valid_q <= read_valid[FILL_LAG-1:0];
-      read_ctx_q   <= read_ctx[FILL_LAG-1:0];
+      read_valid_q <= read_valid[PENDING_CYCLES-1:0];
+      read_ctx_q   <= read_ctx[PENDING_CYCLES-1:0];
     end
   end
 
@@ -458,7 +460,7 @@ module am_pace
     // Fill seen by the scheduler, less reads the buffer has not counted yet
     always_comb begin
       reads_pending = '0;
-      for (int unsigned k = 1; k <= FILL_LAG; k++) begin
+      for (int unsigned k = 1; k <= PENDING_CYCLES; k++) begin
         reads_pending = reads_pending + PENDING_W'(read_valid[k] && read_ctx[k] == CTX_ID);
       end
     end
