@@ -575,7 +575,7 @@ am_gdm     2          payload extraction, bank tracking, JC capture, GMP
                       decode, LO frame delineation
 am_tbuf    2          shared tributary buffer, reservations, pool, caps,
                       recentering
-am_pace    1          per-context rate loop, largest-lag-first scheduler,
+am_pace    1          per-context rate loop, projected-credit scheduler,
                       egress AXI4-Stream
 am_csr     1          AXI4-Lite registers, table broadcast, counters,
                       interrupt
@@ -1058,12 +1058,39 @@ Egress pacer
 Each context has a fixed-point loop whose input is the words delivered per ODU4
 multiframe (Cm of the selected port, or the demux's word count for an AMP
 sub-tributary) plus its buffer fill, and whose output is a
-credit added every cycle. Each cycle the scheduler sends the context with the
-largest lag that has a word. Lags are compared in quarter words, and of two
-equal lags the lower context number wins. The selection is pipelined over a
-few stages, each candidate's lag and fill are corrected for the picks still in
-flight, and a cycle stays idle rather than send a word that is not there. A
-read that misses in the egress buffer (the context was flushed while the read
+credit added every cycle. A context can be sent when it has a word and at
+least one word of credit. Each cycle the scheduler sends, of those, the one of
+highest priority. The priority of a context is its credit 8 cycles ahead,
+that is its lag plus 8 times its rate, in quarter words and saturated at
+63.75 words. It is held in a register, so the priority used in a cycle is
+computed from the lag and rate of the cycle before, less one word for a pick
+committed then and plus one word for a refused read given back then. Of two
+equal priorities the lower context number wins.
+
+Ranking by lag alone fails high-rate contexts. An ODU3 at 0.35 words per cycle
+that waits behind ODU0s of equal lag gains a word of credit every three cycles
+of the wait, while they gain one in about 90. The projection ranks each context
+by the credit it will have when a pick made now is issued and a little
+beyond, so a fast context goes first at equal lag.
+
+The selection is pipelined over three stages:
+
+* Stage A takes every context whose priority is at least one word and that
+  has a word, corrects its priority and word count for the pick committed in
+  the same cycle, and forms the maximum of each group of 8 contexts.
+* Stage B corrects the group maxima for the candidate now in stage C,
+  and keeps the maximum of the even and of the odd groups.
+* Stage C sends its candidate if the context has a word of credit and a word
+  that the buffer gives now. Otherwise it sends the alternative on the same
+  terms, and otherwise the cycle stays idle rather than send a word that is not
+  there.
+
+Stage A admits a context on its priority, so a fast context reaches stage C
+by the time its credit reaches a word. A candidate that only its busy flag held
+back stays the candidate for the next cycle, and the winner of stage B becomes
+its alternative.
+
+A read that misses in the egress buffer (the context was flushed while the read
 was in flight) sends no word, and its place in the output queue is returned.
 The head of the output queue is held in a register, so the egress stream
 leaves am_pace from flops.
@@ -1167,7 +1194,8 @@ signal (pacer side)         dir   meaning
 ``tbuf_pace_rd_refused``    in    the request of the cycle before was refused
 ``tbuf_pace_rd_valid``,     in    the word, ``TBUF_RD_LATENCY`` cycles after an
 ``tbuf_pace_rd_word``             accepted request
-``tbuf_pace_fill[c]``       in    words held by context c
+``tbuf_pace_fill[c]``       in    words held by context c, counting an accepted
+                                  read from the second cycle after the request
 ==========================  ====  ================================================
 
 The last scheduler stage checks its candidate and the alternative against the
