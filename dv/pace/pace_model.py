@@ -27,6 +27,8 @@ MIN_TARGET = 8
 KP = 2.0 ** -12
 UNDERFLOW_WORDS = 4
 LAG_RIPPLE = 3  # whole words of credit that the fill term still counts
+HORIZON = 8  # cycles of credit growth in the priority
+KEY_WORD = 4  # one word of priority
 PRELOAD_CYCLE = 100  # before the tables are in force, so no context has left its wait
 FLUSH_LAG = 2  # cycles from a flip to the buffer flush, with a table walk of 2 cycles
 SETTLE_CYCLES = 7  # cycles from the flush until a restarted context may leave its wait
@@ -395,6 +397,7 @@ def run_model(lines, cycles, ctxs):
     engine_free = 0
     running = [False] * m
     lag = [0.0] * m
+    key = [0] * m
     rate = [0.0] * m
     fill = [0] * m
     avail = [0] * m
@@ -522,7 +525,7 @@ def run_model(lines, cycles, ctxs):
             if i == cand:
                 if not spare:
                     continue
-                k = max(k - 4, 0)
+                k = max(k - KEY_WORD, 0)
             h = (ids[i] >> 3) & 1
             b = half_best[h]
             if k > b[1] or (k == b[1] and ids[i] < ids[b[0]]):
@@ -533,28 +536,33 @@ def run_model(lines, cycles, ctxs):
             best, second = odd, even
         else:
             best, second = even, odd
+        # Stage A takes every context whose priority reaches one word, corrected for the pick
+        # committed in this cycle
         groups = {}
         for i in range(m):
-            if not running[i] or lag[i] < 1 or avail[i] < 1:
+            if not running[i]:
                 continue
-            w = 3 if lag[i] >= 3 else int(lag[i])
+            k = key[i]
             h = 3 if avail[i] >= 3 else avail[i]
-            k = min(int(lag[i] * 4), 255)
-            if i == cand:
-                w -= 1
+            if i == commit:
+                k = max(k - KEY_WORD, 0)
                 h -= 1
-                if w < 1 or h < 1:
-                    continue
-                if k >= 4:
-                    k -= 4
+            if k < KEY_WORD or h < 1:
+                continue
             # A tie goes to the lower context number, not to the earlier one in the list
             g = ids[i] >> 3
             if g not in groups or k > groups[g][2] or (k == groups[g][2]
                                                        and ids[i] < ids[groups[g][0]]):
-                groups[g] = (i, w >= 2 and h >= 2, k)
+                groups[g] = (i, k >= 2 * KEY_WORD and h >= 2, k)
         group_best = [groups[g] for g in sorted(groups)]
-        cand = best[0]
-        alt = second[0]
+        # A candidate that only its busy bank held back stays for the next cycle, and the winner
+        # of stage B becomes its alternative
+        if cand >= 0 and commit != cand and credit > 0 and running[cand] and lag[cand] >= 1 \
+                and avail[cand] >= 1:
+            alt = best[0]
+        else:
+            cand = best[0]
+            alt = second[0]
 
         # The read chosen in the last cycle reaches the buffer. The pacer never sends one against
         # a set flag, so only a late refusal turns it back.
@@ -589,6 +597,14 @@ def run_model(lines, cycles, ctxs):
                 pending[r] += 1
         for i in range(m):
             if running[i]:
+                # Priority of the next cycle: credit four cycles ahead, in quarter words
+                base = min(min(max(math.floor(lag[i] * 4), 0), 255)
+                           + math.floor(rate[i] * 4 * HORIZON), 255)
+                if commit == i and refund != i:
+                    base = max(base - KEY_WORD, 0)
+                elif refund == i and commit != i:
+                    base = min(base + KEY_WORD, 255)
+                key[i] = base
                 owed = max(math.floor(lag[i]) - LAG_RIPPLE, 0)
                 new_rate = min(max(rate_ff[i] + (avail[i] - target[i] - owed) * KP, 0.0), 1.0)
                 lag[i] += rate[i] - (1 if commit == i else 0) + (1 if refund == i else 0)
@@ -597,6 +613,7 @@ def run_model(lines, cycles, ctxs):
                     lag[i] = 0.0
                     underflows.append((t, ids[i]))
             else:
+                key[i] = 0
                 new_rate = 0.0
                 if avail[i] >= target[i] and t >= hold[i]:
                     running[i] = True
