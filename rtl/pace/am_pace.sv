@@ -63,6 +63,8 @@ module am_pace
   localparam logic signed [LAG_INT_W-1:0] LAG_UNDERFLOW = LAG_INT_W'(UNDERFLOW_WORDS);
   localparam logic signed [LAG_INT_W-1:0] LAG_SATURATE = LAG_INT_W'(3);
   localparam logic signed [LAG_INT_W-1:0] LAG_RIPPLE = LAG_INT_W'(3);  // credit of normal operation
+  localparam int unsigned HORIZON_SHIFT = 3;  // priority looks 8 cycles ahead
+  localparam logic [KEY_W-1:0] KEY_WORD = KEY_W'(4);
 
   typedef enum logic [1:0] {
     CTX_OFF  = 2'd0,
@@ -408,7 +410,7 @@ module am_pace
   logic [CONTEXTS-1:0][WORD_W-1:0] ais_index_q;
   logic [CONTEXTS-1:0][7:0] ais_mfas_q;
   logic [CONTEXTS-1:0] underflow_pending_q;
-  logic [CONTEXTS-1:0][KEY_W-1:0] ctx_key;
+  logic [CONTEXTS-1:0][KEY_W-1:0] key_q;
   logic [CONTEXTS-1:0][1:0] ctx_lag_words;
   logic [CONTEXTS-1:0][1:0] ctx_word_count;
   logic [CONTEXTS-1:0] ctx_ais;
@@ -438,6 +440,11 @@ module am_pace
     logic [LAG_W-1:0] lag_give_sat;
     logic [LAG_W-1:0] lag_next;
     logic signed [LAG_INT_W-1:0] lag_int;
+    logic [KEY_W-1:0] lag_quarters;
+    logic [KEY_W:0] key_sum;
+    logic [KEY_W-1:0] key_base;
+    logic [KEY_W:0] key_raise;
+    logic [KEY_W-1:0] key_next;
     logic running;
     logic fill_ready;
     logic empty;
@@ -501,12 +508,30 @@ module am_pace
       end
     end
 
+    // Priority for the next cycle: the credit HORIZON cycles ahead, in quarter words
+    assign lag_quarters = lag < 0 ? '0 :
+        lag[LAG_W-2:RATE_FRAC+KEY_W-2] != '0 ? '1 : lag[RATE_FRAC+KEY_W-3:RATE_FRAC-2];
+    assign key_sum = {1'b0, lag_quarters} +
+        (KEY_W + 1)'(rate_q[c][RATE_W-1:RATE_FRAC-HORIZON_SHIFT-2]);
+    assign key_base = key_sum[KEY_W] ? '1 : key_sum[KEY_W-1:0];
+    assign key_raise = {1'b0, key_base} + {1'b0, KEY_WORD};
+
+    always_comb begin
+      key_next = key_base;
+      if (commit_hit && !refund_hit) begin
+        key_next = key_base >= KEY_WORD ? key_base - KEY_WORD : '0;
+      end else if (refund_hit && !commit_hit) begin
+        key_next = key_raise[KEY_W] ? '1 : key_raise[KEY_W-1:0];
+      end
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         state_q[c] <= CTX_OFF;
         lag_q[c] <= '0;
         rate_ff_q[c] <= '0;
         rate_q[c] <= '0;
+        key_q[c] <= '0;
         avail_q[c] <= '0;
         ais_index_q[c] <= '0;
         ais_mfas_q[c] <= '0;
@@ -530,8 +555,10 @@ module am_pace
 
         if (running) begin
           lag_q[c] <= lag_next;
+          key_q[c] <= key_next;
         end else begin
           lag_q[c] <= '0;
+          key_q[c] <= '0;
         end
 
         if (commit_hit && commit_ais) begin
@@ -594,8 +621,6 @@ module am_pace
         lag_int > LAG_SATURATE ? 2'd3 : lag_int[1:0];
     assign ctx_word_count[c] = state_q[c] != CTX_RUN ? 2'd0 :
         avail_q[c][FILL_W-1:2] != '0 ? 2'd3 : avail_q[c][1:0];
-    assign ctx_key[c] = !running || lag < 0 ? '0 :
-        lag[LAG_W-2:RATE_FRAC+KEY_W-2] != '0 ? '1 : lag[RATE_FRAC+KEY_W-3:RATE_FRAC-2];
   end
 
   // UNDERFLOW EVENTS, ONE PER CYCLE
@@ -627,7 +652,7 @@ module am_pace
   ) u_sched (
       .clk               (clk),
       .rst_n             (rst_n),
-      .ctx_key           (ctx_key),
+      .ctx_key           (key_q),
       .ctx_lag_words     (ctx_lag_words),
       .ctx_word_count    (ctx_word_count),
       .ctx_ais           (ctx_ais),

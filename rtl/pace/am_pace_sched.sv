@@ -1,4 +1,4 @@
-// Largest-lag-first egress scheduler, buffer reads and the egress stream.
+// Egress scheduler by projected credit, buffer reads and the egress stream.
 module am_pace_sched
   import am_pkg::*;
 #(
@@ -9,7 +9,7 @@ module am_pace_sched
     input logic rst_n,
 
     // CONTEXT VIEW
-    input  logic [CONTEXTS-1:0][KEY_W-1:0] ctx_key,         // lag in quarter words, saturated
+    input  logic [CONTEXTS-1:0][KEY_W-1:0] ctx_key,         // priority in quarter words
     input  logic [CONTEXTS-1:0][      1:0] ctx_lag_words,   // whole words of lag, saturated at 3
     input  logic [CONTEXTS-1:0][      1:0] ctx_word_count,  // words held, saturated at 3
     input  logic [CONTEXTS-1:0]            ctx_ais,
@@ -45,6 +45,7 @@ module am_pace_sched
   localparam int unsigned CREDIT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned ROUND = GROUPS > 1 ? 2 ** $clog2(GROUPS) : 2;
   localparam logic [KEY_W-1:0] KEY_WORD = KEY_W'(4);
+  localparam logic [KEY_W-1:0] KEY_SPARE = KEY_W'(8);
   localparam int unsigned FLIGHT = TBUF_RD_LATENCY + 1;  // request register, then the buffer
 
   typedef struct packed {
@@ -77,8 +78,14 @@ module am_pace_sched
   logic [CTX_W-1:0] cand_ctx_q;
   logic alt_valid_q;
   logic [CTX_W-1:0] alt_ctx_q;
+  logic cand_ok;
+  logic alt_ok;
+  logic use_alt;
+  logic issue;
 
-  // STAGE A: CORRECT FOR THE PICK IN STAGE C, THEN GROUP MAXIMA
+  // STAGE A: CORRECT FOR THE PICK COMMITTED NOW, THEN GROUP MAXIMA
+  // A context enters once its priority reaches a word, so one whose credit grows fast is
+  // ready here before its credit is. Stage C checks the credit itself.
   candidate_t [CONTEXTS-1:0] entry;
   candidate_t [GROUPS-1:0] group_best;
   candidate_t [GROUPS-1:0] group_best_q;
@@ -86,14 +93,14 @@ module am_pace_sched
   always_comb begin
     for (int unsigned c = 0; c < CONTEXTS; c++) begin
       logic hit;
-      logic [1:0] lag_words;
+      logic [KEY_W-1:0] key;
       logic [1:0] word_count;
-      hit = cand_valid_q && cand_ctx_q == CTX_W'(c);
-      lag_words = ctx_lag_words[c] - 2'(hit && ctx_lag_words[c] != 0);
+      hit = issue && (use_alt ? alt_ctx_q == CTX_W'(c) : cand_ctx_q == CTX_W'(c));
+      key = hit && ctx_key[c] >= KEY_WORD ? ctx_key[c] - KEY_WORD : hit ? '0 : ctx_key[c];
       word_count = ctx_ais[c] ? 2'd3 : ctx_word_count[c] - 2'(hit && ctx_word_count[c] != 0);
-      entry[c].valid = lag_words != 0 && word_count != 0;
-      entry[c].spare = lag_words > 2'd1 && word_count > 2'd1;
-      entry[c].key = hit && ctx_key[c] >= KEY_WORD ? ctx_key[c] - KEY_WORD : ctx_key[c];
+      entry[c].valid = key >= KEY_WORD && word_count != 0;
+      entry[c].spare = key >= KEY_SPARE && word_count > 2'd1;
+      entry[c].key = key;
       entry[c].ctx = CTX_W'(c);
     end
 
@@ -152,14 +159,13 @@ module am_pace_sched
 
   // STAGE C: CHECK AGAINST THE STATE NOW, THEN ISSUE
   // The alternative goes only when the first candidate cannot. It was not corrected for in
-  // stages A and B, so a second pick of it may find no word here and leave the cycle idle.
+  // stage B, so a second pick of it may find no word here and leave the cycle idle.
   // A pick is committed here, and a read that the buffer refuses later is given back.
+  // A candidate that only its busy flag held back is kept for the next cycle, and the winner
+  // of stage B becomes its alternative.
   logic [CREDIT_W-1:0] out_credit_q;
-  logic cand_ok;
-  logic alt_ok;
-  logic use_alt;
   logic [CTX_W-1:0] issue_ctx;
-  logic issue;
+  logic hold;
 
   // A context can go when it lags and has a word that the buffer would give now, or sends AIS
   function automatic logic sendable(input logic valid, input logic [CTX_W-1:0] ctx);
@@ -174,6 +180,9 @@ module am_pace_sched
   assign issue_ctx = use_alt ? alt_ctx_q : cand_ctx_q;
   assign pick_ctx = issue_ctx;
   assign issue = (cand_ok || alt_ok) && out_credit_q != 0;
+  assign hold = cand_valid_q && out_credit_q != 0 && ctx_busy[ctx_index(cand_ctx_q)] &&
+      !ctx_ais[ctx_index(cand_ctx_q)] && ctx_lag_words[ctx_index(cand_ctx_q)] != 0 &&
+      ctx_word_count[ctx_index(cand_ctx_q)] != 0;
   assign commit_valid = issue;
   assign commit_ctx = issue_ctx;
   assign commit_ais = ctx_ais[ctx_index(issue_ctx)];
@@ -189,10 +198,15 @@ module am_pace_sched
       pace_tbuf_rd_ctx <= '0;
     end else begin
       group_best_q <= group_best;
-      cand_valid_q <= first_valid;
-      cand_ctx_q <= first_ctx;
-      alt_valid_q <= second_valid;
-      alt_ctx_q <= second_ctx;
+      if (hold) begin
+        alt_valid_q <= first_valid;
+        alt_ctx_q   <= first_ctx;
+      end else begin
+        cand_valid_q <= first_valid;
+        cand_ctx_q <= first_ctx;
+        alt_valid_q <= second_valid;
+        alt_ctx_q <= second_ctx;
+      end
       pace_tbuf_rd_valid <= issue && !commit_ais;
       pace_tbuf_rd_ctx <= issue_ctx;
     end
