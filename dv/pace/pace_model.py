@@ -33,8 +33,9 @@ PRELOAD_CYCLE = 100  # before the tables are in force, so no context has left it
 FLUSH_LAG = 2  # cycles from a flip to the buffer flush, with a table walk of 2 cycles
 SETTLE_CYCLES = 7  # cycles from the flush until a restarted context may leave its wait
 
-NOMINAL = {"odu0": 454.00, "odu1": 911.82, "odu2": 3662.65, "odu3": 14712.68}
-SLOTS = {"odu0": 1, "odu1": 2, "odu2": 8, "odu3": 31}
+NOMINAL = {"odu0": 454.00, "odu1": 911.82, "odu2": 3662.65, "odu2e": 3794.84, "odu3": 14712.68}
+SLOTS = {"odu0": 1, "odu1": 2, "odu2": 8, "odu2e": 8, "odu3": 31}
+WORDS_PER_GBIT = 364.905  # ODUflex words per multiframe for each Gbit/s
 
 
 class Context:
@@ -124,6 +125,20 @@ def scenario(name, rng):
                 (49, 1, 0), (56, 53, 0)]):
             ctxs.append(Context(ctx, "odu0", 66 + i, 1, NOMINAL["odu0"], ppm, port))
         opts.update(frames=600, settle=200, refuse=0.12, drop=0.02, banks=True, late=0.01)
+    elif name == "highrate":
+        # Several high-rate contexts on 79 slots, with the egress buffer's busy banks of a full
+        # ODU4 and TREADY high throughout
+        for ctx, kind, slot, slots, cm, ppm, port in [
+                (34, "odu3", 0, 31, NOMINAL["odu3"], 0, 1),
+                (12, "flex", 31, 20, 24 * WORDS_PER_GBIT, 0, 0),
+                (50, "odu2", 51, 8, NOMINAL["odu2"], 0, 0),
+                (27, "odu2e", 59, 8, NOMINAL["odu2e"], 0, 1),
+                (5, "odu1", 67, 2, NOMINAL["odu1"], 100, 0)]:
+            ctxs.append(Context(ctx, kind, slot, slots, cm, ppm, port))
+        for i, (ctx, ppm) in enumerate([(0, -100), (9, 100), (18, -73), (41, 58), (45, -21),
+                                        (58, 94), (63, -46), (66, 12), (72, 81), (79, -88)]):
+            ctxs.append(Context(ctx, "odu0", 69 + i, 1, NOMINAL["odu0"], ppm, i % 2))
+        opts.update(frames=600, settle=200, refuse=0.12, drop=0.0, banks=True, late=0.01)
     elif name == "transient":
         # Two contexts start 64 and 10 words above their target fill, from a burst that arrives
         # in one cycle, and step from +100 to -100 ppm (and back) at multiframe 3. Fill and
@@ -375,7 +390,7 @@ class PeriodEstimate:
         self.last[ctx] = now
 
 
-def run_model(lines, cycles, ctxs):
+def run_model(lines, cycles, ctxs, window_start):
     """Cycle model of the loop and of the three-stage scheduler, in floating point."""
     ids = [c.ctx for c in ctxs]
     m = len(ids)
@@ -417,6 +432,9 @@ def run_model(lines, cycles, ctxs):
     credit = OUT_DEPTH
     ready = True
     count = [0] * m
+    # Lowest and highest count less rate times time, just before and after every word
+    low = [math.inf] * m
+    high = [-math.inf] * m
     samples = []
     trace = []
     underflows = []
@@ -427,6 +445,9 @@ def run_model(lines, cycles, ctxs):
 
     for t in range(cycles):
         lag_now = list(lag)
+        if t == window_start:
+            for i, c in enumerate(ctxs):
+                low[i] = high[i] = count[i] - c.rate * t
 
         # Restart at the flip of the cycle before. The context waits for its target fill again,
         # its next Cm only sets its arrival time, and a nominal rate job is queued for it.
@@ -577,8 +598,13 @@ def run_model(lines, cycles, ctxs):
 
         # Egress output
         if out and ready and not drop:
-            count[out.pop(0)] += 1
+            sent = out.pop(0)
+            count[sent] += 1
             credit += 1
+            if t >= window_start:
+                after = count[sent] - ctxs[sent].rate * t
+                low[sent] = min(low[sent], after - 1)
+                high[sent] = max(high[sent], after)
         done = flight.pop()
         if done >= 0:
             out.append(done)
@@ -634,7 +660,11 @@ def run_model(lines, cycles, ctxs):
             samples.append((t + 1, list(count)))
             trace.append((t + 1, list(fill), lag_now))
             next_sample += FRAME_CYCLES
-    return samples, underflows, trace, cases
+    for i, c in enumerate(ctxs):
+        low[i] = min(low[i], count[i] - c.rate * cycles)
+        high[i] = max(high[i], count[i] - c.rate * cycles)
+    spread = [(high[i] - low[i]) / 2 for i in range(m)]
+    return samples, underflows, trace, cases, spread
 
 
 def main():
@@ -651,7 +681,9 @@ def main():
         for name in ("expect.txt", "underflow.txt", "trace.txt", "cases.txt"):
             open(os.path.join(args.outdir, name), "w").close()
         return
-    samples, underflows, trace, cases = run_model(lines, cycles, ctxs)
+    settle = opts["settle"] if opts["ideal_from"] is None else opts["ideal_from"]
+    samples, underflows, trace, cases, spread = run_model(lines, cycles, ctxs,
+                                                          round(settle * FRAME_CYCLES))
     # Restart cases that the scenario sets out to reach, for the bench to find in the pacer
     with open(os.path.join(args.outdir, "cases.txt"), "w") as f:
         if opts["cases"]:
@@ -665,18 +697,12 @@ def main():
     with open(os.path.join(args.outdir, "underflow.txt"), "w") as f:
         for t, ctx in underflows:
             f.write("%d %d\n" % (t, ctx))
-    settle = opts["settle"] if opts["ideal_from"] is None else opts["ideal_from"]
-    worst = 0.0
     with open(os.path.join(args.outdir, "expect.txt"), "w") as f:
         for t, count in samples:
             f.write("%d %s\n" % (t, " ".join(str(v) for v in count)))
-    for i, c in enumerate(ctxs):
-        if not c.steady:
-            continue
-        dev = [cnt[i] - c.rate * t for t, cnt in samples[settle:]]
-        worst = max(worst, (max(dev) - min(dev)) / 2)
-    print("model worst deviation from the ideal clock after %d frames: %.3f words" %
-          (settle, worst))
+    worst = max([(spread[i], c.ctx) for i, c in enumerate(ctxs) if c.steady], default=(0.0, -1))
+    print("model worst deviation from the ideal clock at every word after %d frames: "
+          "%.3f words (context %d)" % (settle, worst[0], worst[1]))
     print("model underflows: %d" % len(underflows))
 
 
