@@ -52,8 +52,9 @@ Every unit is built, connected in `am_top` and tested in its own testbench.
 - The shared tributary buffer per direction, with rings of 20n words, a capped
   pool, per-bank staging queues and overflow recentering counted on the
   context that overflowed (`am_tbuf`).
-- The egress pacer with a per-context rate loop, a pipelined largest-lag
-  scheduler and ODU-AIS for failed contexts (`am_pace`).
+- The egress pacer with a per-context rate loop, a pipelined scheduler that
+  ranks contexts by their credit 8 cycles ahead, and ODU-AIS for failed
+  contexts (`am_pace`).
 - One time-shared LO overhead engine with its state, TTI and counters in SRAM,
   fed by taps on the transmit, receive and egress streams of direct
   tributaries and AMP sub-tributaries (`am_looh`).
@@ -107,7 +108,7 @@ unless the row names an older commit.
 | FEC: for 9 to 16 errors, the outcome matches the reference decoder | 1,473 codewords with 9 to 16 errors, every byte and the uncorrectable count equal to reedsolo's | `make test-fecd` |
 | Protection: the selector moves within 3 ODU4 frames of defect declaration | All 80 contexts move on a fibre cut or random data in 162 cycles (0.308 frames). PM LCK 189 and PM AIS 49 cycles (1+1), TCM3 AIS 109 and TCM5 LTC 199 cycles (SNC/P), worst 0.38 frames. Carriers on all 80 slots with random commands: worst 162 cycles (0.31 frames) | `make test-top-protection`, `test-top-prot-defect`, `test-top-prot-wide` |
 | Hold-off, WTR and commands | WTR of 30 frames returns to working 14,645 to 16,003 cycles (27.9 to 30.5 frames) after the reads around the last SF clear. A hold-off of 40 frames declares after 20,904 cycles (39.8 frames). Lockout, forced and manual switches against SF and both ports failing agree with the selector model | `make test-top-prot-wtr`, `test-top-prot-holdoff`, `test-top-prot-commands`, `test-top-prot-both` |
-| Pacing: after 200 frames, within ±2 words of an ideal clock at the true rate | Judged at every egress word: ODU0 at +100 and -100 ppm 0.610 words. Missed by an 80-slot ODUflex 2.833, an ODU3 among 49 ODU0 2.180, all 80 slots with 12% of cycles busy per buffer bank 2.711 (2.0 from the NumPy model), and an ODU3, a 20-slot ODUflex, an ODU2, an ODU2e, an ODU1 and ten ODU0 on 79 slots 2.686 (see the known issues) | `make test-pace-ppm`, `test-pace-flex`, `test-pace-odu3`, `test-pace-full`, `test-pace-highrate` |
+| Pacing: after 200 frames, within ±2 words of an ideal clock at the true rate | Judged at every egress word: ODU0 at +100 and -100 ppm 0.616 words, an ODU3 among 49 ODU0 1.859, all 80 slots with 12% of cycles busy per buffer bank 1.970 (1 word from the NumPy model), and an ODU3, a 20-slot ODUflex, an ODU2, an ODU2e, an ODU1 and ten ODU0 on 79 slots 1.906. Missed by an 80-slot ODUflex alone, 2.718 (see the known issues) | `make test-pace-ppm`, `test-pace-odu3`, `test-pace-full`, `test-pace-highrate`, `test-pace-flex` |
 | Frame alignment at every bit offset | All 256 offsets acquired and descrambled | `make test-lrx` |
 | JC errors at the demapper | 24 single-bit errors corrected and counted as corrected with no word lost. 276 two-bit errors counted, each costing its context one multiframe on that port and nothing else. 4 JC lost to frames flagged OOF cost their contexts one multiframe and count nothing. 24 single-bit errors on words with the FEC flag counted as JC errors, each costing its multiframe, and 8 clean JC with the flag taken (unit level) | `make test-gdm-jcfix`, `test-gdm-jcdouble`, `test-gdm-jcoof`, `test-gdm-jcfec` |
 | JC loss on the selected port at the top level | Two-bit JC hits in multiframes whose Cm steps by +1, -1 and +2, single bits in rows with a failed FEC codeword, and FAS errors alone in 5 and 7 frames across the JC frame: each case leaves one egress gap of exactly the lost Cm, covered by ODU-AIS, 0 foreign words, the JC error counted once with IRQ_STATUS bit 10 (none for a FAS run), the context back within 0.9 words of its ideal clock after settling, and 0 byte, BIP-8 or gap events on the other contexts. 56 of 56 checks pass; the same test fails 19 checks on the tree before the JC change | `make test-top-jc-loss` |
@@ -178,8 +179,9 @@ and tbuf-small.
 
 - The sign-off runs are of the RTL of aba39b0. After them, am_tbuf gained an
   output that reports the contexts whose words it drops, and am_looh and
-  am_top use it, so the synthesis, layout and netlist figures of those three
-  are not of this tree.
+  am_top use it, and am_pace gained its projected-credit scheduler and a
+  shorter window of pending reads, so the synthesis, layout and netlist
+  figures of those four are not of this tree.
 - After a flush or recenter, words that the buffer read before the flush can
   still reach the transmit tap after its restart. If a client frame start is
   among them, the tap takes the old phase again. This is found by reading the
@@ -237,16 +239,13 @@ and tbuf-small.
 - The flip half of the table-switch proof has no mutation check, because the
   mutated copy was not disproved within 900 s. The bank tracking of am_gdm and
   the SRAM counter bank have no proof.
-- The pacing target is missed in the pacer unit bench by every case with an
-  ODU3 or a large ODUflex, by 2.016 to 2.833 words from the ideal clock at
-  every egress word (`test-pace-full`, `test-pace-highrate`, `test-pace-flex`,
-  `test-pace-odu3`, `test-pace-burst`, `test-pace-transient`). The NumPy
-  model of the same scheduler misses by about as much. No top-level test
-  measures pacing at full load yet.
-- `test-pace-full` sits at its 2-word tolerance against the NumPy model. The
-  two part after 55,534 cycles, once the pacer's rounding of a rate to
-  2^-32 words per cycle moves a pick by a cycle, and both orders are valid
-  schedules (test plan, section Pacer unit bench).
+- The pacing target is missed in the pacer unit bench by the 80-slot ODUflex
+  of `test-pace-flex` (2.718 words at every egress word), which has about
+  0.08 words per cycle to win back the 5.5% of cycles that the case takes
+  away, and by the ODUflex of `test-pace-transient` (2.197), whose rate step
+  falls inside the judged window. The NumPy model's own schedule gives the
+  same figures. The high-rate cases pass with little margin (1.906 and 1.970
+  words). No top-level test measures pacing at full load yet.
 - `test-top-protection` accepts any foreign word in its random-data case,
   because `test-top-prot-random` and `test-top-prot-wide` check that rule.
 - After a far-end restart, a random frame whose MFAS matches by chance (1 in
