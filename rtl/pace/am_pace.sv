@@ -508,7 +508,7 @@ module am_pace
       end
     end
 
-    // Priority for the next cycle: the credit HORIZON cycles ahead, in quarter words
+    // Priority for the next cycle: the credit 8 cycles ahead, in quarter words
     assign lag_quarters = lag < 0 ? '0 :
         lag[LAG_W-2:RATE_FRAC+KEY_W-2] != '0 ? '1 : lag[RATE_FRAC+KEY_W-3:RATE_FRAC-2];
     assign key_sum = {1'b0, lag_quarters} +
