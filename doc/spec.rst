@@ -1077,7 +1077,10 @@ The selection is pipelined over three stages:
 
 * Stage A takes every context whose priority is at least one word and that
   has a word, corrects its priority and word count for the pick committed in
-  the same cycle, and forms the maximum of each group of 8 contexts.
+  the same cycle, and forms the maximum of each group of 8 contexts. The
+  maxima are formed for a pick of the candidate, of the alternative and for
+  no pick, and the pick selects one, because the busy flags that decide it
+  come too late in the cycle to correct the entries.
 * Stage B corrects the group maxima for the candidate now in stage C,
   and keeps the maximum of the even and of the odd groups.
 * Stage C sends its candidate if the context has a word of credit and a word

@@ -86,35 +86,48 @@ module am_pace_sched
   // STAGE A: CORRECT FOR THE PICK COMMITTED NOW, THEN GROUP MAXIMA
   // A context enters once its priority reaches a word, so one whose credit grows fast is
   // ready here before its credit is. Stage C checks the credit itself.
-  candidate_t [CONTEXTS-1:0] entry;
-  candidate_t [GROUPS-1:0] group_best;
+  // The maxima are formed three times, corrected for the candidate, for the alternative and
+  // for no pick, and the pick selects one at the end. The pick depends on the busy flags, which
+  // arrive late in the cycle, and correcting the entries after it missed timing.
+  localparam int unsigned VIEWS = 3;
+  localparam logic [1:0] VIEW_CAND = 2'd0;
+  localparam logic [1:0] VIEW_ALT = 2'd1;
+  localparam logic [1:0] VIEW_NONE = 2'd2;
+  candidate_t [VIEWS-1:0][CONTEXTS-1:0] entry;
+  candidate_t [VIEWS-1:0][GROUPS-1:0] group_best;
   candidate_t [GROUPS-1:0] group_best_q;
+  logic [1:0] view;
+
+  assign view = !issue ? VIEW_NONE : use_alt ? VIEW_ALT : VIEW_CAND;
 
   always_comb begin
-    for (int unsigned c = 0; c < CONTEXTS; c++) begin
-      logic hit;
-      logic [KEY_W-1:0] key;
-      logic [1:0] word_count;
-      hit = issue && (use_alt ? alt_ctx_q == CTX_W'(c) : cand_ctx_q == CTX_W'(c));
-      key = hit && ctx_key[c] >= KEY_WORD ? ctx_key[c] - KEY_WORD : hit ? '0 : ctx_key[c];
-      word_count = ctx_ais[c] ? 2'd3 : ctx_word_count[c] - 2'(hit && ctx_word_count[c] != 0);
-      entry[c].valid = key >= KEY_WORD && word_count != 0;
-      entry[c].spare = key >= KEY_SPARE && word_count > 2'd1;
-      entry[c].key = key;
-      entry[c].ctx = CTX_W'(c);
-    end
+    for (int unsigned v = 0; v < VIEWS; v++) begin
+      for (int unsigned c = 0; c < CONTEXTS; c++) begin
+        logic hit;
+        logic [KEY_W-1:0] key;
+        logic [1:0] word_count;
+        hit = v == 32'(VIEW_CAND) ? cand_valid_q && cand_ctx_q == CTX_W'(c) :
+            v == 32'(VIEW_ALT) ? alt_valid_q && alt_ctx_q == CTX_W'(c) : 1'b0;
+        key = hit && ctx_key[c] >= KEY_WORD ? ctx_key[c] - KEY_WORD : hit ? '0 : ctx_key[c];
+        word_count = ctx_ais[c] ? 2'd3 : ctx_word_count[c] - 2'(hit && ctx_word_count[c] != 0);
+        entry[v][c].valid = key >= KEY_WORD && word_count != 0;
+        entry[v][c].spare = key >= KEY_SPARE && word_count > 2'd1;
+        entry[v][c].key = key;
+        entry[v][c].ctx = CTX_W'(c);
+      end
 
-    for (int unsigned g = 0; g < GROUPS; g++) begin
-      candidate_t [GROUP-1:0] level;
-      for (int unsigned k = 0; k < GROUP; k++) begin
-        level[k] = g * GROUP + k < CONTEXTS ? entry[g*GROUP+k] : '0;
-      end
-      for (int unsigned width = GROUP / 2; width > 0; width /= 2) begin
-        for (int unsigned k = 0; k < width; k++) begin
-          level[k] = better(level[2*k], level[2*k+1]);
+      for (int unsigned g = 0; g < GROUPS; g++) begin
+        candidate_t [GROUP-1:0] level;
+        for (int unsigned k = 0; k < GROUP; k++) begin
+          level[k] = g * GROUP + k < CONTEXTS ? entry[v][g*GROUP+k] : '0;
         end
+        for (int unsigned width = GROUP / 2; width > 0; width /= 2) begin
+          for (int unsigned k = 0; k < width; k++) begin
+            level[k] = better(level[2*k], level[2*k+1]);
+          end
+        end
+        group_best[v][g] = level[0];
       end
-      group_best[g] = level[0];
     end
   end
 
@@ -197,7 +210,7 @@ module am_pace_sched
       pace_tbuf_rd_valid <= 1'b0;
       pace_tbuf_rd_ctx <= '0;
     end else begin
-      group_best_q <= group_best;
+      group_best_q <= group_best[view];
       if (hold) begin
         alt_valid_q <= first_valid;
         alt_ctx_q   <= first_ctx;
