@@ -63,6 +63,8 @@ module am_pace
   localparam logic signed [LAG_INT_W-1:0] LAG_UNDERFLOW = LAG_INT_W'(UNDERFLOW_WORDS);
   localparam logic signed [LAG_INT_W-1:0] LAG_SATURATE = LAG_INT_W'(3);
   localparam logic signed [LAG_INT_W-1:0] LAG_RIPPLE = LAG_INT_W'(3);  // credit of normal operation
+  localparam int unsigned HORIZON_SHIFT = 3;  // priority looks 8 cycles ahead
+  localparam logic [KEY_W-1:0] KEY_WORD = KEY_W'(4);
 
   typedef enum logic [1:0] {
     CTX_OFF  = 2'd0,
@@ -361,23 +363,25 @@ module am_pace
 
   // READS NOT YET IN THE FILL
   // The buffer answers a read two cycles after its commit. A refused read leaves the reads
-  // pending here and gives its word of lag back to its context.
+  // pending here and gives its word of lag back to its context. The fill shows a read from the
+  // FILL_LAG-th cycle after its commit, so only reads of the cycles before that are pending.
   localparam int unsigned REFUSE_LAG = 2;
-  localparam int unsigned PENDING_W = $clog2(FILL_LAG + 1);
+  localparam int unsigned PENDING_CYCLES = FILL_LAG - 1;
+  localparam int unsigned PENDING_W = $clog2(PENDING_CYCLES + 1);
   logic commit_valid;
   logic [CTX_W-1:0] commit_ctx;
   logic commit_ais;
-  logic [FILL_LAG-1:0] read_valid_q;
-  logic [FILL_LAG-1:0][CTX_W-1:0] read_ctx_q;
-  logic [FILL_LAG:0] read_valid;
-  logic [FILL_LAG:0][CTX_W-1:0] read_ctx;
+  logic [PENDING_CYCLES-1:0] read_valid_q;
+  logic [PENDING_CYCLES-1:0][CTX_W-1:0] read_ctx_q;
+  logic [PENDING_CYCLES:0] read_valid;
+  logic [PENDING_CYCLES:0][CTX_W-1:0] read_ctx;
   logic refund_valid;
   logic [CTX_W-1:0] refund_ctx;
 
   always_comb begin
     read_valid  = {read_valid_q, commit_valid && !commit_ais};
     read_ctx[0] = commit_ctx;
-    for (int unsigned k = 0; k < FILL_LAG; k++) begin
+    for (int unsigned k = 0; k < PENDING_CYCLES; k++) begin
       read_ctx[k+1] = read_ctx_q[k];
     end
     refund_valid = tbuf_pace_rd_refused && read_valid[REFUSE_LAG];
@@ -392,8 +396,8 @@ module am_pace
       read_valid_q <= '0;
       read_ctx_q   <= '0;
     end else begin
-      read_valid_q <= read_valid[FILL_LAG-1:0];
-      read_ctx_q   <= read_ctx[FILL_LAG-1:0];
+      read_valid_q <= read_valid[PENDING_CYCLES-1:0];
+      read_ctx_q   <= read_ctx[PENDING_CYCLES-1:0];
     end
   end
 
@@ -406,7 +410,7 @@ module am_pace
   logic [CONTEXTS-1:0][WORD_W-1:0] ais_index_q;
   logic [CONTEXTS-1:0][7:0] ais_mfas_q;
   logic [CONTEXTS-1:0] underflow_pending_q;
-  logic [CONTEXTS-1:0][KEY_W-1:0] ctx_key;
+  logic [CONTEXTS-1:0][KEY_W-1:0] key_q;
   logic [CONTEXTS-1:0][1:0] ctx_lag_words;
   logic [CONTEXTS-1:0][1:0] ctx_word_count;
   logic [CONTEXTS-1:0] ctx_ais;
@@ -436,6 +440,11 @@ module am_pace
     logic [LAG_W-1:0] lag_give_sat;
     logic [LAG_W-1:0] lag_next;
     logic signed [LAG_INT_W-1:0] lag_int;
+    logic [KEY_W-1:0] lag_quarters;
+    logic [KEY_W:0] key_sum;
+    logic [KEY_W-1:0] key_base;
+    logic [KEY_W:0] key_raise;
+    logic [KEY_W-1:0] key_next;
     logic running;
     logic fill_ready;
     logic empty;
@@ -458,7 +467,7 @@ module am_pace
     // Fill seen by the scheduler, less reads the buffer has not counted yet
     always_comb begin
       reads_pending = '0;
-      for (int unsigned k = 1; k <= FILL_LAG; k++) begin
+      for (int unsigned k = 1; k <= PENDING_CYCLES; k++) begin
         reads_pending = reads_pending + PENDING_W'(read_valid[k] && read_ctx[k] == CTX_ID);
       end
     end
@@ -499,12 +508,30 @@ module am_pace
       end
     end
 
+    // Priority for the next cycle: the credit 8 cycles ahead, in quarter words
+    assign lag_quarters = lag < 0 ? '0 :
+        lag[LAG_W-2:RATE_FRAC+KEY_W-2] != '0 ? '1 : lag[RATE_FRAC+KEY_W-3:RATE_FRAC-2];
+    assign key_sum = {1'b0, lag_quarters} +
+        (KEY_W + 1)'(rate_q[c][RATE_W-1:RATE_FRAC-HORIZON_SHIFT-2]);
+    assign key_base = key_sum[KEY_W] ? '1 : key_sum[KEY_W-1:0];
+    assign key_raise = {1'b0, key_base} + {1'b0, KEY_WORD};
+
+    always_comb begin
+      key_next = key_base;
+      if (commit_hit && !refund_hit) begin
+        key_next = key_base >= KEY_WORD ? key_base - KEY_WORD : '0;
+      end else if (refund_hit && !commit_hit) begin
+        key_next = key_raise[KEY_W] ? '1 : key_raise[KEY_W-1:0];
+      end
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         state_q[c] <= CTX_OFF;
         lag_q[c] <= '0;
         rate_ff_q[c] <= '0;
         rate_q[c] <= '0;
+        key_q[c] <= '0;
         avail_q[c] <= '0;
         ais_index_q[c] <= '0;
         ais_mfas_q[c] <= '0;
@@ -528,8 +555,10 @@ module am_pace
 
         if (running) begin
           lag_q[c] <= lag_next;
+          key_q[c] <= key_next;
         end else begin
           lag_q[c] <= '0;
+          key_q[c] <= '0;
         end
 
         if (commit_hit && commit_ais) begin
@@ -592,8 +621,6 @@ module am_pace
         lag_int > LAG_SATURATE ? 2'd3 : lag_int[1:0];
     assign ctx_word_count[c] = state_q[c] != CTX_RUN ? 2'd0 :
         avail_q[c][FILL_W-1:2] != '0 ? 2'd3 : avail_q[c][1:0];
-    assign ctx_key[c] = !running || lag < 0 ? '0 :
-        lag[LAG_W-2:RATE_FRAC+KEY_W-2] != '0 ? '1 : lag[RATE_FRAC+KEY_W-3:RATE_FRAC-2];
   end
 
   // UNDERFLOW EVENTS, ONE PER CYCLE
@@ -625,7 +652,7 @@ module am_pace
   ) u_sched (
       .clk               (clk),
       .rst_n             (rst_n),
-      .ctx_key           (ctx_key),
+      .ctx_key           (key_q),
       .ctx_lag_words     (ctx_lag_words),
       .ctx_word_count    (ctx_word_count),
       .ctx_ais           (ctx_ais),

@@ -1,4 +1,4 @@
-// Largest-lag-first egress scheduler, buffer reads and the egress stream.
+// Egress scheduler by projected credit, buffer reads and the egress stream.
 module am_pace_sched
   import am_pkg::*;
 #(
@@ -9,7 +9,7 @@ module am_pace_sched
     input logic rst_n,
 
     // CONTEXT VIEW
-    input  logic [CONTEXTS-1:0][KEY_W-1:0] ctx_key,         // lag in quarter words, saturated
+    input  logic [CONTEXTS-1:0][KEY_W-1:0] ctx_key,         // priority in quarter words
     input  logic [CONTEXTS-1:0][      1:0] ctx_lag_words,   // whole words of lag, saturated at 3
     input  logic [CONTEXTS-1:0][      1:0] ctx_word_count,  // words held, saturated at 3
     input  logic [CONTEXTS-1:0]            ctx_ais,
@@ -45,6 +45,7 @@ module am_pace_sched
   localparam int unsigned CREDIT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned ROUND = GROUPS > 1 ? 2 ** $clog2(GROUPS) : 2;
   localparam logic [KEY_W-1:0] KEY_WORD = KEY_W'(4);
+  localparam logic [KEY_W-1:0] KEY_SPARE = KEY_W'(8);
   localparam int unsigned FLIGHT = TBUF_RD_LATENCY + 1;  // request register, then the buffer
 
   typedef struct packed {
@@ -77,37 +78,56 @@ module am_pace_sched
   logic [CTX_W-1:0] cand_ctx_q;
   logic alt_valid_q;
   logic [CTX_W-1:0] alt_ctx_q;
+  logic cand_ok;
+  logic alt_ok;
+  logic use_alt;
+  logic issue;
 
-  // STAGE A: CORRECT FOR THE PICK IN STAGE C, THEN GROUP MAXIMA
-  candidate_t [CONTEXTS-1:0] entry;
-  candidate_t [GROUPS-1:0] group_best;
+  // STAGE A: CORRECT FOR THE PICK COMMITTED NOW, THEN GROUP MAXIMA
+  // A context enters once its priority reaches a word, so one whose credit grows fast is
+  // ready here before its credit is. Stage C checks the credit itself.
+  // The maxima are formed three times, corrected for the candidate, for the alternative and
+  // for no pick, and the pick selects one at the end. The pick depends on the busy flags, which
+  // arrive late in the cycle, and correcting the entries after it missed timing.
+  localparam int unsigned VIEWS = 3;
+  localparam logic [1:0] VIEW_CAND = 2'd0;
+  localparam logic [1:0] VIEW_ALT = 2'd1;
+  localparam logic [1:0] VIEW_NONE = 2'd2;
+  candidate_t [VIEWS-1:0][CONTEXTS-1:0] entry;
+  candidate_t [VIEWS-1:0][GROUPS-1:0] group_best;
   candidate_t [GROUPS-1:0] group_best_q;
+  logic [1:0] view;
+
+  assign view = !issue ? VIEW_NONE : use_alt ? VIEW_ALT : VIEW_CAND;
 
   always_comb begin
-    for (int unsigned c = 0; c < CONTEXTS; c++) begin
-      logic hit;
-      logic [1:0] lag_words;
-      logic [1:0] word_count;
-      hit = cand_valid_q && cand_ctx_q == CTX_W'(c);
-      lag_words = ctx_lag_words[c] - 2'(hit && ctx_lag_words[c] != 0);
-      word_count = ctx_ais[c] ? 2'd3 : ctx_word_count[c] - 2'(hit && ctx_word_count[c] != 0);
-      entry[c].valid = lag_words != 0 && word_count != 0;
-      entry[c].spare = lag_words > 2'd1 && word_count > 2'd1;
-      entry[c].key = hit && ctx_key[c] >= KEY_WORD ? ctx_key[c] - KEY_WORD : ctx_key[c];
-      entry[c].ctx = CTX_W'(c);
-    end
+    for (int unsigned v = 0; v < VIEWS; v++) begin
+      for (int unsigned c = 0; c < CONTEXTS; c++) begin
+        logic hit;
+        logic [KEY_W-1:0] key;
+        logic [1:0] word_count;
+        hit = v == 32'(VIEW_CAND) ? cand_valid_q && cand_ctx_q == CTX_W'(c) :
+            v == 32'(VIEW_ALT) ? alt_valid_q && alt_ctx_q == CTX_W'(c) : 1'b0;
+        key = hit && ctx_key[c] >= KEY_WORD ? ctx_key[c] - KEY_WORD : hit ? '0 : ctx_key[c];
+        word_count = ctx_ais[c] ? 2'd3 : ctx_word_count[c] - 2'(hit && ctx_word_count[c] != 0);
+        entry[v][c].valid = key >= KEY_WORD && word_count != 0;
+        entry[v][c].spare = key >= KEY_SPARE && word_count > 2'd1;
+        entry[v][c].key = key;
+        entry[v][c].ctx = CTX_W'(c);
+      end
 
-    for (int unsigned g = 0; g < GROUPS; g++) begin
-      candidate_t [GROUP-1:0] level;
-      for (int unsigned k = 0; k < GROUP; k++) begin
-        level[k] = g * GROUP + k < CONTEXTS ? entry[g*GROUP+k] : '0;
-      end
-      for (int unsigned width = GROUP / 2; width > 0; width /= 2) begin
-        for (int unsigned k = 0; k < width; k++) begin
-          level[k] = better(level[2*k], level[2*k+1]);
+      for (int unsigned g = 0; g < GROUPS; g++) begin
+        candidate_t [GROUP-1:0] level;
+        for (int unsigned k = 0; k < GROUP; k++) begin
+          level[k] = g * GROUP + k < CONTEXTS ? entry[v][g*GROUP+k] : '0;
         end
+        for (int unsigned width = GROUP / 2; width > 0; width /= 2) begin
+          for (int unsigned k = 0; k < width; k++) begin
+            level[k] = better(level[2*k], level[2*k+1]);
+          end
+        end
+        group_best[v][g] = level[0];
       end
-      group_best[g] = level[0];
     end
   end
 
@@ -152,14 +172,13 @@ module am_pace_sched
 
   // STAGE C: CHECK AGAINST THE STATE NOW, THEN ISSUE
   // The alternative goes only when the first candidate cannot. It was not corrected for in
-  // stages A and B, so a second pick of it may find no word here and leave the cycle idle.
+  // stage B, so a second pick of it may find no word here and leave the cycle idle.
   // A pick is committed here, and a read that the buffer refuses later is given back.
+  // A candidate that only its busy flag held back is kept for the next cycle, and the winner
+  // of stage B becomes its alternative.
   logic [CREDIT_W-1:0] out_credit_q;
-  logic cand_ok;
-  logic alt_ok;
-  logic use_alt;
   logic [CTX_W-1:0] issue_ctx;
-  logic issue;
+  logic hold;
 
   // A context can go when it lags and has a word that the buffer would give now, or sends AIS
   function automatic logic sendable(input logic valid, input logic [CTX_W-1:0] ctx);
@@ -174,6 +193,9 @@ module am_pace_sched
   assign issue_ctx = use_alt ? alt_ctx_q : cand_ctx_q;
   assign pick_ctx = issue_ctx;
   assign issue = (cand_ok || alt_ok) && out_credit_q != 0;
+  assign hold = cand_valid_q && out_credit_q != 0 && ctx_busy[ctx_index(cand_ctx_q)] &&
+      !ctx_ais[ctx_index(cand_ctx_q)] && ctx_lag_words[ctx_index(cand_ctx_q)] != 0 &&
+      ctx_word_count[ctx_index(cand_ctx_q)] != 0;
   assign commit_valid = issue;
   assign commit_ctx = issue_ctx;
   assign commit_ais = ctx_ais[ctx_index(issue_ctx)];
@@ -188,11 +210,16 @@ module am_pace_sched
       pace_tbuf_rd_valid <= 1'b0;
       pace_tbuf_rd_ctx <= '0;
     end else begin
-      group_best_q <= group_best;
-      cand_valid_q <= first_valid;
-      cand_ctx_q <= first_ctx;
-      alt_valid_q <= second_valid;
-      alt_ctx_q <= second_ctx;
+      group_best_q <= group_best[view];
+      if (hold) begin
+        alt_valid_q <= first_valid;
+        alt_ctx_q   <= first_ctx;
+      end else begin
+        cand_valid_q <= first_valid;
+        cand_ctx_q <= first_ctx;
+        alt_valid_q <= second_valid;
+        alt_ctx_q <= second_ctx;
+      end
       pace_tbuf_rd_valid <= issue && !commit_ais;
       pace_tbuf_rd_ctx <= issue_ctx;
     end
