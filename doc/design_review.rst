@@ -235,7 +235,7 @@ Code review of the egress pacer
      - A transient case that starts contexts above their target fill and steps
        their rate, compared with the model's fill and phase error at every
        frame.
-     - test-pace-transient, mutant M45
+     - test-pace-transient, and mutant M45 through test-pace-full
 
 Review of the JC rule
 ---------------------
