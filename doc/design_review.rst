@@ -188,7 +188,7 @@ Second review
      - test-top-facing, -s2 and -s3 (two instances, one reset under traffic
        after a table change)
    * - S5
-     - Nine symbols of a weight-16 codeword as the error pattern give register
+     - Nine symbols of a weight-16 word whose syndromes S1 to S15 are zero give register
        length 8 with a degree-7 locator and 7 roots. The degree-equals-roots
        rule corrects 7 good bytes.
      - critical
