@@ -253,6 +253,7 @@ module tb_amp;
   localparam int unsigned PIPE = TBUF_RD_LATENCY - 1;
   am_ctx_word_t rd_pipe[PIPE];
   bit rd_pipe_valid[PIPE];
+  logic [CONTEXTS-1:0][FILL_W-1:0] fill_staged = '0;  // a read leaves the fill two cycles later
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -299,7 +300,8 @@ module tb_amp;
           end
         end
         if (fifo_data[c].size() > fill_max[c]) fill_max[c] = fifo_data[c].size();
-        tbuf_amp_fill[c] <= FILL_W'(fifo_data[c].size());
+        fill_staged[c] <= FILL_W'(fifo_data[c].size());
+        tbuf_amp_fill[c] <= fill_staged[c];
       end
     end
   end
