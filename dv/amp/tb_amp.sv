@@ -177,6 +177,7 @@ module tb_amp;
   bit misses_stopped = 1'b0;
   int misses_injected[CONTEXTS];
   int ones_seen[POINTS][CONTEXTS];  // all-ones words after the stream started
+  bit stopped[CONTEXTS];  // the client has stopped, so its buffer drains
   int line_first_seq[CONTEXTS];  // first word the line carried as data, or -1
   int startup_seq[CONTEXTS];  // first data word of the carrier's first multiframe in force, or -1
   int egress_first_seq[POINTS][CONTEXTS];
@@ -215,6 +216,10 @@ module tb_amp;
         fail_check($sformatf("point %0d ctx %0d: AIS after data", point, ctx));
       end
       return;
+    end
+    if (point == 0 && stopped[ctx] && ones_seen[0][ctx] > 0) begin
+      stream_errors[point][ctx]++;
+      fail_check($sformatf("ctx %0d: word %0d carried after a fill word", ctx, seq));
     end
     if (!started[point][ctx] || resync[point][ctx]) begin
       if (seq % ODU_WORDS != 0) begin
@@ -307,9 +312,11 @@ module tb_amp;
   end
 
   // MAPPER MODEL: carrier and direct requests at their rates, one per cycle. In burst mode a
-  // context is served only with 31 words pending and then back to back, like 31 adjacent slots.
+  // context is served only with burst_run words pending and then back to back, like that many
+  // adjacent slots.
   int rr = 0;
   bit burst = 1'b0;
+  int burst_run[CONTEXTS];
   int burst_ctx = -1;
   int direct_sent = 0;
   int direct_checked = 0;
@@ -335,7 +342,7 @@ module tb_amp;
         for (int i = 0; i < CONTEXTS; i++) begin
           int c;
           c = (rr + i) % CONTEXTS;
-          if (pick < 0 && carrier_pending[c] > (burst ? 30 : 0)) pick = c;
+          if (pick < 0 && carrier_pending[c] > (burst ? burst_run[c] - 1 : 0)) pick = c;
         end
         if (burst) burst_ctx = pick;
       end
@@ -879,6 +886,59 @@ module tb_amp;
     end
   endtask
 
+  // An ODU2 on carrier slots 4 to 7 of the ODU3, whose words come four in a row, and ODU1 on
+  // every fourth word of the ODU2 carrier. The mapper takes each carrier in runs as long as its
+  // ODU4 slots, 31 and 8.
+  localparam int unsigned DRAIN_ODU2 = 1;
+  localparam int unsigned DRAIN_ODU1 = 21;
+
+  task automatic setup_drain();
+    set_carrier(0, 0, ODU3);
+    set_sub(0, DRAIN_ODU2, 0, ODU2, 16'h00F0);
+    for (int s = 0; s < 12; s++) set_sub(0, 2 + s, 0, ODU1, 16'(1) << ((s < 4) ? s : s + 4));
+    set_carrier(0, 20, ODU2);
+    for (int s = 0; s < 4; s++) set_sub(0, 21 + s, 20, ODU1, 16'(1) << s);
+    desc[1] = desc[0];
+    load_both_banks();
+    burst = 1'b1;
+    burst_run[20] = 8;
+    repeat (200) @(posedge clk);
+    carrier_rate[0] = 0.7;
+    carrier_rate[20] = 0.7 * 3662.65 / 14712.68;
+    start_client(DRAIN_ODU2, 0, 1903.93, ppm_spread);
+    for (int s = 0; s < 12; s++) begin
+      start_client(2 + s, 0, 473.98, -ppm_spread + 2.0 * ppm_spread * real'(s) / 11.0);
+    end
+    for (int s = 0; s < 4; s++) begin
+      start_client(21 + s, 20, 475.99, ppm_spread - 2.0 * ppm_spread * real'(s) / 3.0);
+    end
+  endtask
+
+  // Two clients stop while their carriers run on. Each data position then carries the next word
+  // in the buffer, and an all-ones word only once the buffer has no word left for it.
+  task automatic drain();
+    int subs[2];
+    subs = '{DRAIN_ODU2, DRAIN_ODU1};
+    foreach (subs[i]) begin
+      client_on[subs[i]] = 1'b0;
+      touched[subs[i]] = 1'b1;
+      stopped[subs[i]] = 1'b1;
+      ones_seen[0][subs[i]] = 0;
+    end
+    run_frames(0, 16 * 2);
+    foreach (subs[i]) begin
+      int c;
+      c = subs[i];
+      $display("RESULT ctx %0d: last word written %0d, next on the line %0d, %0d fill words", c,
+               client_seq[c] - 1, next_seq[0][c], ones_seen[0][c]);
+      if (next_seq[0][c] != client_seq[c]) begin
+        fail_check($sformatf("ctx %0d: line stops at word %0d of %0d written", c, next_seq[0][c],
+                             client_seq[c]));
+      end
+      if (ones_seen[0][c] == 0) fail_check($sformatf("ctx %0d: buffer never ran empty", c));
+    end
+  endtask
+
   // A fault on carrier 0 at port 1 only, optionally with a table switch inside it
   task automatic port1_fault(input fault_e mode, input bit with_switch);
     for (int c = 1; c <= 16; c++) begin
@@ -1028,6 +1088,7 @@ module tb_amp;
       car_announce[c] = 0;
       line_first_seq[c] = -1;
       startup_seq[c] = -1;
+      burst_run[c] = 31;
       for (int p = 0; p < POINTS; p++) egress_first_seq[p][c] = -1;
       for (int b = 0; b < 2; b++)
       desc[b][c] = '{enable: 0, sub: 0, kind: ODU0, parent: 0, slots: 0};
@@ -1071,6 +1132,9 @@ module tb_amp;
       end
       "switch_start": begin
         setup_switch_start();
+      end
+      "drain": begin
+        setup_drain();
       end
       "reslot", "reslot_jc", "loss", "lck", "tap", "new_carrier", "new_carrier_jc", "miss", "start",
           "fault_odu0", "fault_disabled", "fault_sub", "fault_odu2e", "fault_range", "fault_fit":
@@ -1119,6 +1183,10 @@ module tb_amp;
       "switch_start": begin
         run_frames(0, 16 * 3);
         switch_start();
+      end
+      "drain": begin
+        run_frames(0, 16 * 6);
+        drain();
       end
       "tap": begin
         tap_ctx = 7;

@@ -83,3 +83,9 @@ TESTS += test-amp-switch-start
 .PHONY: test-amp-switch-start
 test-amp-switch-start: sim-amp
 	@scripts/vsim amp-switch-start $(AMP_SIM) -- +test=switch_start
+
+TESTS += test-amp-drain
+
+.PHONY: test-amp-drain
+test-amp-drain: sim-amp
+	@scripts/vsim amp-drain $(AMP_SIM) -- +test=drain
