@@ -44,7 +44,7 @@ module am_amp_mux
 
   localparam logic [WORD_W-1:0] LAST_WORD = WORD_W'(ODU_WORDS - 1);
   localparam logic [WORD_W-1:0] ROW4_WORD = ODU_ROW_WORD[3];
-  localparam int unsigned FILL_LAG = 4;  // reads that the fill may not show yet
+  localparam int unsigned FILL_LAG = 3;  // cycles from a buffer read to d_fill_q
   localparam int unsigned QUEUE = 8;  // decided carrier words kept per entry
   localparam int unsigned QUEUE_W = 3;
   localparam int unsigned QUEUE_LIMIT = 6;  // queued plus in generation
@@ -382,8 +382,8 @@ module am_amp_mux
     end
   end
 
-  logic [FILL_LAG-1:0] issued_valid;
-  logic [FILL_LAG-1:0][CTX_W-1:0] issued_sub;
+  logic [FILL_LAG-3:0] issued_valid;
+  logic [FILL_LAG-3:0][CTX_W-1:0] issued_sub;
   logic data_position;
   logic [3:0] in_flight;
   logic [WORD_W-1:0] lo_word_use;
@@ -406,9 +406,13 @@ module am_amp_mux
 
   assign pos_new = d_pos_q + 1'b1;
 
+  // The buffer counts a read in its fill from the second cycle after it, so d_fill_q already
+  // holds every read FILL_LAG or more cycles old, and d_queued_q still holds the read of the
+  // cycle before. Only the reads in between are added, because a read counted twice sends a fill
+  // word while the buffer holds a word.
   always_comb begin
     in_flight = d_queued_q;
-    for (int unsigned k = 0; k < FILL_LAG; k++) begin
+    for (int unsigned k = 0; k < FILL_LAG - 2; k++) begin
       if (issued_valid[k] && (issued_sub[k] == d_sub_q)) begin
         in_flight = in_flight + 1'b1;
       end

@@ -4,7 +4,7 @@ module am_amp_queue
 #(
     parameter int unsigned QUEUE    = 8,  // decided carrier words kept per entry
     parameter int unsigned QUEUE_W  = 3,
-    parameter int unsigned FILL_LAG = 4   // reads that the fill may not show yet
+    parameter int unsigned FILL_LAG = 3   // cycles from a buffer read to the mux's fill
 ) (
     input logic clk,
     input logic rst_n,
@@ -23,8 +23,8 @@ module am_amp_queue
     input  logic         [       CTX_W-1:0]            query_sub,
     output logic         [             3:0]            query_reads,   // reads queued for query_sub
     output logic         [AMP_CARRIERS-1:0][QUEUE_W:0] count,
-    output logic         [    FILL_LAG-1:0]            issued_valid,
-    output logic         [    FILL_LAG-1:0][CTX_W-1:0] issued_sub,
+    output logic         [    FILL_LAG-3:0]            issued_valid,
+    output logic         [    FILL_LAG-3:0][CTX_W-1:0] issued_sub,
 
     // MAPPER READS
     input  logic         gmx_amp_rd_valid,
@@ -222,8 +222,8 @@ module am_amp_queue
 
   // READ RETURN PIPELINE
   am_amp_late_t [DELAY-1:0] late_q;
-  logic [FILL_LAG-1:0] issued_valid_q;
-  logic [FILL_LAG-1:0][CTX_W-1:0] issued_sub_q;
+  logic [FILL_LAG-2:0] issued_valid_q;
+  logic [FILL_LAG-2:0][CTX_W-1:0] issued_sub_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -253,16 +253,17 @@ module am_amp_queue
           late_q[k] <= late_q[k-1];
         end
       end
-      issued_valid_q  <= {issued_valid_q[FILL_LAG-2:0], pop && head_valid && head.read};
+      issued_valid_q  <= {issued_valid_q[FILL_LAG-3:0], pop && head_valid && head.read};
       issued_sub_q[0] <= head.sub;
-      for (int unsigned k = 1; k < FILL_LAG; k++) begin
+      for (int unsigned k = 1; k < FILL_LAG - 1; k++) begin
         issued_sub_q[k] <= issued_sub_q[k-1];
       end
     end
   end
 
   assign back = late_q[DELAY-1];
-  assign issued_valid = issued_valid_q;
-  assign issued_sub = issued_sub_q;
+  // The read of the last cycle is still in the query count of the mux
+  assign issued_valid = issued_valid_q[FILL_LAG-2:1];
+  assign issued_sub = issued_sub_q[FILL_LAG-2:1];
 
 endmodule
