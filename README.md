@@ -9,7 +9,8 @@ ODU, each tributary is selected from either line, and each leaves at its own
 rate. The block runs on one 450 MHz clock and targets ASAP7.
 
 This is not release 1.0, because the sign-off runs (`make synth`, `make pnr`
-and `make gls`) are not complete (see Known issues).
+and `make gls`) are not complete and the pacing target is missed at full load
+(see Known issues).
 
 ```
                  +------------------------------------------------------------------+
@@ -108,7 +109,9 @@ unless the row names an older commit.
 | FEC: for 9 to 16 errors, the outcome matches the reference decoder | 1,473 codewords with 9 to 16 errors, every byte and the uncorrectable count equal to reedsolo's | `make test-fecd` |
 | Protection: the selector moves within 3 ODU4 frames of defect declaration | All 80 contexts move on a fibre cut or random data in 162 cycles (0.308 frames). PM LCK 189 and PM AIS 49 cycles (1+1), TCM3 AIS 109 and TCM5 LTC 199 cycles (SNC/P), worst 0.38 frames. Carriers on all 80 slots with random commands: worst 162 cycles (0.31 frames) | `make test-top-protection`, `test-top-prot-defect`, `test-top-prot-wide` |
 | Hold-off, WTR and commands | WTR of 30 frames returns to working 14,645 to 16,003 cycles (27.9 to 30.5 frames) after the reads around the last SF clear. A hold-off of 40 frames declares after 20,904 cycles (39.8 frames). Lockout, forced and manual switches against SF and both ports failing agree with the selector model | `make test-top-prot-wtr`, `test-top-prot-holdoff`, `test-top-prot-commands`, `test-top-prot-both` |
-| Pacing: after 200 frames, within ±2 words of an ideal clock at the true rate | Judged at every egress word: ODU0 at +100 and -100 ppm 0.616 words, an ODU3 among 49 ODU0 1.859, all 80 slots with 12% of cycles busy per buffer bank 1.970 (1 word from the NumPy model), and an ODU3, a 20-slot ODUflex, an ODU2, an ODU2e, an ODU1 and ten ODU0 on 79 slots 1.906. Missed by an 80-slot ODUflex alone, 2.718 (see the known issues) | `make test-pace-ppm`, `test-pace-odu3`, `test-pace-full`, `test-pace-highrate`, `test-pace-flex` |
+| Pacing: after 200 frames, within ±2 words of an ideal clock at the true rate | Judged at every egress word. Unit bench: ODU0 at +100 and -100 ppm 0.616 words, an ODU3 among 49 ODU0 1.859, all 80 slots with 12% of cycles busy per buffer bank 1.970, and an ODU3, a 20-slot ODUflex, an ODU2, an ODU2e, an ODU1 and ten ODU0 on 79 slots 1.906. Missed by an 80-slot ODUflex alone (2.718), by a 40-slot ODUflex whose rate steps inside the window (2.197), and at the top level at full load by an ODU3 (see the known issues) | `make test-pace-ppm`, `test-pace-odu3`, `test-pace-full`, `test-pace-highrate`, `test-pace-flex`, `test-pace-transient`, `test-top-pace-load` |
+| Failed context at egress | After a 4,000-cycle LOS on the selected port, and after a lost JC, every buffered word leaves before the ODU-AIS and the first word after it was received after the return. No context turns to ODU-AIS with a word buffered (unit bench, 16 pacer cases) | `make test-top-pace-drain`, `test-pace-drain` |
+| A sub-tributary whose client starts with the table switch | ODU1 in ODU2, ODU1 in ODU3 and ODU2 in ODU3, each client started at the TABLE_CTRL write at +50 ppm: 0 ingress overflows, the line starts at a frame start and carries every later word in order with no all-ones word. Two sub-tributary clients that stop under running carriers: every written word reaches the line before the first all-ones word | `make test-top-amp-start`, `test-amp-switch-start`, `test-amp-drain` |
 | Frame alignment at every bit offset | All 256 offsets acquired and descrambled | `make test-lrx` |
 | JC errors at the demapper | 24 single-bit errors corrected and counted as corrected with no word lost. 276 two-bit errors counted, each costing its context one multiframe on that port and nothing else. 4 JC lost to frames flagged OOF cost their contexts one multiframe and count nothing. 24 single-bit errors on words with the FEC flag counted as JC errors, each costing its multiframe, and 8 clean JC with the flag taken (unit level) | `make test-gdm-jcfix`, `test-gdm-jcdouble`, `test-gdm-jcoof`, `test-gdm-jcfec` |
 | JC loss on the selected port at the top level | Two-bit JC hits in multiframes whose Cm steps by +1, -1 and +2, single bits in rows with a failed FEC codeword, and FAS errors alone in 5 and 7 frames across the JC frame: each case leaves one egress gap of exactly the lost Cm, covered by ODU-AIS, 0 foreign words, the JC error counted once with IRQ_STATUS bit 10 (none for a FAS run), the context back within 1.3 words of its ideal clock after settling (judged at every egress word), and 0 byte, BIP-8 or gap events on the other contexts. 56 of 56 checks pass; the same test fails 19 checks on the tree before the JC change | `make test-top-jc-loss` |
@@ -123,9 +126,9 @@ unless the row names an older commit.
 | Reset under traffic and the first access after it | No ready and no valid from the first edge of reset to the second after release, the first access and ingress word after release taken, 1,348 registers at their reset values, among them port counter 24 (corrected JC) after a corrected JC on each line before every reset | `make test-top-reset-rst_n`, `test-top-reset-access` |
 | Coverage: 90% of lines and branches | Lines 97.7% (2,675 of 2,738) and branches 97.7% (1,803 of 1,846) over the unit benches, every unit at 90% or more, every cover point hit, on ab88057. Exclusions and reasons are in `dv/coverage/exclusions.txt` | `make coverage` (in `.ci/run`) |
 | Formal: buffer isolation and table-switch atomicity at four tributaries and an 8-byte word | At 4 contexts and a 64-bit word, pointer isolation and staging queues of at most 4 entries proved unbounded, order and no loss or duplication to depth 9, pool page isolation to depth 10. Table switch proved unbounded (abc pdr) at 4 contexts and 4 slots | `make formal`, `make formal-gmx_switch` |
-| Mutants: 30 one-line faults, each caught by a test or proved equivalent, at most two waived | 44 rows: 35 killed, 8 proved equivalent (M16, M20, M28 and M43 on an older tree, on files unchanged since), 1 waived (M21) | `make mutants`, `make mutants-equiv` |
-| Timing at 450 MHz, whole block | +165.3 ps (TNS 0) at WC before placement over 2,607,185 cells, 353,403 flops and 50 macros, every unit netlist from the RTL of aba39b0 (am_pace included). Worst path from the table bank flag of am_gmx to the lag registers of am_pace | `make synth` |
-| Layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 10 of 31 builds met (6 of them on the RTL of aba39b0), 2 missed in their first run and 19 have not run (see Layout on ASAP7) | `make pnr` |
+| Mutants: 30 one-line faults, each caught by a test or proved equivalent, at most two waived | 44 rows: 35 killed (M45 now by `test-pace-full`, because `test-pace-transient` misses the pacing target on the clean tree), 8 proved equivalent (M16, M20, M28 and M43 on an older tree, on files unchanged since), 1 waived (M21) | `make mutants`, `make mutants-equiv` |
+| Timing at 450 MHz, whole block | +165.3 ps (TNS 0) at WC before placement over 2,607,185 cells, 353,403 flops and 50 macros, every unit netlist from the RTL of aba39b0 (am_pace included). Worst path from the table bank flag of am_gmx to the lag registers of am_pace. am_pace alone at its current RTL: +133.7 ps (TNS 0) at WC over 216,190 cells | `make synth`, `make syn-pace` |
+| Layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 11 of 31 builds met (amp-tbl-c8 and amp-own-c8 on the current RTL, 5 on the RTL of aba39b0), 2 missed in their first run and 18 have not run (see Layout on ASAP7) | `make pnr` |
 | Gate level: one top-level test on the netlist, and reset from X | On the netlist of the RTL of aba39b0 at 8 contexts (`make gls-netlist`): `test-top-odu0-p0` passes with 0 scoreboard errors over 481,403 cycles (980 s of simulation). Reset from X passes in Icarus, with all 15 control output bits known in the last reset cycle and from the 16th to the 512th cycle after release and no data output bit unknown (13 min with the build) | `make gls-top`, `make gls-x` |
 | CI run time: half an hour, and within 100 minutes on two cores | Eight cores: 1,485 s (24.8 minutes) for `.ci/run` from a fresh clone of 9138baf with CI=true and an empty HOME: exit 0, 205 passed, 0 failed, coverage targets met, pool 11,665 CPU seconds. Two cores: 4,902 s (81.7 minutes) on ab88057 (pool 9,770 CPU seconds), not measured since. The half-hour aim is met on eight cores and missed on two | `.ci/run` |
 
@@ -158,7 +161,8 @@ uncertainty than the SDC gives, and signed off with the SDC's own 50 ps.
 | ltx-scr | scrambler of am_ltx | 1,466 | 0 | 43.9% | 1,044.4 / 87.9 | 1,269.4 / 38.6 | 0 | 0 | 15 min | 2.4 GB | 9506e51 | `make pnr-ltx-scr` |
 | gdm-delay-c8 | payload delay line of am_gdm | 9,642 | 2 | 41.2% | 474.7 / 31.0 | 1,007.4 / 19.2 | 0 | 0 | 23 min | 5.6 GB | aba39b0 | `make pnr-gdm-delay-c8` |
 | looh-engine-c8 (missed) | overhead engine of am_looh with its state RAMs | not routed | 13 | 41% after CTS | | | | global route overflow 656 | 73 min | 1.5 GB | aba39b0 | `make pnr-looh-engine-c8` |
-| amp-tbl-c8 | table copy of am_amp | 6,644 | 0 | 46.4% | 604.9 / 27.0 | 1,098.9 / 28.2 | 0 | 0 | 10 min | 2.8 GB | aba39b0 | `make pnr-amp-tbl-c8` |
+| amp-tbl-c8 | table copy of am_amp | 6,976 | 0 | 46.5% | 690.6 / 21.3 | 1,129.3 / 25.4 | 0 | 0 | 19 min | 3.4 GB | 3faa2af | `make pnr-amp-tbl-c8` |
+| amp-own-c8 | am_amp logic around its table, mux and demuxes | 3,212 | 0 | 42.7% | 856.0 / 20.2 | 1,228.5 / 23.8 | 0 | 0 | 16 min | 3.5 GB | 3faa2af | `make pnr-amp-own-c8` |
 | amp-mux-own-c8 | AMP mux logic around its queues and word assembly | 9,653 | 0 | 43.8% | 98.6 / 28.6 | 502.0 / 26.1 | 0 | 0 | 15 min | 3.5 GB | aba39b0 | `make pnr-amp-mux-own-c8` |
 | tbuf-bank-c8 | one of 8 ingress banks, with its RAM macro | 10,975 | 1 | 41.8% | 69.1 / 40.9 | 454.0 / 21.0 | 0 | 0 | 28 min | 5.0 GB | aba39b0 | `make pnr-tbuf-bank-c8` |
 | tbuf-bank-egress-c8 | one of 8 egress banks, with its RAM macro | 12,795 | 1 | 41.8% | 10.1 / 58.5 | 402.2 / 22.7 | 0 | 0 | 38 min | 5.9 GB | aba39b0 | `make pnr-tbuf-bank-egress-c8` |
@@ -168,25 +172,47 @@ The rows of aba39b0 ran on the flow of c63fddf, except tbuf-bank-c8 (c70baf6)
 and tbuf-small-egress (aba39b0, before its setup repair margin). Since the
 RTL commits of the older rows, am_snc and am_lrx have changed, and the package
 has gained the FEC row flag, so the snc and lrx rows are not of this RTL. The
-files of am_fecd_chien and am_ltx_scr have not changed since.
+files of am_fecd_chien and am_ltx_scr have not changed since. The rows of
+3faa2af ran on the flow of this tree. am_amp_mux and am_amp_queue have
+changed since the amp-mux-own-c8 row, and am_tbuf since the tbuf rows.
 
 These builds have not been laid out: ohm, fecd-syn, fecd-kes, fecd-delay,
 ltx-fifo, ltx-rsenc, ltx-own, csr-c8, gmx-c8, pace-c8, gdm-own-c8, looh-tap-c8,
-looh-tap-rx-c8, looh-own-c8, amp-queue-c8, amp-asm-c8, amp-dmx-c8, amp-own-c8
-and tbuf-small.
+looh-tap-rx-c8, looh-own-c8, amp-queue-c8, amp-asm-c8, amp-dmx-c8 and
+tbuf-small.
 
 ## Known issues
 
-- The pacing target is missed at full ODU4 load. With all 80 slots in use,
-  judged at every egress word over 60,000 cycles, an ODU3 strays 3.715 words
-  and a 20-slot ODUflex 2.197 words from the ideal clock
-  (`test-top-pace-load`). Each 10,000-cycle slice of the ODU3 already spans
-  2.3 to 2.9 words, and it drifts about 2 words over the window.
-- The sign-off runs are of the RTL of aba39b0. After them, am_tbuf gained an
-  output that reports the contexts whose words it drops, and am_looh and
-  am_top use it, and am_pace gained its projected-credit scheduler and a
-  shorter window of pending reads, so the synthesis, layout and netlist
-  figures of those four are not of this tree.
+- The pacing target is missed at the top level at full ODU4 load. With all
+  80 slots in use, judged at every egress word over 60,000 cycles, the ODU3
+  of `test-top-pace-load` strays TOPLOAD_ODU3 words from the ideal clock at its
+  true rate. Each 10,000-cycle slice of it spans under 2 words, but its count
+  falls about 4 words behind over some 140,000 cycles after settling and then
+  levels off, which points at slow settling of its rate loop rather than at
+  the scheduler. This was measured with instrumentation that is not
+  committed, and the cause has not been traced.
+- The sign-off runs are incomplete for this tree. The whole-block synthesis
+  and the gate-level runs are of the RTL of aba39b0. Since then am_tbuf
+  gained an output that reports the contexts whose words it drops, am_looh
+  and am_top use it, am_pace gained its projected-credit scheduler and a
+  shorter window of pending reads, am_amp drops the ingress words of a
+  sub-tributary that its carrier does not carry yet and counts each pending
+  read of its mux once, and am_top drops those words. Of these, only
+  `make syn-pace` (+133.7 ps at WC) and the layouts of amp-tbl-c8 and
+  amp-own-c8 have run on the current RTL.
+- The projected-credit scheduler of am_pace and the ingress drop of new
+  sub-tributaries have had no design review by reviewers outside their
+  design.
+- A context that leaves a carrier at a table switch (made direct, or moved to
+  another carrier) is still read by its old carrier, in that carrier's old
+  bank, until the old carrier takes the new bank. Those reads miss or take
+  words from the context's new ring, so the moved context can lose words at
+  its start. Only that context is touched. Found by reading the RTL, and no
+  test covers it.
+- The interface gives the stall of one transmit port that costs nothing (up
+  to 27 cycles from reset) and the stall that overruns (31 cycles) from a
+  cycle model of the pull logic of am_ltx and am_gmx. No test checks either
+  figure.
 - After a flush or recenter, words that the buffer read before the flush can
   still reach the transmit tap after its restart. If a client frame start is
   among them, the tap takes the old phase again. This is found by reading the
@@ -250,7 +276,7 @@ and tbuf-small.
   away, and by the ODUflex of `test-pace-transient` (2.197), whose rate step
   falls inside the judged window. The NumPy model's own schedule gives the
   same figures. The high-rate cases pass with little margin (1.906 and 1.970
-  words). No top-level test measures pacing at full load yet.
+  words).
 - `test-top-protection` accepts any foreign word in its random-data case,
   because `test-top-prot-random` and `test-top-prot-wide` check that rule.
 - After a far-end restart, a random frame whose MFAS matches by chance (1 in
