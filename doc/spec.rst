@@ -1130,9 +1130,7 @@ leaves am_pace from flops.
   catch-up last, and the credit would ask for more words than the buffer
   holds, so the context would underflow once it caught up. Up to 3 words of
   credit are the ripple of normal operation at full load and stay in, so the
-  loop is the same as before while egress flows. Leaving them out too made
-  the full-load case stray further from the ideal clock (2.06 words against
-  1.80 in ``test-pace-full``).
+  loop is the same as before while egress flows.
 * A context restarts at a flip when its table entry changes (enable, slot
   count, first slot or nominal Cm) or when the egress buffer reports it as
   moved, which covers a change of any of its slots or of its carrier. It also
