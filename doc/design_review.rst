@@ -127,7 +127,8 @@ First review
      - major
      - Pipelined selection with in-flight correction, idling rather than
        sending a missing word.
-     - test-pace-flex, test-pace-odu3
+     - test-pace-flex, test-pace-odu3, test-pace-highrate, test-top-pace-load
+       (test-pace-flex and test-top-pace-load miss the 2-word target)
    * - R12
      - The overhead engine needs about 13 macros before job queues and about 20
        with them, not 8 to 10.
@@ -423,3 +424,35 @@ in the same form.
        its pacer sends the new sub-tributary as ODU-AIS until the demux
        delivers its words.
      - test-top-amp-start, test-amp-switch-start
+   * - Q3
+     - An ODU2 on the selected port loses signal for 4,000 cycles. Its buffered
+       words leave, but the pacer counts the last read twice for one cycle,
+       takes the context as drained and sends ODU-AIS with one word still
+       buffered. That word leaves after the return, spliced ahead of the
+       resumed stream. A lost JC gives the same shape.
+     - major
+     - The pacer's window of pending reads ends one cycle before the egress
+       buffer's fill shows the read.
+     - test-top-pace-drain, test-pace-drain
+   * - Q4
+     - An ODU3 among a 20-slot ODUflex, an ODU2, an ODU2e, an ODU1 and ODU0s at
+       full ODU4 load waits at the last scheduler stage behind contexts of
+       equal lag in words and strays 2.1 to 2.7 words from its ideal clock,
+       judged at every egress word.
+     - major
+     - Contexts are ranked by their credit 8 cycles ahead, so a fast context
+       goes first at equal lag, and a candidate held back only by its busy
+       flag stays for the next cycle.
+     - test-pace-highrate, test-pace-full, test-top-pace-load (the last still
+       misses for the ODU3)
+   * - Q5
+     - The AMP mux adds reads issued 1 to 4 cycles ago to its queue count,
+       while its registered fill already shows reads 3 or more cycles old and
+       the queue count still holds the read of the cycle before. Up to 3 reads
+       count twice, so with 1 to 3 words left a data position carries an
+       all-ones word ahead of a buffered word, for example when a client
+       stops.
+     - minor
+     - Only reads issued 2 cycles before the decision are added to the queue
+       count.
+     - test-amp-drain
