@@ -128,7 +128,7 @@ unless the row names an older commit.
 | Formal: buffer isolation and table-switch atomicity at four tributaries and an 8-byte word | At 4 contexts and a 64-bit word, pointer isolation and staging queues of at most 4 entries proved unbounded, order and no loss or duplication to depth 9, pool page isolation to depth 10. Table switch proved unbounded (abc pdr) at 4 contexts and 4 slots | `make formal`, `make formal-gmx_switch` |
 | Mutants: 30 one-line faults, each caught by a test or proved equivalent, at most two waived | 44 rows: 35 killed (M45 now by `test-pace-full`, because `test-pace-transient` misses the pacing target on the clean tree), 8 proved equivalent (M16, M20, M28 and M43 on an older tree, on files unchanged since), 1 waived (M21) | `make mutants`, `make mutants-equiv` |
 | Timing at 450 MHz, whole block | +165.3 ps (TNS 0) at WC before placement over 2,607,185 cells, 353,403 flops and 50 macros, every unit netlist from the RTL of aba39b0 (am_pace included). Worst path from the table bank flag of am_gmx to the lag registers of am_pace. am_pace alone at its current RTL: +133.7 ps (TNS 0) at WC over 216,190 cells | `make synth`, `make syn-pace` |
-| Layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 11 of 31 builds met (amp-tbl-c8 and amp-own-c8 on the current RTL, 5 on the RTL of aba39b0), 2 missed in their first run and 18 have not run (see Layout on ASAP7) | `make pnr` |
+| Layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 11 of 31 builds met (amp-tbl-c8, amp-own-c8 and amp-mux-own-c8 on the current RTL, 4 on the RTL of aba39b0), 2 missed in their first run and 18 have not run (see Layout on ASAP7) | `make pnr` |
 | Gate level: one top-level test on the netlist, and reset from X | On the netlist of the RTL of aba39b0 at 8 contexts (`make gls-netlist`): `test-top-odu0-p0` passes with 0 scoreboard errors over 481,403 cycles (980 s of simulation). Reset from X passes in Icarus, with all 15 control output bits known in the last reset cycle and from the 16th to the 512th cycle after release and no data output bit unknown (13 min with the build) | `make gls-top`, `make gls-x` |
 | CI run time: half an hour, and within 100 minutes on two cores | Eight cores: 1,485 s (24.8 minutes) for `.ci/run` from a fresh clone of 9138baf with CI=true and an empty HOME: exit 0, 205 passed, 0 failed, coverage targets met, pool 11,665 CPU seconds. Two cores: 4,902 s (81.7 minutes) on ab88057 (pool 9,770 CPU seconds), not measured since. The half-hour aim is met on eight cores and missed on two | `.ci/run` |
 
@@ -163,7 +163,7 @@ uncertainty than the SDC gives, and signed off with the SDC's own 50 ps.
 | looh-engine-c8 (missed) | overhead engine of am_looh with its state RAMs | not routed | 13 | 41% after CTS | | | | global route overflow 656 | 73 min | 1.5 GB | aba39b0 | `make pnr-looh-engine-c8` |
 | amp-tbl-c8 | table copy of am_amp | 6,976 | 0 | 46.5% | 690.6 / 21.3 | 1,129.3 / 25.4 | 0 | 0 | 19 min | 3.4 GB | 3faa2af | `make pnr-amp-tbl-c8` |
 | amp-own-c8 | am_amp logic around its table, mux and demuxes | 3,212 | 0 | 42.7% | 856.0 / 20.2 | 1,228.5 / 23.8 | 0 | 0 | 16 min | 3.5 GB | 3faa2af | `make pnr-amp-own-c8` |
-| amp-mux-own-c8 | AMP mux logic around its queues and word assembly | 9,653 | 0 | 43.8% | 98.6 / 28.6 | 502.0 / 26.1 | 0 | 0 | 15 min | 3.5 GB | aba39b0 | `make pnr-amp-mux-own-c8` |
+| amp-mux-own-c8 | AMP mux logic around its queues and word assembly | 9,596 | 0 | 43.7% | 174.5 / 27.6 | 538.1 / 25.2 | 0 | 0 | 20 min | 3.6 GB | 3faa2af | `make pnr-amp-mux-own-c8` |
 | tbuf-bank-c8 | one of 8 ingress banks, with its RAM macro | 10,975 | 1 | 41.8% | 69.1 / 40.9 | 454.0 / 21.0 | 0 | 0 | 28 min | 5.0 GB | aba39b0 | `make pnr-tbuf-bank-c8` |
 | tbuf-bank-egress-c8 | one of 8 egress banks, with its RAM macro | 12,795 | 1 | 41.8% | 10.1 / 58.5 | 402.2 / 22.7 | 0 | 0 | 38 min | 5.9 GB | aba39b0 | `make pnr-tbuf-bank-egress-c8` |
 | tbuf-small-egress (missed) | whole egress am_tbuf at a reduced size | 36,587 | 0 | 41.1% | **-37.3** (TNS -5,913.9) / 41.0 | 1,048.0 / 20.9 | 0 | 0 | 69 min | 11.6 GB | aba39b0 | `make pnr-tbuf-small-egress` |
@@ -173,8 +173,8 @@ and tbuf-small-egress (aba39b0, before its setup repair margin). Since the
 RTL commits of the older rows, am_snc and am_lrx have changed, and the package
 has gained the FEC row flag, so the snc and lrx rows are not of this RTL. The
 files of am_fecd_chien and am_ltx_scr have not changed since. The rows of
-3faa2af ran on the flow of this tree. am_amp_mux and am_amp_queue have
-changed since the amp-mux-own-c8 row, and am_tbuf since the tbuf rows.
+3faa2af ran on the flow of this tree. am_tbuf has changed since the tbuf
+rows.
 
 These builds have not been laid out: ohm, fecd-syn, fecd-kes, fecd-delay,
 ltx-fifo, ltx-rsenc, ltx-own, csr-c8, gmx-c8, pace-c8, gdm-own-c8, looh-tap-c8,
@@ -198,8 +198,9 @@ tbuf-small.
   shorter window of pending reads, am_amp drops the ingress words of a
   sub-tributary that its carrier does not carry yet and counts each pending
   read of its mux once, and am_top drops those words. Of these, only
-  `make syn-pace` (+133.7 ps at WC) and the layouts of amp-tbl-c8 and
-  amp-own-c8 have run on the current RTL.
+  `make syn-pace` (+133.7 ps at WC) and the layouts of amp-tbl-c8,
+  amp-own-c8 and amp-mux-own-c8 have run on the current RTL. The layouts of
+  pace-c8 and amp-queue-c8 have not run.
 - The projected-credit scheduler of am_pace and the ingress drop of new
   sub-tributaries have had no design review by reviewers outside their
   design.
