@@ -127,7 +127,7 @@ unless the row names an older commit.
 | Coverage: 90% of lines and branches | Lines 97.7% (2,675 of 2,738) and branches 97.7% (1,803 of 1,846) over the unit benches, every unit at 90% or more, every cover point hit, on ab88057. Exclusions and reasons are in `dv/coverage/exclusions.txt` | `make coverage` (in `.ci/run`) |
 | Formal: buffer isolation and table-switch atomicity at four tributaries and an 8-byte word | At 4 contexts and a 64-bit word, pointer isolation and staging queues of at most 4 entries proved unbounded, order and no loss or duplication to depth 9, pool page isolation to depth 10. Table switch proved unbounded (abc pdr) at 4 contexts and 4 slots | `make formal`, `make formal-gmx_switch` |
 | Mutants: 30 one-line faults, each caught by a test or proved equivalent, at most two waived | 44 rows: 35 killed (M45 now by `test-pace-full`, because `test-pace-transient` misses the pacing target on the clean tree), 8 proved equivalent (M16, M20, M28 and M43 on an older tree, on files unchanged since), 1 waived (M21) | `make mutants`, `make mutants-equiv` |
-| Timing at 450 MHz, whole block | +165.3 ps (TNS 0) at WC before placement over 2,607,185 cells, 353,403 flops and 50 macros, every unit netlist from the RTL of aba39b0 (am_pace included). Worst path from the table bank flag of am_gmx to the lag registers of am_pace. am_pace alone at its current RTL: +133.7 ps (TNS 0) at WC over 216,190 cells | `make synth`, `make syn-pace` |
+| Timing at 450 MHz, whole block | +165.3 ps (TNS 0) at WC before placement over 2,607,185 cells, 353,403 flops and 50 macros, every unit netlist from the RTL of aba39b0 (am_pace included). Worst path from the table bank flag of am_gmx to the lag registers of am_pace. am_pace alone on the RTL of 4167b90, whose am_pace files are unchanged since: +133.7 ps (TNS 0) at WC over 216,190 cells | `make synth`, `make syn-pace` |
 | Layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 11 of 31 builds met (amp-tbl-c8, amp-own-c8 and amp-mux-own-c8 on the current RTL, 4 on the RTL of aba39b0), 2 missed in their first run and 18 have not run (see Layout on ASAP7) | `make pnr` |
 | Gate level: one top-level test on the netlist, and reset from X | On the netlist of the RTL of aba39b0 at 8 contexts (`make gls-netlist`): `test-top-odu0-p0` passes with 0 scoreboard errors over 481,403 cycles (980 s of simulation). Reset from X passes in Icarus, with all 15 control output bits known in the last reset cycle and from the 16th to the 512th cycle after release and no data output bit unknown (13 min with the build) | `make gls-top`, `make gls-x` |
 | CI run time: half an hour, and within 100 minutes on two cores | Eight cores: 1,485 s (24.8 minutes) for `.ci/run` from a fresh clone of 9138baf with CI=true and an empty HOME: exit 0, 205 passed, 0 failed, coverage targets met, pool 11,665 CPU seconds. Two cores: 4,902 s (81.7 minutes) on ab88057 (pool 9,770 CPU seconds), not measured since. The half-hour aim is met on eight cores and missed on two | `.ci/run` |
