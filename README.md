@@ -185,11 +185,12 @@ tbuf-small.
 
 - The pacing target is missed at the top level at full ODU4 load. With all
   80 slots in use, judged at every egress word over 60,000 cycles, the ODU3
-  of `test-top-pace-load` strays TOPLOAD_ODU3 words from the ideal clock at its
-  true rate. Each 10,000-cycle slice of it spans under 2 words, but its count
-  falls about 4 words behind over some 140,000 cycles after settling and then
+  of `test-top-pace-load` strays 3.087 words from the ideal clock at its
+  true rate, while every other context stays within 1.739 words. Each
+  10,000-cycle slice of the ODU3 spans under 2 words, but its count falls
+  about 4 words behind over some 140,000 cycles after settling and then
   levels off, which points at slow settling of its rate loop rather than at
-  the scheduler. This was measured with instrumentation that is not
+  the scheduler. The slices were measured with instrumentation that is not
   committed, and the cause has not been traced.
 - The sign-off runs are incomplete for this tree. The whole-block synthesis
   and the gate-level runs are of the RTL of aba39b0. Since then am_tbuf
