@@ -124,13 +124,13 @@ unless the row names an older commit.
 | Egress TREADY stalls | Stalls of 45 cycles up to the specification's bound (6,169 cycles for five ODU0) move no counter and keep every context within 1.091 words of its ideal clock, judged at every egress word. A 20,000-cycle stall costs each context 1 or 2 overflows and 1 underflow, counted on that context, with 0 byte errors | `make test-top-egress-stall` |
 | ODU4 monitoring | 916 injected bit errors over 150 frames: for SM, PM and every TCM the BIP-8 count, the BEI sent back and the far-end BEI counter all equal the model's 446 | `make test-top-ohm` |
 | Reset under traffic and the first access after it | No ready and no valid from the first edge of reset to the second after release, the first access and ingress word after release taken, 1,348 registers at their reset values, among them port counter 24 (corrected JC) after a corrected JC on each line before every reset | `make test-top-reset-rst_n`, `test-top-reset-access` |
-| Coverage: 90% of lines and branches | Lines 97.7% (2,675 of 2,738) and branches 97.7% (1,803 of 1,846) over the unit benches, every unit at 90% or more, every cover point hit, on ab88057. Exclusions and reasons are in `dv/coverage/exclusions.txt` | `make coverage` (in `.ci/run`) |
+| Coverage: 90% of lines and branches | Lines 97.7% (2,685 of 2,747) and branches 97.6% (1,828 of 1,872) over the unit benches, every unit at 90% or more, every cover point hit, on 3faa2af. Exclusions and reasons are in `dv/coverage/exclusions.txt` | `make coverage` (in `.ci/run`) |
 | Formal: buffer isolation and table-switch atomicity at four tributaries and an 8-byte word | At 4 contexts and a 64-bit word, pointer isolation and staging queues of at most 4 entries proved unbounded, order and no loss or duplication to depth 9, pool page isolation to depth 10. Table switch proved unbounded (abc pdr) at 4 contexts and 4 slots | `make formal`, `make formal-gmx_switch` |
 | Mutants: 30 one-line faults, each caught by a test or proved equivalent, at most two waived | 44 rows: 35 killed (M45 now by `test-pace-full`, because `test-pace-transient` misses the pacing target on the clean tree), 8 proved equivalent (M16, M20, M28 and M43 on an older tree, on files unchanged since), 1 waived (M21) | `make mutants`, `make mutants-equiv` |
 | Timing at 450 MHz, whole block | +165.3 ps (TNS 0) at WC before placement over 2,607,185 cells, 353,403 flops and 50 macros, every unit netlist from the RTL of aba39b0 (am_pace included). Worst path from the table bank flag of am_gmx to the lag registers of am_pace. am_pace alone on the RTL of 4167b90, whose am_pace files are unchanged since: +133.7 ps (TNS 0) at WC over 216,190 cells | `make synth`, `make syn-pace` |
 | Layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 11 of 31 builds met (amp-tbl-c8, amp-own-c8 and amp-mux-own-c8 on the current RTL, 4 on the RTL of aba39b0), 2 missed in their first run and 18 have not run (see Layout on ASAP7) | `make pnr` |
 | Gate level: one top-level test on the netlist, and reset from X | On the netlist of the RTL of aba39b0 at 8 contexts (`make gls-netlist`): `test-top-odu0-p0` passes with 0 scoreboard errors over 481,403 cycles (980 s of simulation). Reset from X passes in Icarus, with all 15 control output bits known in the last reset cycle and from the 16th to the 512th cycle after release and no data output bit unknown (13 min with the build) | `make gls-top`, `make gls-x` |
-| CI run time: half an hour, and within 100 minutes on two cores | Eight cores: 1,485 s (24.8 minutes) for `.ci/run` from a fresh clone of 9138baf with CI=true and an empty HOME: exit 0, 205 passed, 0 failed, coverage targets met, pool 11,665 CPU seconds. Two cores: 4,902 s (81.7 minutes) on ab88057 (pool 9,770 CPU seconds), not measured since. The half-hour aim is met on eight cores and missed on two | `.ci/run` |
+| CI run time: half an hour, and within 100 minutes on two cores | `.ci/run` from a fresh clone of 3faa2af with CI=true and an empty HOME, five jobs at a time on a machine shared with layout runs: exit 0 in 2,345 s, 209 passed, 0 failed, 3 listed known failures, coverage targets met, pool 9,969 CPU seconds. Two cores were last measured at 4,902 s (81.7 minutes) on ab88057 with a pool of 9,770 CPU seconds and have not been measured since. The half-hour aim was met on eight cores on 9138baf and is not shown by this run | `.ci/run` |
 
 ## Layout on ASAP7
 
@@ -266,10 +266,11 @@ tbuf-small.
   about 2,077 that the repair may add in tbuf-bank-c8. A build with more
   macros per cell may reach that limit.
 - CI took 81.7 minutes on two cores on ab88057 and has not been timed on two
-  cores since, while its pool grew from 9,770 to 11,665 CPU seconds, so it may
-  now be near the 100-minute limit. It is over the half-hour aim because the
-  top-level tests run 20 to 240 CPU seconds each and most of them bring the
-  block up on their own.
+  cores since. Its pool is now 9,969 CPU seconds against 9,770 then, because
+  the one-chip top-level bench is built with gcc profile feedback, so it is
+  expected near 83 minutes, but that is not measured. It is over the
+  half-hour aim on two cores because the top-level tests run 20 to 240 CPU
+  seconds each and most of them bring the block up on their own.
 - Coverage is measured on the unit benches only, because coverage makes the
   top-level build several times longer. `rtl/am_top.sv` is excluded, and its
   two cover points (a table switch during LOF on one port, both ports in LOF)
