@@ -149,8 +149,6 @@ package am_top_drain_tests;
     am_drain_scoreboard sb;
     am_top_context target;
     int unsigned jumps_base;
-    int unsigned checks;
-    int unsigned failures;
 
     function new(am_tb_env env);
       super.new(env);
@@ -162,19 +160,6 @@ package am_top_drain_tests;
       env.channel[0] = faults;
       env.sink.stall_percent = 2;
       env.sink.burst_percent_x10 = 0;
-      checks = 0;
-      failures = 0;
-    endfunction
-
-    function void verdict(string name, bit ok, string detail);
-      checks++;
-      if (ok) begin
-        $display("PASS %s: %s", name, detail);
-        return;
-      end
-      failures++;
-      $display("FAIL %s: %s", name, detail);
-      sb.error($sformatf("%s: %s", name, detail));
     endfunction
 
     static function bit [15:0] two_bits();

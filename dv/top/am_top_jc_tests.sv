@@ -203,8 +203,6 @@ package am_top_jc_tests;
     int unsigned gaps_due[2];
     int unsigned gaps_base[CONTEXTS];  // egress gaps and jumps from bring-up
     int unsigned jumps_base[CONTEXTS];
-    int unsigned checks;
-    int unsigned failures;
 
     // Counts at the last scan check, registers and model
     bit [31:0] base_errors;
@@ -232,19 +230,6 @@ package am_top_jc_tests;
       busy[1] = 0;
       gaps_due[0] = 0;
       gaps_due[1] = 0;
-      checks = 0;
-      failures = 0;
-    endfunction
-
-    function void verdict(string name, bit ok, string detail);
-      checks++;
-      if (ok) begin
-        $display("PASS %s: %s", name, detail);
-        return;
-      end
-      failures++;
-      $display("FAIL %s: %s", name, detail);
-      sb.error($sformatf("%s: %s", name, detail));
     endfunction
 
     function longint unsigned frame_cycles(int unsigned frames);

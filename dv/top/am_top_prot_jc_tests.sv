@@ -101,8 +101,6 @@ package am_top_prot_jc_tests;
     int unsigned hold_off[2];
     int unsigned gaps_base[CONTEXTS];
     int unsigned jumps_base[CONTEXTS];
-    int unsigned checks;
-    int unsigned failures;
 
     function new(am_tb_env env);
       super.new(env);
@@ -115,19 +113,6 @@ package am_top_prot_jc_tests;
       model = new(env, env.tables, model_sb);
       model.receiver_rules = 1;
       model.check_fec = 0;
-      checks = 0;
-      failures = 0;
-    endfunction
-
-    function void verdict(string name, bit ok, string detail);
-      checks++;
-      if (ok) begin
-        $display("PASS %s: %s", name, detail);
-        return;
-      end
-      failures++;
-      $display("FAIL %s: %s", name, detail);
-      sb.error($sformatf("%s: %s", name, detail));
     endfunction
 
     function longint unsigned frame_cycles(real frames);

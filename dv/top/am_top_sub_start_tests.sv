@@ -136,8 +136,6 @@ package am_top_sub_start_tests;
   // from its first data frame on both lines must carry every word.
   class am_sub_start_test extends am_amp_test;
     am_sub_start_scoreboard sb;
-    int unsigned checks;
-    int unsigned failures;
     bit first_case;
 
     function new(am_tb_env env);
@@ -149,20 +147,7 @@ package am_top_sub_start_tests;
       for (int p = 0; p < PORTS; p++) env.monitor[p].scoreboard = sb;
       env.sink.stall_percent = 2;
       env.sink.burst_percent_x10 = 0;
-      checks = 0;
-      failures = 0;
       first_case = 1;
-    endfunction
-
-    function void verdict(string name, bit ok, string detail);
-      checks++;
-      if (ok) begin
-        $display("PASS %s: %s", name, detail);
-        return;
-      end
-      failures++;
-      $display("FAIL %s: %s", name, detail);
-      sb.error($sformatf("%s: %s", name, detail));
     endfunction
 
     function am_amp_sub add_sub_at(am_amp_carrier carrier, am_odu_kind_e kind, int first);

@@ -48,12 +48,16 @@ package am_top_tests;
     longint unsigned lock_cycles[$];
     am_tb_looh_stream streams[CONTEXTS];  // contexts with LO overhead only
     am_tb_looh_setting settings[CONTEXTS];
+    int unsigned checks;  // named checks of verdict()
+    int unsigned failures;
 
     function new(am_tb_env env);
       this.env = env;
       clean_since[0] = 0;
       clean_since[1] = 0;
       switched_at = 0;
+      checks = 0;
+      failures = 0;
       foreach (used_slot[s]) used_slot[s] = 0;
       foreach (used_ctx[c]) used_ctx[c] = 0;
       foreach (streams[c]) begin
@@ -66,6 +70,17 @@ package am_top_tests;
 
     function void note(string message);
       $display("NOTE %0t: %s", $time, message);
+    endfunction
+
+    function void verdict(string name, bit ok, string detail);
+      checks++;
+      if (ok) begin
+        $display("PASS %s: %s", name, detail);
+        return;
+      end
+      failures++;
+      $display("FAIL %s: %s", name, detail);
+      env.scoreboard.error($sformatf("%s: %s", name, detail));
     endfunction
 
     task abort(string message);
