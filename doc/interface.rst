@@ -557,6 +557,7 @@ selection is unidirectional and no APS bytes are sent or read. The registers
 of context c sit at 0x6000 + 16c and 0x6800 + 16c. Addresses of contexts 80 to
 127 in this window read as 0 and ignore writes.
 
+==================  ==============  ======  =====================================================
 Address             Name            Access  Fields
 ==================  ==============  ======  =====================================================
 0x6000 + 16c        SNC_CFG         RW      bit 0 SNCP, bits 3:1 TCM, bit 4 REVERTIVE (reset 0)
