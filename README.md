@@ -211,11 +211,6 @@ tbuf-small.
   words from the context's new ring, so the moved context can lose words at
   its start. Only that context is touched. Found by reading the RTL, and no
   test covers it.
-- The ingress drop flags of new sub-tributaries follow the AMP unit's carrier
-  sweep, so software that writes the bank in force while a client already
-  sends can let up to about 82 cycles of that client's words into its ring
-  before the flag is set. Bring-up that writes the idle bank never sees this.
-  Found by reading the RTL, and no test covers it.
 - The interface gives the stall of one transmit port that costs nothing (up
   to 27 cycles from reset) and the stall that overruns (31 cycles) from a
   cycle model of the pull logic of am_ltx and am_gmx. No test checks either
