@@ -74,7 +74,8 @@ def scenario(name, rng):
     opts = {"frames": 450, "settle": 200, "refuse": 0.03, "drop": 0.02,
             "stalls": [], "sf": [], "outage": [], "reset": None, "reslot": [], "measure": True,
             "burst": False, "skip": 0.0, "banks": False, "gaps": [], "late": 0.005,
-            "trace": False, "zero": [], "readd": [], "ideal_from": None, "cases": False}
+            "trace": False, "zero": [], "readd": [], "ideal_from": None, "cases": False,
+            "refuse_last": []}
     if name == "ppm":
         ctxs.append(Context(0, "odu0", 0, 1, 454.00, +100, 0))
         ctxs.append(Context(1, "odu0", 40, 1, 454.00, -100, 1))
@@ -197,6 +198,17 @@ def scenario(name, rng):
         ctxs.append(Context(62, "odu0", 40, 1, NOMINAL["odu0"], -80, 1))
         opts.update(frames=340, measure=False)
         opts["outage"] = [([3], 220, 240), ([17], 230, 232), ([40], 250, 300), ([17], 290, 292)]
+    elif name == "refused":
+        # As in the drain case, but the read that takes the last buffered word of each failed
+        # context is refused, as when two writes reach the bank under its head. The word stays
+        # buffered, so it must be read again and sent before ODU-AIS.
+        ctxs.append(Context(3, "odu0", 0, 1, NOMINAL["odu0"], +50, 0, steady=False))
+        ctxs.append(Context(17, "odu2", 1, 8, NOMINAL["odu2"], -20, 1, steady=False))
+        ctxs.append(Context(40, "odu1", 9, 2, NOMINAL["odu1"], +30, 0, steady=False))
+        ctxs.append(Context(62, "odu0", 40, 1, NOMINAL["odu0"], -80, 1))
+        opts.update(frames=340, measure=False)
+        opts["outage"] = [([3], 220, 240), ([17], 230, 232), ([40], 250, 300), ([17], 290, 292)]
+        opts["refuse_last"] = [(3, 220), (17, 230), (40, 250), (17, 290)]
     elif name in ("early", "stale"):
         # An ODUflex whose CM_NOMINAL is 300 words below its true Cm restarts at a flip in
         # multiframe 1. Three ODU0 of lower context number report their Cm in the cycles before
@@ -335,6 +347,8 @@ def write_stimulus(path, ctxs, opts, rng):
             lines.append((t, 3, "N"))
         if rng.random() < opts["late"]:
             lines.append((t, 3, "L"))
+    for ctx, frame in opts["refuse_last"]:
+        lines.append((int(frame * FRAME_CYCLES), 3, "K %d" % ctx))
     for at, ctx, walk in opts["reslot"]:
         lines.append((at, 4, "M %d %d" % (ctx, walk)))
     if opts["reset"]:

@@ -144,6 +144,9 @@ module tb_pace;
   logic refuse_next;
   int unsigned reads_refused = 0;
   int unsigned reads_against_flag = 0;
+  logic refuse_last[CONTEXTS];  // refuse the read of the last buffered word
+  int unsigned last_refusals_asked = 0;
+  int unsigned last_refusals_made = 0;
 
   // MEASUREMENT
   // Count less rate times time falls between words and steps up by one at each word, so its
@@ -267,6 +270,11 @@ module tb_pace;
         // A read arriving now is refused whatever its flag, as when its bank has filled since
         "L": refuse_late = 1'b1;
         // Reads are refused in the banks given, or in every bank
+        "K": begin
+          void'($sscanf(next_text, "%d %s %d", at, kind, a));
+          refuse_last[a] = 1'b1;
+          last_refusals_asked++;
+        end
         "N": begin
           if ($sscanf(next_text, "%d %s %d", at, kind, a) == 3) refuse_banks |= TBUF_BANKS'(a);
           else refuse_banks = '1;
@@ -410,7 +418,13 @@ module tb_pace;
       reads_against_flag++;
       fail($sformatf("read of context %0d against its busy flag", pace_tbuf_rd_ctx));
     end
-    if (pace_tbuf_rd_valid && (refuse_late || busy_seen[pace_tbuf_rd_ctx])) begin
+    if (pace_tbuf_rd_valid && refuse_last[pace_tbuf_rd_ctx] &&
+        queue_seq[pace_tbuf_rd_ctx].size() == 1) begin
+      refuse_last[pace_tbuf_rd_ctx] = 1'b0;
+      last_refusals_made++;
+      reads_refused++;
+      refuse_next = 1'b1;
+    end else if (pace_tbuf_rd_valid && (refuse_late || busy_seen[pace_tbuf_rd_ctx])) begin
       reads_refused++;
       refuse_next = 1'b1;
     end else if (pace_tbuf_rd_valid) begin
@@ -750,6 +764,7 @@ module tb_pace;
       floor_armed[c] = 1'b0;
       floor_active[c] = 1'b0;
       floor_checked[c] = 1'b0;
+      refuse_last[c] = 1'b0;
     end
     for (int i = 0; i < ctx_count; i++) sel_pace_port[ctx_id[i]] = 1'(ctx_port[i]);
     for (int c = 0; c < CONTEXTS; c++) ctx_index[c] = -1;
@@ -818,6 +833,11 @@ module tb_pace;
     $display("RESULT stall_cycles %0d", stall_cycles);
     $display("RESULT reads_refused_late %0d", reads_refused);
     $display("RESULT underflow_events %0d", underflows);
+    if (last_refusals_asked != 0) begin
+      $display("RESULT last_word_reads_refused %0d of %0d", last_refusals_made,
+               last_refusals_asked);
+      if (last_refusals_made != last_refusals_asked) fail("a last-word refusal was not reached");
+    end
     $display("RESULT reslots_with_a_late_walk %0d", reslots);
     $display("RESULT contexts_added_again %0d", readds);
     check_cases();

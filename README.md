@@ -202,9 +202,13 @@ tbuf-small.
   `make syn-pace` (+133.7 ps at WC) and the layouts of amp-tbl-c8,
   amp-own-c8 and amp-mux-own-c8 have run on the current RTL. The layouts of
   pace-c8 and amp-queue-c8 have not run.
-- The projected-credit scheduler of am_pace and the ingress drop of new
-  sub-tributaries have had no design review by reviewers outside their
-  design.
+- The ingress drop of new sub-tributaries has had no design review by
+  reviewers outside its design.
+- When the egress buffer refuses the read of the last buffered word of a
+  context whose copy has failed, the pacer takes the context as drained in
+  the cycle of the refusal and sends ODU-AIS with that word still buffered.
+  The word leaves after the context returns, ahead of the resumed stream.
+  `test-pace-refused` shows it and fails.
 - A context that leaves a carrier at a table switch (made direct, or moved to
   another carrier) is still read by its old carrier, in that carrier's old
   bank, until the old carrier takes the new bank. Those reads miss or take
