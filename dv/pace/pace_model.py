@@ -75,7 +75,7 @@ def scenario(name, rng):
             "stalls": [], "sf": [], "outage": [], "reset": None, "reslot": [], "measure": True,
             "burst": False, "skip": 0.0, "banks": False, "gaps": [], "late": 0.005,
             "trace": False, "zero": [], "readd": [], "ideal_from": None, "cases": False,
-            "refuse_last": []}
+            "refuse_last": [], "busy_run": 1, "seed": None}
     if name == "ppm":
         ctxs.append(Context(0, "odu0", 0, 1, 454.00, +100, 0))
         ctxs.append(Context(1, "odu0", 40, 1, 454.00, -100, 1))
@@ -106,10 +106,13 @@ def scenario(name, rng):
                           [(150, 40), (210, 120), (260, 300), (330, 64), (420, 200)]]
         opts["sf"] = [(9, 240, 330)]
         opts["reset"] = (int(FRAME_CYCLES * 380), 20)
-    elif name == "full":
+    elif name in ("full", "full-seed2", "pairs"):
         # Every slot in use, with the mix and offsets of the full isolation test. Each bank
         # refuses reads in 12% of cycles, as the egress buffer does there while both ports write
         # a full ODU4, and a read is refused when the bank under its context's head refuses.
+        # The seed2 case draws the same statistics from another seed. In the pairs case a busy
+        # bank stays busy for two cycles, as when both ports write it in one cycle, and the
+        # share of busy cycles stays at 12%.
         for ctx, kind, slot, slots, cm, ppm, port in [
                 (34, "odu3", 0, 31, NOMINAL["odu3"], -39, 1),
                 (26, "flex", 31, 8, 3794.0, -98, 1),
@@ -126,6 +129,10 @@ def scenario(name, rng):
                 (49, 1, 0), (56, 53, 0)]):
             ctxs.append(Context(ctx, "odu0", 66 + i, 1, NOMINAL["odu0"], ppm, port))
         opts.update(frames=600, settle=200, refuse=0.12, drop=0.02, banks=True, late=0.01)
+        if name == "full-seed2":
+            opts["seed"] = 2
+        if name == "pairs":
+            opts.update(refuse=0.064, busy_run=2)
     elif name == "highrate":
         # Several high-rate contexts on 79 slots, with the egress buffer's busy banks of a full
         # ODU4 and TREADY high throughout
@@ -342,7 +349,8 @@ def write_stimulus(path, ctxs, opts, rng):
         if opts["banks"]:
             mask = sum(1 << b for b in range(8) if rng.random() < opts["refuse"])
             if mask:
-                lines.append((t, 3, "N %d" % mask))
+                for k in range(opts["busy_run"]):
+                    lines.append((t + k, 3, "N %d" % mask))
         elif rng.random() < opts["refuse"]:
             lines.append((t, 3, "N"))
         if rng.random() < opts["late"]:
@@ -690,6 +698,8 @@ def main():
     rng = random.Random(args.seed)
     os.makedirs(args.outdir, exist_ok=True)
     ctxs, opts = scenario(args.scenario, rng)
+    if opts["seed"] is not None:
+        rng.seed(opts["seed"])
     lines, cycles = write_stimulus(os.path.join(args.outdir, "stim.txt"), ctxs, opts, rng)
     if not opts["measure"]:
         for name in ("expect.txt", "underflow.txt", "trace.txt", "cases.txt"):
