@@ -9,8 +9,8 @@ and it also stands in the known-issues list of the README.
 
 The egress pacer was also reviewed in its code, and the change of the JC rule
 (single-bit correction, and no Cm for a multiframe without a good JC) was
-reviewed before its RTL was written. Those findings are in the last two
-tables.
+reviewed before its RTL was written. Their findings, and those of the later
+reviews and probe tests, are in the tables after the second review.
 
 First review
 ------------
@@ -444,7 +444,8 @@ in the same form.
        goes first at equal lag, and a candidate held back only by its busy
        flag stays for the next cycle.
      - test-pace-highrate, test-pace-full, test-top-pace-load (the last still
-       misses for the ODU3)
+       misses for the ODU3, and so do test-pace-full-seed2 and test-pace-pairs,
+       see E2)
    * - Q5
      - The AMP mux adds reads issued 1 to 4 cycles ago to its queue count,
        while its registered fill already shows reads 3 or more cycles old and
@@ -456,3 +457,87 @@ in the same form.
      - Only reads issued 2 cycles before the decision are added to the queue
        count.
      - test-amp-drain
+
+Review of the projected-credit scheduler
+----------------------------------------
+
+The change of Q4 (priority by credit 8 cycles ahead, the held candidate and
+the stage A maxima for each pick) and the window of pending reads of Q3 were
+reviewed from the requirements and the specification, and then checked
+against the pacer RTL and its model. We worked these cases through without
+finding a fault:
+
+* Ties go to the lower context in the group trees, between the two halves and
+  after the stage B correction.
+* A priority reaches 63.75 words only after a TREADY stall, for example an
+  ODU3 alone after about 175 cycles. Saturated contexts are then served in
+  context order, and the catch-up is still work-conserving, so the bound on
+  the fill rise of the egress stalls section holds.
+* A context in ODU-AIS passes stage A and stage C without a word or a busy
+  flag. A context that waits for its target fill has priority 0, and in the
+  one cycle after it leaves RUN its word count is 0.
+* A restart or flush with a read in flight: a refusal that arrives after the
+  restart gives no lag back, because the context is not running, and a read
+  that misses returns its output queue slot.
+* TREADY low leaves no output credit, so no candidate is held through a stall.
+* For an accepted read the window of pending reads covers the two cycles
+  after the commit and the fill shows the read from the third, so the read
+  is counted exactly once.
+
+With one fast context among slow ones, the fast context tops its half on the
+projected term alone (2.8 words for an ODU3) and reaches stage C while its
+credit is still below a word. A slow context of that half wins only once its
+lag passes that term, and in ``test-pace-highrate`` the pacer idles in 12.5%
+of cycles while some context has a word of lag, a word and a free bank
+(counted by instrumentation that is not committed). No context misses its
+target through this, so it is not listed as a fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - E1
+     - An ODU0 whose copy has failed drains its buffer, and the read of its
+       last word, committed in cycle s, is refused in s+2. In s+2 the refund
+       takes the read out of the window of pending reads, but the registered
+       fill view was formed in s+1 and still counts it as taken. The context
+       shows no word and no pending read, is taken as drained and starts
+       ODU-AIS with the word still buffered. The word leaves after the
+       return, ahead of the resumed stream, as in Q3.
+     - major
+     - Open. The drained check must count a read refused in the same cycle
+       as still buffered, for example by not taking a context as drained in
+       the cycle of its own refusal.
+     - test-pace-refused (fails with four ODU-AIS starts, one per refused
+       last read)
+   * - E2
+     - The ODU3 of ``test-pace-full`` spans 1.970 words of its ideal clock
+       with the busy banks drawn from seed 1, but 2.260 from seed 2. With each
+       busy bank held busy for two cycles, as when both ports write one bank
+       in the same cycle, at the same 12% of cycles, it spans 2.405 words and
+       the model 2.413, so the miss lies in the scheduler as specified.
+     - major
+     - None yet. On a copy of the tree without the held candidate the ODU3
+       gave 1.875, 1.867, 1.969 and 2.008 for seeds 1 to 4 and 2.395 with busy
+       pairs, so the hold rule is not the cause. The README lists the miss.
+     - test-pace-full-seed2, test-pace-pairs (both fail)
+   * - E3
+     - The ODU3 is the candidate and its bank is busy, so the alternative
+       goes. Its priority less one word is still the highest, so the winner
+       of stage B is the ODU3 itself, it becomes its own alternative and the
+       winner of the other half is dropped. If its bank is still busy in the
+       next cycle, that cycle idles. In ``test-pace-full`` 14,056 of 24,034
+       holds made the candidate its own alternative and 1,720 cycles idled
+       this way while another context could go. At cycle 200,939 context 34
+       held both places with its bank busy, and the dropped context 73 had a
+       word of lag, 3 words and a free bank.
+     - minor
+     - None. Taking the winner of the other half in that case gave 2.010
+       words for the ODU3 of ``test-pace-full`` and 2.397 with busy pairs on
+       a copy of the tree, so the lost cycles do not decide the target.
+     - none (counted once by instrumentation that is not committed)
