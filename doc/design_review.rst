@@ -523,8 +523,10 @@ target through this, so it is not listed as a fault.
        the model 2.413, so the miss lies in the scheduler as specified.
      - major
      - None yet. On a copy of the tree without the held candidate the ODU3
-       gave 1.875, 1.867, 1.969 and 2.008 for seeds 1 to 4 and 2.395 with busy
-       pairs, so the hold rule is not the cause. The README lists the miss.
+       gave 1.875, 1.867, 1.969 and 2.008 for seeds 1 to 4 (1.970, 2.260,
+       1.969 and 2.009 with it) and 2.395 with busy pairs (2.405). The hold
+       rule costs margin at some draws, but leaving it out does not meet the
+       target at every draw either. The README lists the miss.
      - test-pace-full-seed2, test-pace-pairs (both fail)
    * - E3
      - The ODU3 is the candidate and its bank is busy, so the alternative
