@@ -487,7 +487,7 @@ finding a fault:
 With one fast context among slow ones, the fast context tops its half on the
 projected term alone (2.8 words for an ODU3) and reaches stage C while its
 credit is still below a word. A slow context of that half wins only once its
-lag passes that term, and in ``test-pace-highrate`` the pacer idles in 12.5%
+lag passes that term, and in ``test-pace-highrate`` the pacer idles in 12.6%
 of cycles while some context has a word of lag, a word and a free bank
 (counted by instrumentation that is not committed). No context misses its
 target through this, so it is not listed as a fault.
