@@ -520,7 +520,11 @@ target through this, so it is not listed as a fault.
        with the busy banks drawn from seed 1, but 2.260 from seed 2. With each
        busy bank held busy for two cycles, as when both ports write one bank
        in the same cycle, at the same 12% of cycles, it spans 2.405 words and
-       the model 2.413, so the miss lies in the scheduler as specified.
+       the model 2.413, so the miss lies in the pacer as specified. Single
+       10,000-cycle slices span up to 2.405 and 2.102 words in the two
+       cases, so the miss comes from short excursions behind the clock, and
+       slow settling adds only about 0.5 words over the window (slices
+       measured by instrumentation that is not committed).
      - major
      - None yet. On a copy of the tree without the held candidate the ODU3
        gave 1.875, 1.867, 1.969 and 2.008 for seeds 1 to 4 (1.970, 2.260,
