@@ -524,7 +524,11 @@ target through this, so it is not listed as a fault.
        10,000-cycle slices span up to 2.405 and 2.102 words in the two
        cases, so the miss comes from short excursions behind the clock, and
        slow settling adds only about 0.5 words over the window (slices
-       measured by instrumentation that is not committed).
+       measured by instrumentation that is not committed). The largest
+       excursion of ``test-pace-pairs`` follows 9 busy cycles of the ODU3's
+       bank from overlapping pairs (cycles 109,065 to 109,073), in which its
+       lag rose from 1.6 to 4.8 words. Whether the egress buffer gives runs
+       that long at full load has not been measured.
      - major
      - None yet. On a copy of the tree without the held candidate the ODU3
        gave 1.875, 1.867, 1.969 and 2.008 for seeds 1 to 4 (1.970, 2.260,
@@ -541,7 +545,11 @@ target through this, so it is not listed as a fault.
        holds made the candidate its own alternative and 1,720 cycles idled
        this way while another context could go. At cycle 200,939 context 34
        held both places with its bank busy, and the dropped context 73 had a
-       word of lag, 3 words and a free bank.
+       word of lag, 3 words and a free bank. In ``test-pace-pairs`` the
+       ODU3's bank stays busy from cycle 109,065 to 109,073, the ODU3 holds
+       both places throughout and the pacer sends nothing for 8 cycles while
+       its output queue empties, so the egress stops for as long as one
+       bank stays busy.
      - minor
      - None. Taking the winner of the other half in that case gave 2.010
        words for the ODU3 of ``test-pace-full`` and 2.397 with busy pairs on
