@@ -1227,9 +1227,14 @@ staged writes on arrival, and it answers in the next cycle. A refused read is
 taken back two cycles after its commit: its word of lag returns to its
 context, it leaves the reads pending, and its output queue slot returns when
 its place in the flight line comes out empty. The context is then picked
-again like any other. No read is ever sent against a set flag, so only the
-second cause refuses one, and that needs two writes to reach the same bank
-within two cycles.
+again like any other. The fill view of the cycle of the refusal was formed in
+the cycle before and still counts the read as taken, and it shows the word
+again from the next cycle. A context is therefore taken as drained (for
+ODU-AIS or an underflow) only when its fill view is empty, it has no pick in
+the cycle and no read was committed for it in the two cycles before, refused
+or not. No read is ever sent against a set flag, so only the second cause
+refuses one, and that needs two writes to reach the same bank within two
+cycles.
 
 We keep the choice against the flags because refusals that come only after
 the commit cost throughput. Each bank is busy in about 12% of cycles at full

@@ -448,6 +448,7 @@ module am_pace
     logic running;
     logic fill_ready;
     logic empty;
+    logic read_outstanding;
     logic drained;
     logic frame_end;
 
@@ -458,8 +459,9 @@ module am_pace
     assign running = state_q[c] == CTX_RUN || state_q[c] == CTX_AIS;
     assign fill_ready = {1'b0, avail_q[c]} >= target;
     assign empty = avail_q[c] == '0;
-    // A refused read holds its word back from the fill view until the refusal arrives
-    assign drained = empty && !commit_hit && reads_pending == '0;
+    // The fill view was formed a cycle ago and still counts a read refused now as taken, so the
+    // drained check looks at the window as registered, before the refund takes the read out.
+    assign drained = empty && !commit_hit && !read_outstanding;
     assign frame_end = commit_hit && commit_ais && ais_index_q[c] == WORD_W'(ODU_WORDS - 1);
     assign lag = $signed(lag_q[c]);
     assign lag_int = $signed(lag[LAG_W-1-:LAG_INT_W]);
@@ -469,6 +471,14 @@ module am_pace
       reads_pending = '0;
       for (int unsigned k = 1; k <= PENDING_CYCLES; k++) begin
         reads_pending = reads_pending + PENDING_W'(read_valid[k] && read_ctx[k] == CTX_ID);
+      end
+    end
+
+    // Reads of the last two cycles, refused or not
+    always_comb begin
+      read_outstanding = 1'b0;
+      for (int unsigned k = 0; k < PENDING_CYCLES; k++) begin
+        read_outstanding = read_outstanding || (read_valid_q[k] && read_ctx_q[k] == CTX_ID);
       end
     end
 
