@@ -510,11 +510,10 @@ target through this, so it is not listed as a fault.
        ODU-AIS with the word still buffered. The word leaves after the
        return, ahead of the resumed stream, as in Q3.
      - major
-     - Open. The drained check must count a read refused in the same cycle
-       as still buffered, for example by not taking a context as drained in
-       the cycle of its own refusal.
-     - test-pace-refused (fails with four ODU-AIS starts, one per refused
-       last read)
+     - The drained check, which also decides an underflow, takes the window
+       of pending reads as registered, before the refund, so a refused read
+       counts as buffered until the fill view shows its word again.
+     - test-pace-refused
    * - E2
      - The ODU3 of ``test-pace-full`` spans 1.970 words of its ideal clock
        with the busy banks drawn from seed 1, but 2.260 from seed 2. With each

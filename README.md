@@ -110,7 +110,7 @@ unless the row names an older commit.
 | Protection: the selector moves within 3 ODU4 frames of defect declaration | All 80 contexts move on a fibre cut or random data in 162 cycles (0.308 frames). PM LCK 189 and PM AIS 49 cycles (1+1), TCM3 AIS 109 and TCM5 LTC 199 cycles (SNC/P), worst 0.38 frames. Carriers on all 80 slots with random commands: worst 162 cycles (0.31 frames) | `make test-top-protection`, `test-top-prot-defect`, `test-top-prot-wide` |
 | Hold-off, WTR and commands | WTR of 30 frames returns to working 14,645 to 16,003 cycles (27.9 to 30.5 frames) after the reads around the last SF clear. A hold-off of 40 frames declares after 20,904 cycles (39.8 frames). Lockout, forced and manual switches against SF and both ports failing agree with the selector model | `make test-top-prot-wtr`, `test-top-prot-holdoff`, `test-top-prot-commands`, `test-top-prot-both` |
 | Pacing: after 200 frames, within ±2 words of an ideal clock at the true rate | Judged at every egress word. Unit bench: ODU0 at +100 and -100 ppm 0.616 words, an ODU3 among 49 ODU0 1.859, all 80 slots with 12% of cycles busy per buffer bank 1.970, and an ODU3, a 20-slot ODUflex, an ODU2, an ODU2e, an ODU1 and ten ODU0 on 79 slots 1.906. Missed by an 80-slot ODUflex alone (2.718), by a 40-slot ODUflex whose rate steps inside the window (2.197), by the ODU3 of the full-load case with another draw of busy banks (2.260) or with busy banks in two-cycle runs (2.405), and at the top level at full load by an ODU3 (see the known issues) | `make test-pace-ppm`, `test-pace-odu3`, `test-pace-full`, `test-pace-highrate`, `test-pace-flex`, `test-pace-transient`, `test-pace-full-seed2`, `test-pace-pairs`, `test-top-pace-load` |
-| Failed context at egress | After a 4,000-cycle LOS on the selected port, and after a lost JC, every buffered word leaves before the ODU-AIS and the first word after it was received after the return. No context turns to ODU-AIS with a word buffered (unit bench, 16 pacer cases), except when the read of its last word is refused (see the known issues) | `make test-top-pace-drain`, `test-pace-drain`, `test-pace-refused` |
+| Failed context at egress | After a 4,000-cycle LOS on the selected port, and after a lost JC, every buffered word leaves before the ODU-AIS and the first word after it was received after the return. No context turns to ODU-AIS with a word buffered (unit bench, 19 pacer cases), also when the read of its last word is refused | `make test-top-pace-drain`, `test-pace-drain`, `test-pace-refused` |
 | A sub-tributary whose client starts with the table switch | ODU1 in ODU2, ODU1 in ODU3 and ODU2 in ODU3, each client started at the TABLE_CTRL write at +50 ppm: 0 ingress overflows, the line starts at a frame start and carries every later word in order with no all-ones word. Two sub-tributary clients that stop under running carriers: every written word reaches the line before the first all-ones word | `make test-top-amp-start`, `test-amp-switch-start`, `test-amp-drain` |
 | Frame alignment at every bit offset | All 256 offsets acquired and descrambled | `make test-lrx` |
 | JC errors at the demapper | 24 single-bit errors corrected and counted as corrected with no word lost. 276 two-bit errors counted, each costing its context one multiframe on that port and nothing else. 4 JC lost to frames flagged OOF cost their contexts one multiframe and count nothing. 24 single-bit errors on words with the FEC flag counted as JC errors, each costing its multiframe, and 8 clean JC with the flag taken (unit level) | `make test-gdm-jcfix`, `test-gdm-jcdouble`, `test-gdm-jcoof`, `test-gdm-jcfec` |
@@ -209,11 +209,6 @@ tbuf-small.
   `test-pace-full-seed2`) or stay busy for two cycles at the same 12% of
   cycles (2.405 in `test-pace-pairs`, and 2.413 in the model's own
   schedule). Seed 1 of `test-pace-full` passes with 1.970.
-- When the egress buffer refuses the read of the last buffered word of a
-  context whose copy has failed, the pacer takes the context as drained in
-  the cycle of the refusal and sends ODU-AIS with that word still buffered.
-  The word leaves after the context returns, ahead of the resumed stream.
-  `test-pace-refused` shows it and fails.
 - A context that leaves a carrier at a table switch (made direct, or moved to
   another carrier) is still read by its old carrier, in that carrier's old
   bank, until the old carrier takes the new bank. Those reads miss or take
