@@ -163,6 +163,7 @@ module am_top
   am_ctx_word_t tbuf_amp_rd_word;
   logic [PORTS-1:0] gdm_amp_valid;
   am_ctx_word_t [PORTS-1:0] gdm_amp_word;
+  logic [PORTS-1:0] gdm_amp_bank;
   logic [PORTS-1:0][CONTEXTS-1:0] gdm_amp_sf;
   logic [PORTS-1:0] gdm_amp_mf_tick;
   logic [PORTS-1:0] amp_egr_valid;
@@ -586,6 +587,7 @@ module am_top
         && amp_carrier[gdm_status[p].bank][ctx_index(gdm_tbuf_word[p].ctx)];
     assign gdm_amp_valid[p] = gdm_tbuf_valid[p] && carrier_word;
     assign gdm_amp_word[p] = gdm_tbuf_word[p];
+    assign gdm_amp_bank[p] = gdm_status[p].bank;
     assign gdm_amp_sf[p] = gdm_ctx_sf[p];
     assign gdm_amp_mf_tick[p] = (gdm_status[p].mf_index == '0) && (gdm_mf_q[p] != '0);
 
@@ -643,6 +645,7 @@ module am_top
       .looh_amp_tap_data(looh_amp_tap_data),
       .gdm_amp_valid(gdm_amp_valid),
       .gdm_amp_word(gdm_amp_word),
+      .gdm_amp_bank(gdm_amp_bank),
       .gdm_amp_sf(gdm_amp_sf),
       .gdm_amp_mf_tick(gdm_amp_mf_tick),
       .gdm_amp_cm_busy(gdm_pace_cm_valid),

@@ -37,6 +37,7 @@ module tb_amp;
   logic [WORD_BITS-1:0] looh_amp_tap_data = '0;
   logic [PORTS-1:0] gdm_amp_valid = '0;
   am_ctx_word_t [PORTS-1:0] gdm_amp_word = '0;
+  logic [PORTS-1:0] gdm_amp_bank = '0;
   logic [PORTS-1:0][CONTEXTS-1:0] gdm_amp_sf = '0;
   logic [PORTS-1:0] gdm_amp_mf_tick = '0;
   logic [PORTS-1:0] gdm_amp_cm_busy = '0;
@@ -75,6 +76,7 @@ module tb_amp;
       .looh_amp_tap_data   (looh_amp_tap_data),
       .gdm_amp_valid       (gdm_amp_valid),
       .gdm_amp_word        (gdm_amp_word),
+      .gdm_amp_bank        (gdm_amp_bank),
       .gdm_amp_sf          (gdm_amp_sf),
       .gdm_amp_mf_tick     (gdm_amp_mf_tick),
       .gdm_amp_cm_busy     (gdm_amp_cm_busy),
@@ -321,6 +323,7 @@ module tb_amp;
   int direct_sent = 0;
   int direct_checked = 0;
   int request_ctx[$];
+  bit request_bank[$];  // mapper bank in the cycle the unit sees the request
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -356,6 +359,10 @@ module tb_amp;
         request_ctx.push_back(pick);
       end
     end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && gmx_amp_rd_valid) request_bank.push_back(gmx_tx_bank);
   end
 
   // LINE MODEL: rebuild each carrier frame from lanes and check every position
@@ -518,7 +525,9 @@ module tb_amp;
       gdm_amp_valid <= '0;
       if (amp_gmx_rd_valid) begin
         int ctx;
+        bit bank;
         ctx = request_ctx.pop_front();
+        bank = request_bank.pop_front();
         if (int'(amp_gmx_rd_word.ctx) != ctx) fail_check("returned word for another context");
         if (ctx == direct_ctx) begin
           check_stream(0, ctx, amp_gmx_rd_word.data, amp_gmx_rd_word.sof);
@@ -538,8 +547,10 @@ module tb_amp;
           end
           gdm_amp_valid[0] <= 1'b1;
           gdm_amp_word[0]  <= amp_gmx_rd_word;
+          gdm_amp_bank[0]  <= bank;
           gdm_amp_valid[1] <= !(ctx == fault_ctx && fault_mode == FAULT_LOSS);
           gdm_amp_word[1]  <= amp_gmx_rd_word;
+          gdm_amp_bank[1]  <= bank;
           if (ctx == fault_ctx && fault_mode == FAULT_LCK) begin
             gdm_amp_word[1].data <= lck_word(amp_gmx_rd_word.data, car_k[ctx] == 1);
           end

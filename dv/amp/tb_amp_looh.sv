@@ -116,6 +116,7 @@ module tb_amp_looh;
       .looh_amp_tap_data   (looh_amp_tap_data),
       .gdm_amp_valid       (gdm_amp_valid),
       .gdm_amp_word        (gdm_amp_word),
+      .gdm_amp_bank        ('0),
       .gdm_amp_sf          ('0),
       .gdm_amp_mf_tick     (gdm_amp_mf_tick),
       .gdm_amp_cm_busy     (gdm_amp_cm_busy),

@@ -36,6 +36,7 @@ module am_amp
     // RECEIVE PORTS
     input  logic         [PORTS-1:0]               gdm_amp_valid,
     input  am_ctx_word_t [PORTS-1:0]               gdm_amp_word,
+    input  logic         [PORTS-1:0]               gdm_amp_bank,
     input  logic         [PORTS-1:0][CONTEXTS-1:0] gdm_amp_sf,
     input  logic         [PORTS-1:0]               gdm_amp_mf_tick,
     input  logic         [PORTS-1:0]               gdm_amp_cm_busy,
@@ -62,6 +63,7 @@ module am_amp
   logic [AMP_CAR_W-1:0] alloc_entry;
   logic full_rise;
   logic [AMP_CARRIERS-1:0] mux_bank;
+  logic [1:0][CONTEXTS-1:0] leave;
 
   am_amp_tbl u_tbl (
       .clk             (clk),
@@ -79,7 +81,8 @@ module am_amp
       .alloc_entry     (alloc_entry),
       .tbl_status      (amp_csr_status),
       .tbl_full_rise   (full_rise),
-      .tbl_drop        (amp_ing_drop)
+      .tbl_drop        (amp_ing_drop),
+      .tbl_leave       (leave)
   );
 
   // TRANSMIT MUX
@@ -91,6 +94,7 @@ module am_amp
       .clk                 (clk),
       .rst_n               (rst_n),
       .tbl_ctx             (tbl_ctx),
+      .tbl_leave           (leave),
       .ctx_entry           (ctx_entry),
       .entry_ctx           (entry_ctx),
       .entry_used          (entry_used),
@@ -128,6 +132,7 @@ module am_amp
         .clk            (clk),
         .rst_n          (rst_n),
         .tbl_ctx        (tbl_ctx),
+        .tbl_leave      (leave),
         .ctx_entry      (ctx_entry),
         .entry_ctx      (entry_ctx),
         .entry_used     (entry_used),
@@ -135,6 +140,7 @@ module am_amp
         .alloc_entry    (alloc_entry),
         .gdm_amp_valid  (gdm_amp_valid[p]),
         .gdm_amp_word   (gdm_amp_word[p]),
+        .gdm_amp_bank   (gdm_amp_bank[p]),
         .gdm_amp_sf     (gdm_amp_sf[p]),
         .gdm_amp_mf_tick(gdm_amp_mf_tick[p]),
         .gdm_amp_cm_busy(gdm_amp_cm_busy[p]),

@@ -7,6 +7,7 @@ module am_amp_dmx
 
     // TABLES
     input am_amp_ctx_t [             1:0][ CONTEXTS-1:0] tbl_ctx,
+    input logic        [             1:0][ CONTEXTS-1:0] tbl_leave,
     input logic        [    CONTEXTS-1:0][AMP_CAR_W-1:0] ctx_entry,
     input logic        [AMP_CARRIERS-1:0][    CTX_W-1:0] entry_ctx,
     input logic        [AMP_CARRIERS-1:0]                entry_used,
@@ -16,6 +17,7 @@ module am_amp_dmx
     // CARRIER WORDS FROM THE DEMAPPER
     input logic                        gdm_amp_valid,
     input am_ctx_word_t                gdm_amp_word,
+    input logic                        gdm_amp_bank,     // ODU4 bank of the word
     input logic         [CONTEXTS-1:0] gdm_amp_sf,
     input logic                        gdm_amp_mf_tick,  // end of an ODU4 multiframe
     input logic                        gdm_amp_cm_busy,  // the demapper reports a Cm
@@ -81,6 +83,8 @@ module am_amp_dmx
     logic [AMP_SLOT_W-1:0] f;
     logic bank;
     logic jc_bank;  // bank announced in this frame, valid in row 4
+    logic lag;  // bank is not the ODU4 bank of the word
+    logic jc_lag;  // jc_bank is not the ODU4 bank of the word
     logic deliver;
     logic mf_start;
     logic jc_valid;
@@ -100,6 +104,7 @@ module am_amp_dmx
   am_ctx_word_t x1_q;
   logic [AMP_CAR_W-1:0] x1_entry_q;
   logic x1_fail_q;
+  logic x1_odu4_bank_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -107,10 +112,12 @@ module am_amp_dmx
       x1_q <= '0;
       x1_entry_q <= '0;
       x1_fail_q <= 1'b0;
+      x1_odu4_bank_q <= 1'b0;
     end else begin
       x1_valid_q <= gdm_amp_valid && ctx_valid(gdm_amp_word.ctx);
       if (gdm_amp_valid) begin
         x1_q <= gdm_amp_word;
+        x1_odu4_bank_q <= gdm_amp_bank;
         x1_entry_q <= ctx_entry[ctx_index(gdm_amp_word.ctx)];
         x1_fail_q <= gdm_amp_sf[ctx_index(gdm_amp_word.ctx)];
       end
@@ -330,6 +337,10 @@ module am_amp_dmx
         x1_car.f = st.f - ONE_FRAME;
       end
     end
+
+    // A sub-tributary that leaves the carrier in the ODU4 bank of the word is skipped
+    x1_car.lag = (x1_car.bank != x1_odu4_bank_q);
+    x1_car.jc_lag = (x1_car.jc_bank != x1_odu4_bank_q);
   end
 
   // Carrier state, cleared while its carrier has failed
@@ -399,13 +410,16 @@ module am_amp_dmx
       .clk        (clk),
       .rst_n      (rst_n),
       .tbl_ctx    (tbl_ctx),
+      .tbl_leave  (tbl_leave),
       .in_valid   (x2_valid_q),
       .carrier_ctx(x2_q.ctx),
       .slot_valid (x2_q.has_word),
       .slot_bank  (x2_q.bank),
       .slot       (x2_q.slot),
+      .slot_lag   (x2_q.lag),
       .jc_valid   (x2_q.jc_valid),
       .jc_bank    (x2_q.jc_bank),
+      .jc_lag     (x2_q.jc_lag),
       .f          (x2_q.f),
       .sub_hit    (x3_sub_hit),
       .sub        (x3_sub),
@@ -550,7 +564,7 @@ module am_amp_dmx
 
     assign state_wr_en = x4_write && (x4_sub_q == CTX);
     assign mf_here = x4_mf_event && tbl_ctx[x4_q.bank][c].sub
-        && (tbl_ctx[x4_q.bank][c].parent == x4_q.ctx);
+        && (tbl_ctx[x4_q.bank][c].parent == x4_q.ctx) && !(x4_q.lag && tbl_leave[x4_q.bank][c]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -592,12 +606,23 @@ module am_amp_dmx
   end
 
   // SUB-TRIBUTARY FAILURE
+  // Only a sub-tributary of the port's ODU4 bank follows its carrier, because a context made
+  // direct is a GMP tributary of that port from the flip on.
+  logic odu4_bank_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      odu4_bank_q <= 1'b0;
+    end else begin
+      odu4_bank_q <= gdm_amp_bank;
+    end
+  end
+
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_sf
     logic listed;
     logic [AMP_CAR_W-1:0] entry;
 
-    assign listed = (tbl_ctx[0][c].enable && tbl_ctx[0][c].sub)
-        || (tbl_ctx[1][c].enable && tbl_ctx[1][c].sub);
+    assign listed = tbl_ctx[odu4_bank_q][c].enable && tbl_ctx[odu4_bank_q][c].sub;
     assign entry = parent_entry_q[c];
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -627,9 +652,11 @@ module am_amp_dmx
 
   // WORD COUNTS FOR THE PACER
   // Each count is read once per ODU4 multiframe at the same offset from the tick, so the
-  // spacing of the reports stays exact.
+  // spacing of the reports stays exact. Only sub-tributaries of the ended multiframe's bank
+  // report, so that a context made direct at a flip keeps the demapper's Cm alone.
   logic [CONTEXTS-1:0][CM_W-1:0] count_q;
   logic sweep_q;
+  logic sweep_bank_q;
   logic [CTX_W-1:0] sweep_ctx_q;
   logic [CTX_INDEX_W-1:0] sweep_at;
   logic sweep_step;
@@ -637,16 +664,17 @@ module am_amp_dmx
 
   assign sweep_step = sweep_q && !gdm_amp_cm_busy;
   assign sweep_at = ctx_index(sweep_ctx_q);
-  assign sweep_report = sweep_step && live_q[sweep_at]
-      && ((tbl_ctx[0][sweep_at].enable && tbl_ctx[0][sweep_at].sub)
-      || (tbl_ctx[1][sweep_at].enable && tbl_ctx[1][sweep_at].sub));
+  assign sweep_report = sweep_step && live_q[sweep_at] && tbl_ctx[sweep_bank_q][sweep_at].enable
+      && tbl_ctx[sweep_bank_q][sweep_at].sub;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sweep_q <= 1'b0;
+      sweep_bank_q <= 1'b0;
       sweep_ctx_q <= '0;
     end else if (gdm_amp_mf_tick) begin
       sweep_q <= 1'b1;
+      sweep_bank_q <= odu4_bank_q;
       sweep_ctx_q <= '0;
     end else if (sweep_step) begin
       sweep_q <= (sweep_ctx_q != LAST_CTX);

@@ -7,6 +7,7 @@ module am_amp_mux
 
     // TABLES
     input am_amp_ctx_t [             1:0][ CONTEXTS-1:0] tbl_ctx,
+    input logic        [             1:0][ CONTEXTS-1:0] tbl_leave,
     input logic        [    CONTEXTS-1:0][AMP_CAR_W-1:0] ctx_entry,
     input logic        [AMP_CARRIERS-1:0][    CTX_W-1:0] entry_ctx,
     input logic        [AMP_CARRIERS-1:0]                entry_used,
@@ -60,6 +61,8 @@ module am_amp_mux
     logic [AMP_SLOT_W-1:0] f;
     logic bank;
     logic announce;
+    logic lag;  // bank is not the ODU4 bank
+    logic jc_lag;  // announce is not the ODU4 bank
     logic consume;
     logic [AMP_SLOT_W-1:0] slot;
     logic word0;
@@ -165,6 +168,8 @@ module am_amp_mux
     a_car.mf_start = a_car.word0 && (a_car.f == '0);
     a_car.bank = a_car.mf_start ? announce_q[a_entry_q] : bank_q[a_entry_q];
     a_car.announce = a_car.mf_start ? gmx_tx_bank : announce_q[a_entry_q];
+    a_car.lag = (a_car.bank != gmx_tx_bank);
+    a_car.jc_lag = (a_car.announce != gmx_tx_bank);
     a_car.consume = (a_car.k != ROW4_WORD);
     a_payload_word = (a_car.k > ROW4_WORD) ? a_car.k[AMP_SLOT_W-1:0] - 1'b1
         : a_car.k[AMP_SLOT_W-1:0];
@@ -227,13 +232,16 @@ module am_amp_mux
       .clk        (clk),
       .rst_n      (rst_n),
       .tbl_ctx    (tbl_ctx),
+      .tbl_leave  (tbl_leave),
       .in_valid   (b_valid_q),
       .carrier_ctx(b_q.ctx),
       .slot_valid (b_q.carrier && b_q.consume),
       .slot_bank  (b_q.bank),
       .slot       (b_q.slot),
+      .slot_lag   (b_q.lag),
       .jc_valid   (b_q.carrier && b_q.word0),
       .jc_bank    (b_q.announce),
+      .jc_lag     (b_q.jc_lag),
       .f          (b_q.f),
       .sub_hit    (c_sub_hit),
       .sub        (c_sub),
@@ -333,6 +341,7 @@ module am_amp_mux
   logic d_jc_ais_q;
   logic [FILL_W-1:0] d_jc_fill_q;
   logic [FILL_W-1:0] d_jc_target_q;
+  logic d_leave_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -356,6 +365,7 @@ module am_amp_mux
       d_jc_ais_q <= 1'b0;
       d_jc_fill_q <= '0;
       d_jc_target_q <= '0;
+      d_leave_q <= 1'b0;
     end else begin
       d_valid_q <= c_valid_q;
       if (c_valid_q) begin
@@ -378,6 +388,7 @@ module am_amp_mux
         d_jc_ais_q <= (mode_q[ctx_index(c_jc_sub)] == MODE_AIS);
         d_jc_fill_q <= tbuf_amp_fill[ctx_index(c_jc_sub)];
         d_jc_target_q <= sub_target(c_q.odu3, tbl_ctx[c_q.announce][ctx_index(c_jc_sub)].kind);
+        d_leave_q <= tbl_leave[c_q.bank][ctx_index(c_sub)];
       end
     end
   end
@@ -469,7 +480,8 @@ module am_amp_mux
     logic mf_here;
 
     assign state_wr_en = d_write && (d_sub_q == CTX);
-    assign mf_here = d_mf_event && tbl_ctx[d_q.bank][c].sub && (tbl_ctx[d_q.bank][c].parent == d_q.ctx);
+    assign mf_here = d_mf_event && tbl_ctx[d_q.bank][c].sub
+        && (tbl_ctx[d_q.bank][c].parent == d_q.ctx) && !(d_q.lag && tbl_leave[d_q.bank][c]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -542,8 +554,20 @@ module am_amp_mux
   end
 
   // DESCRIPTOR QUEUES
+  // A read decided for a leaving sub-tributary before the ODU4 flip is not made after it, because
+  // the ingress buffer then holds the sub-tributary's new ring. The ODU4 bank is taken one cycle
+  // late here, so the read path to the buffer starts at a flop of this unit.
   am_amp_desc_t push_desc;
   am_amp_late_t back;
+  logic tx_bank_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_bank_q <= 1'b0;
+    end else begin
+      tx_bank_q <= gmx_tx_bank;
+    end
+  end
 
   assign push_desc = '{
           kind: kind,
@@ -569,6 +593,9 @@ module am_amp_mux
       .push_valid       (d_push),
       .push_entry       (d_q.entry),
       .push_desc        (push_desc),
+      .push_leave       (d_leave_q),
+      .push_bank        (d_q.bank),
+      .tx_bank          (tx_bank_q),
       .query_entry      (c_q.entry),
       .query_sub        (c_sub),
       .query_reads      (c_queued),

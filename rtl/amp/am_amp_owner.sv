@@ -6,14 +6,17 @@ module am_amp_owner
     input logic rst_n,
 
     input am_amp_ctx_t [1:0][CONTEXTS-1:0] tbl_ctx,
+    input logic        [1:0][CONTEXTS-1:0] tbl_leave,
 
     input logic                  in_valid,
     input logic [     CTX_W-1:0] carrier_ctx,
     input logic                  slot_valid,
     input logic                  slot_bank,
     input logic [AMP_SLOT_W-1:0] slot,
+    input logic                  slot_lag,    // slot_bank is not the ODU4 bank
     input logic                  jc_valid,
     input logic                  jc_bank,
+    input logic                  jc_lag,      // jc_bank is not the ODU4 bank
     input logic [AMP_SLOT_W-1:0] f,
 
     // One cycle after the input
@@ -24,15 +27,17 @@ module am_amp_owner
 );
 
   // SEARCH
+  // A sub-tributary that leaves the carrier in the ODU4 bank is no longer its owner there
   logic [CONTEXTS-1:0] slot_hit;
   logic [CONTEXTS-1:0] jc_hit;
 
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_search
     assign slot_hit[c] = slot_valid && tbl_ctx[slot_bank][c].placed
         && (tbl_ctx[slot_bank][c].parent == carrier_ctx)
-        && tbl_ctx[slot_bank][c].carrier_slots[slot];
+        && tbl_ctx[slot_bank][c].carrier_slots[slot] && !(slot_lag && tbl_leave[slot_bank][c]);
     assign jc_hit[c] = jc_valid && tbl_ctx[jc_bank][c].placed
-        && (tbl_ctx[jc_bank][c].parent == carrier_ctx) && (tbl_ctx[jc_bank][c].first_slot == f);
+        && (tbl_ctx[jc_bank][c].parent == carrier_ctx) && (tbl_ctx[jc_bank][c].first_slot == f)
+        && !(jc_lag && tbl_leave[jc_bank][c]);
   end
 
   // ENCODE

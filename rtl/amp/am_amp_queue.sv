@@ -19,6 +19,9 @@ module am_amp_queue
     input  logic                                       push_valid,
     input  logic         [   AMP_CAR_W-1:0]            push_entry,
     input  am_amp_desc_t                               push_desc,
+    input  logic                                       push_leave,    // read of a leaving sub
+    input  logic                                       push_bank,     // carrier bank it was decided in
+    input  logic                                       tx_bank,       // ODU4 bank, one cycle late
     input  logic         [   AMP_CAR_W-1:0]            query_entry,
     input  logic         [       CTX_W-1:0]            query_sub,
     output logic         [             3:0]            query_reads,   // reads queued for query_sub
@@ -41,12 +44,19 @@ module am_amp_queue
   localparam logic [WORD_W-1:0] ROW4_WORD = ODU_ROW_WORD[3];
   localparam int unsigned DELAY = TBUF_RD_LATENCY;
 
+  // A read of a leaving sub-tributary holds only while the ODU4 bank is the one it was decided in
+  typedef struct packed {
+    logic leave;
+    logic bank;
+  } leave_t;
+
   // DESCRIPTOR QUEUES
   logic pop;
   logic rd_known;  // the mapper's context is below CONTEXTS
   logic [CTX_INDEX_W-1:0] rd_at;
   logic [AMP_CAR_W-1:0] pop_entry;
   am_amp_desc_t [AMP_CARRIERS-1:0][QUEUE-1:0] desc_q;
+  leave_t [AMP_CARRIERS-1:0][QUEUE-1:0] leave_q;
   logic [AMP_CARRIERS-1:0][QUEUE-1:0] desc_valid_q;
   logic [AMP_CARRIERS-1:0][QUEUE_W-1:0] rd_ptr_q;
   logic [AMP_CARRIERS-1:0][QUEUE_W-1:0] wr_ptr_q;
@@ -55,6 +65,8 @@ module am_amp_queue
   logic [AMP_CARRIERS-1:0] head_valid_q;
   am_amp_desc_t [AMP_CARRIERS-1:0] behind;  // the descriptor behind the head
   logic [AMP_CARRIERS-1:0] behind_valid;
+  leave_t [AMP_CARRIERS-1:0] behind_leave;
+  leave_t push_hold;
   am_amp_desc_t head;
   logic head_valid;
 
@@ -77,6 +89,7 @@ module am_amp_queue
     assign rd_next = rd_ptr_q[e] + 1'b1;
     assign behind[e] = desc_q[e][rd_next];
     assign behind_valid[e] = desc_valid_q[e][rd_next];
+    assign behind_leave[e] = leave_q[e][rd_next];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -104,7 +117,8 @@ module am_amp_queue
 
     always_ff @(posedge clk) begin
       if (push_here) begin
-        desc_q[e][wr_ptr_q[e]] <= push_desc;
+        desc_q[e][wr_ptr_q[e]]  <= push_desc;
+        leave_q[e][wr_ptr_q[e]] <= push_hold;
       end
     end
 
@@ -156,10 +170,13 @@ module am_amp_queue
   logic [CTX_W-1:0] alloc_ctx;
   logic [CONTEXTS-1:0] copy_issue_q;  // head valid and read
   logic [CONTEXTS-1:0][CTX_W-1:0] copy_sub_q;
+  leave_t [CONTEXTS-1:0] copy_leave_q;
+  logic [CONTEXTS-1:0] copy_go;  // the read is made
 
   assign pop_issue = behind_valid[pop_entry] ? behind[pop_entry].read
       : (push_valid && (push_entry == pop_entry) && push_desc.read);
   assign push_write = push_valid && !head_valid_q[push_entry];
+  assign push_hold = '{leave: push_leave, bank: push_bank};
   assign push_ctx = entry_ctx[push_entry];
   assign alloc_ctx = entry_ctx[alloc_entry];
 
@@ -173,23 +190,28 @@ module am_amp_queue
       if (!rst_n) begin
         copy_issue_q[c] <= 1'b0;
         copy_sub_q[c]   <= '0;
+        copy_leave_q[c] <= '0;
       end else if (alloc_valid && (alloc_ctx == CTX)) begin
         copy_issue_q[c] <= 1'b0;
       end else if (pop_write) begin
         copy_issue_q[c] <= pop_issue;
         copy_sub_q[c]   <= behind_valid[pop_entry] ? behind[pop_entry].sub : push_desc.sub;
+        copy_leave_q[c] <= behind_valid[pop_entry] ? behind_leave[pop_entry] : push_hold;
       end else if (push_write && (push_ctx == CTX)) begin
         copy_issue_q[c] <= push_desc.read;
         copy_sub_q[c]   <= push_desc.sub;
+        copy_leave_q[c] <= push_hold;
       end
     end
+
+    assign copy_go[c] = copy_issue_q[c] && !(copy_leave_q[c].leave && (copy_leave_q[c].bank != tx_bank));
   end
 
   // BUFFER READ
   // The mapper's read goes to the buffer in the cycle it arrives, for a carrier on behalf of the
   // sub-tributary that owns the word, so both kinds of word return after the same delay.
   assign amp_tbuf_rd_valid = gmx_amp_rd_valid
-      && (!gmx_amp_rd.carrier || (rd_known && copy_issue_q[rd_at]));
+      && (!gmx_amp_rd.carrier || (rd_known && copy_go[rd_at]));
   assign amp_tbuf_rd_ctx = gmx_amp_rd.carrier ? copy_sub_q[rd_at] : gmx_amp_rd.ctx;
 
   // Carrier word counters on the mapper's side
@@ -253,7 +275,7 @@ module am_amp_queue
           late_q[k] <= late_q[k-1];
         end
       end
-      issued_valid_q  <= {issued_valid_q[FILL_LAG-3:0], pop && head_valid && head.read};
+      issued_valid_q  <= {issued_valid_q[FILL_LAG-3:0], pop && copy_go[rd_at]};
       issued_sub_q[0] <= head.sub;
       for (int unsigned k = 1; k < FILL_LAG - 1; k++) begin
         issued_sub_q[k] <= issued_sub_q[k-1];

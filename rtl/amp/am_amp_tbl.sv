@@ -19,7 +19,8 @@ module am_amp_tbl
     output logic [AMP_CAR_W-1:0] alloc_entry,
     output am_amp_status_t tbl_status,
     output logic tbl_full_rise,
-    output logic [1:0][CONTEXTS-1:0] tbl_drop  // by ODU4 bank, ingress words dropped
+    output logic [1:0][CONTEXTS-1:0] tbl_drop,  // by ODU4 bank, ingress words dropped
+    output logic [1:0][CONTEXTS-1:0] tbl_leave  // by bank, no longer under the same parent in the other
 );
 
   localparam int unsigned COUNT_W = 5;
@@ -133,10 +134,12 @@ module am_amp_tbl
     end
   end
 
-  // INGRESS DROP
+  // INGRESS DROP AND LEAVING SUB-TRIBUTARIES
   // The ingress buffer gives a sub-tributary its ring at the ODU4 flip, and its carrier takes the
   // bank one or two carrier multiframes later. Its ingress words are dropped until its carrier's
-  // bank in force carries it, because nothing drains the ring before that.
+  // bank in force carries it, because nothing drains the ring before that. In the same lag the
+  // old carrier still holds a sub-tributary that leaves it, so the mux and demux skip one that
+  // is flagged as leaving in the carrier's bank while that bank is not the ODU4 bank.
   logic [1:0] check_sound;
 
   for (genvar b = 0; b < 2; b++) begin : g_check
@@ -152,6 +155,7 @@ module am_amp_tbl
     logic sound;
     logic in_force;  // bank in force of the parent's carrier entry
     logic carried;
+    logic stays;
 
     assign parent_at = ctx_index(check_entry_q[b].parent);
     assign parent_enable = entry_q[b][parent_at].enable;
@@ -173,6 +177,9 @@ module am_amp_tbl
     assign carried = ctx_has_entry[parent_at] && check_sound[in_force] &&
         (check_entry_q[in_force].parent == check_entry_q[b].parent);
 
+    // Leaves its parent when the other bank takes force
+    assign stays = check_sound[!BANK] && (check_entry_q[!BANK].parent == check_entry_q[b].parent);
+
     for (genvar c = 0; c < CONTEXTS; c++) begin : g_ctx
       localparam logic [CTX_W-1:0] CTX = CTX_W'(c);
 
@@ -188,9 +195,11 @@ module am_amp_tbl
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          tbl_drop[b][c] <= 1'b0;
+          tbl_drop[b][c]  <= 1'b0;
+          tbl_leave[b][c] <= 1'b0;
         end else if ((&check_valid_q) && (check_ctx_q == CTX)) begin
-          tbl_drop[b][c] <= sound && !carried;
+          tbl_drop[b][c]  <= sound && !carried;
+          tbl_leave[b][c] <= sound && !stays;
         end
       end
     end
