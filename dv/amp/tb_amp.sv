@@ -134,6 +134,20 @@ module tb_amp;
     end
   endtask
 
+  // A sub-tributary of carrier car in bank b, with a sound entry
+  function automatic bit sub_of(input int b, input int c, input int car);
+    return desc[b][c].enable && desc[b][c].sub && !faulty[c] && desc[b][c].parent == car;
+  endfunction
+
+  // Contexts that take a new ring at the flip. Their words from renew_seq on belong to the new
+  // role, and the earlier ones to the old.
+  bit flush_at_flip[CONTEXTS];
+  bit renewed[CONTEXTS];
+  int renew_seq[CONTEXTS];
+  int old_carrier_reads[CONTEXTS];
+  int old_role_egress[PORTS][CONTEXTS];
+  int flag_misses[PORTS][CONTEXTS];  // egress start flags off the frame start in the new role
+
   // Client words carry their context and sequence number, so any word can be checked alone
   function automatic logic [WORD_BITS-1:0] client_word(input int ctx, input int seq);
     logic [WORD_BITS-1:0] w;
@@ -197,6 +211,10 @@ module tb_amp;
     if (ctx == tap_ctx && point != 3 && classify(ctx, w) != -1) w = w ^ TAP_MASK;
     seq = classify(ctx, w);
     if (point == 0 && line_startup_mf && seq >= 0 && startup_seq[ctx] < 0) startup_seq[ctx] = seq;
+    if (seq >= 0 && renewed[ctx] && seq >= renew_seq[ctx] && started[point][ctx]
+        && next_seq[point][ctx] < renew_seq[ctx]) begin
+      resync[point][ctx] = 1'b1;
+    end
     if (tolerant[point][ctx] && (seq == -2 || resync[point][ctx])) begin
       tolerated[point][ctx]++;
       if (seq >= 0 && seq % ODU_WORDS == 0) begin
@@ -242,7 +260,11 @@ module tb_amp;
                  "point %0d ctx %0d: seq %0d, expected %0d", point, ctx, seq, next_seq[point][ctx]
                  ));
     end
-    if (sof >= 0 && (sof == 1) != (seq % ODU_WORDS == 0)) begin
+    // The demux delineation of a moved context holds the old phase until it loses its frame
+    if (sof >= 0 && (sof == 1) != (seq % ODU_WORDS == 0) && (point == 1 || point == 2)
+        && renewed[ctx] && seq >= renew_seq[ctx]) begin
+      flag_misses[point-1][ctx]++;
+    end else if (sof >= 0 && (sof == 1) != (seq % ODU_WORDS == 0)) begin
       stream_errors[point][ctx]++;
       fail_check($sformatf(
                  "point %0d ctx %0d: frame start flag %0d at seq %0d", point, ctx, sof, seq));
@@ -262,8 +284,17 @@ module tb_amp;
   bit rd_pipe_valid[PIPE];
   logic [CONTEXTS-1:0][FILL_W-1:0] fill_staged = '0;  // a read leaves the fill two cycles later
 
+  bit ring_bank = 1'b0;  // the buffer takes the mapper's bank one cycle later
+
   always @(posedge clk) begin
     if (rst_n) begin
+      // A carrier reads only the rings of its own sub-tributaries in the buffer's bank
+      if (amp_tbuf_rd_valid && gmx_amp_rd.carrier
+          && !sub_of(ring_bank, amp_tbuf_rd_ctx, gmx_amp_rd.ctx)) begin
+        old_carrier_reads[amp_tbuf_rd_ctx]++;
+        fail_check($sformatf("carrier %0d read ctx %0d from its ring of bank %0d", gmx_amp_rd.ctx,
+                             amp_tbuf_rd_ctx, ring_bank));
+      end
       tbuf_amp_rd_valid <= rd_pipe_valid[PIPE-1];
       tbuf_amp_rd_word  <= rd_pipe[PIPE-1];
       for (int i = PIPE - 1; i > 0; i--) begin
@@ -291,6 +322,17 @@ module tb_amp;
         end
         rd_pipe_valid[0] = 1'b1;
       end
+
+      // A moved context starts its new ring empty at the flip
+      if (ring_bank != gmx_tx_bank) begin
+        for (int c = 0; c < CONTEXTS; c++) begin
+          if (!flush_at_flip[c]) continue;
+          fifo_data[c].delete();
+          renewed[c]   = 1'b1;
+          renew_seq[c] = client_seq[c];
+        end
+      end
+      ring_bank <= gmx_tx_bank;
 
       // Clients at their own rates
       for (int c = 0; c < CONTEXTS; c++) begin
@@ -323,7 +365,9 @@ module tb_amp;
   int direct_sent = 0;
   int direct_checked = 0;
   int request_ctx[$];
+  bit request_carrier[$];
   bit request_bank[$];  // mapper bank in the cycle the unit sees the request
+  bit direct_on[CONTEXTS];  // read as a direct context
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -355,8 +399,11 @@ module tb_amp;
         rr = pick + 1;
         gmx_amp_rd_valid <= 1'b1;
         gmx_amp_rd.ctx <= CTX_W'(pick);
-        gmx_amp_rd.carrier <= (pick != direct_ctx) || amp_carrier[gmx_tx_bank][pick];
+        gmx_amp_rd.carrier <= !(pick == direct_ctx || direct_on[pick])
+            || amp_carrier[gmx_tx_bank][pick];
         request_ctx.push_back(pick);
+        request_carrier.push_back(!(pick == direct_ctx || direct_on[pick])
+                                  || amp_carrier[gmx_tx_bank][pick]);
       end
     end
   end
@@ -370,6 +417,7 @@ module tb_amp;
   logic [LANE_BITS-1:0] car_lanes[CONTEXTS][ODU_WORDS*LANES];
   int car_frames[CONTEXTS];
   int car_bank[CONTEXTS];  // bank in force in the current carrier multiframe, -1 unknown
+  bit car_word_bank[CONTEXTS][ODU_WORDS];  // ODU4 bank of each word of the frame
   int car_announce[CONTEXTS];
   int car_last_mfas[CONTEXTS];
   int car_jc_prev[CONTEXTS][16];
@@ -437,13 +485,19 @@ module tb_amp;
       car_bank[car] = car_announce[car];
       car_jc_prev[car] = car_jc_cur[car];
       for (int c = 0; c < CONTEXTS; c++) begin
+        bit here;
         if (!(desc[0][c].sub && desc[0][c].parent == car)
             && !(desc[1][c].sub && desc[1][c].parent == car)) begin
           continue;
         end
-        if (car_bank[car] >= 0 && desc[car_bank[car]][c].enable && desc[car_bank[car]][c].sub
-            && desc[car_bank[car]][c].parent == car) begin
-          sub_mf_words[c].push_back(sub_data_words[c]);
+        here = car_bank[car] >= 0 && desc[car_bank[car]][c].enable && desc[car_bank[car]][c].sub
+            && desc[car_bank[car]][c].parent == car;
+        if (here) sub_mf_words[c].push_back(sub_data_words[c]);
+
+        // A context that leaves this carrier keeps its positions under the new one
+        if (!here || (car_word_bank[car][0] != car_bank[car]
+            && !sub_of(car_word_bank[car][0], c, car))) begin
+          continue;
         end
         sub_pos[c] = 0;
         sub_data_words[c] = 0;
@@ -471,6 +525,23 @@ module tb_amp;
         if (desc[car_bank[car]][c].enable && desc[car_bank[car]][c].sub && !faulty[c]
             && desc[car_bank[car]][c].parent == car && desc[car_bank[car]][c].slots[slot]) begin
           owner = c;
+        end
+      end
+      // A context that leaves the carrier has no positions in words of the ODU4 bank that it
+      // leaves for, and no word of its new ring may appear there
+      if (owner >= 0) begin
+        int k;
+        k = (w < int'(ODU_ROW_WORD[3])) ? w : w + 1;
+        if (car_word_bank[car][k] != car_bank[car] && !sub_of(car_word_bank[car][k], owner, car))
+        begin
+          if (pw != '0 && classify(owner, pw) == -2) begin
+            fail_check($sformatf("carrier %0d: foreign word at a position that ctx %0d left", car,
+                                 owner));
+          end else if (renewed[owner] && classify(owner, pw) >= renew_seq[owner]) begin
+            fail_check($sformatf("carrier %0d: word %0d of ctx %0d from its new ring", car,
+                                 classify(owner, pw), owner));
+          end
+          continue;
         end
       end
       if (owner < 0) begin
@@ -525,11 +596,13 @@ module tb_amp;
       gdm_amp_valid <= '0;
       if (amp_gmx_rd_valid) begin
         int ctx;
+        bit carrier;
         bit bank;
         ctx = request_ctx.pop_front();
+        carrier = request_carrier.pop_front();
         bank = request_bank.pop_front();
         if (int'(amp_gmx_rd_word.ctx) != ctx) fail_check("returned word for another context");
-        if (ctx == direct_ctx) begin
+        if (!carrier) begin
           check_stream(0, ctx, amp_gmx_rd_word.data, amp_gmx_rd_word.sof);
           direct_checked++;
         end else begin
@@ -540,6 +613,7 @@ module tb_amp;
           for (int q = 0; q < LANES; q++) begin
             car_lanes[ctx][car_k[ctx]*LANES+q] = amp_gmx_rd_word.data[WORD_BITS-1-LANE_BITS*q-:LANE_BITS];
           end
+          car_word_bank[ctx][car_k[ctx]] = bank;
           car_k[ctx]++;
           if (car_k[ctx] == ODU_WORDS) begin
             car_k[ctx] = 0;
@@ -599,14 +673,38 @@ module tb_amp;
     end
   end
 
-  // Egress of both demux ports
+  // Egress of both demux ports. Each word leaves AMP_DMX_LATENCY cycles after its carrier word,
+  // and only for a sub-tributary of that carrier in the ODU4 bank of that word.
   longint cm_reported[PORTS][CONTEXTS];
   longint words_delivered[PORTS][CONTEXTS];
+  localparam int unsigned HISTORY = 16;
+  bit fed_valid[PORTS][HISTORY];
+  int fed_ctx[PORTS][HISTORY];
+  bit fed_bank[PORTS][HISTORY];
+
+  always @(posedge clk) begin
+    for (int p = 0; p < PORTS; p++) begin
+      fed_valid[p][cycle%HISTORY] = gdm_amp_valid[p];
+      fed_ctx[p][cycle%HISTORY]   = int'(gdm_amp_word[p].ctx);
+      fed_bank[p][cycle%HISTORY]  = gdm_amp_bank[p];
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n) begin
       for (int p = 0; p < PORTS; p++) begin
         if (amp_egr_valid[p]) begin
+          int at;
+          int ctx;
+          at  = int'((cycle + HISTORY - AMP_DMX_LATENCY) % HISTORY);
+          ctx = int'(amp_egr_word[p].ctx);
+          if (!fed_valid[p][at]) begin
+            fail_check($sformatf("port %0d: ctx %0d emitted without a carrier word", p, ctx));
+          end else if (!sub_of(fed_bank[p][at], ctx, fed_ctx[p][at])) begin
+            old_role_egress[p][ctx]++;
+            fail_check($sformatf("port %0d: ctx %0d emitted by carrier %0d, not its parent in bank %0d",
+                                 p, ctx, fed_ctx[p][at], fed_bank[p][at]));
+          end
           words_delivered[p][amp_egr_word[p].ctx]++;
           check_stream(1 + p, int'(amp_egr_word[p].ctx), amp_egr_word[p].data,
                        int'(amp_egr_word[p].sof));
@@ -614,6 +712,33 @@ module tb_amp;
         if (amp_pace_cm_valid[p]) begin
           cm_reported[p][amp_pace_cm[p].ctx] += longint'(amp_pace_cm[p].cm);
         end
+      end
+    end
+  end
+
+  // A Cm is reported only for a sub-tributary of the ODU4 bank of the multiframe that ended at
+  // the tick, and only a sub-tributary of the port's ODU4 bank fails with its carrier
+  bit port_bank_q[PORTS][3];  // ODU4 bank of each port in the last three cycles
+  bit report_bank[PORTS];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < PORTS; p++) begin
+        if (gdm_amp_mf_tick[p]) report_bank[p] = port_bank_q[p][0];
+        if (amp_pace_cm_valid[p] && !desc[report_bank[p]][amp_pace_cm[p].ctx].sub) begin
+          fail_check($sformatf("port %0d: Cm of ctx %0d, not a sub-tributary in bank %0d", p,
+                               amp_pace_cm[p].ctx, report_bank[p]));
+        end
+        for (int c = 0; c < CONTEXTS; c++) begin
+          if (amp_ctx_sf[p][c] && port_bank_q[p][1] == port_bank_q[p][2]
+              && !(desc[port_bank_q[p][1]][c].enable && desc[port_bank_q[p][1]][c].sub)) begin
+            fail_check($sformatf("port %0d: ctx %0d failed, not a sub-tributary in bank %0d", p, c,
+                                 port_bank_q[p][1]));
+          end
+        end
+        port_bank_q[p][2] = port_bank_q[p][1];
+        port_bank_q[p][1] = port_bank_q[p][0];
+        port_bank_q[p][0] = gdm_amp_bank[p];
       end
     end
   end
@@ -950,6 +1075,110 @@ module tb_amp;
     end
   endtask
 
+  // CONTEXTS THAT LEAVE THEIR CARRIER
+  // The ODU4 flips just after the ODU3's multiframe start, so the ODU3 keeps the old bank for
+  // nearly two more carrier multiframes. Each moved context takes a new ring at the flip. Its old
+  // carrier must read nothing from that ring, and no demux may emit its words from a carrier
+  // that does not hold it in the ODU4 bank of the carrier word.
+  task automatic flip_after_mf_start(input int idle);
+    repeat (200) @(posedge clk);
+    do @(negedge clk); while (!(car_last_mfas[0] % 16 == 15 && car_k[0] < 2));
+    gmx_tx_bank <= 1'(idle);
+    @(posedge clk);
+    $display("RESULT switch to bank %0d at cycle %0d, ODU3 word %0d of frame 0", idle, cycle,
+             car_k[0]);
+  endtask
+
+  task automatic check_moved(input int c, input bit new_carrier);
+    $display("RESULT ctx %0d: new ring from word %0d, line at %0d, egress at %0d and %0d", c,
+             renew_seq[c], next_seq[0][c], next_seq[1][c], next_seq[2][c]);
+    $display("RESULT ctx %0d: %0d old carrier reads, %0d and %0d old role egress words", c,
+             old_carrier_reads[c], old_role_egress[0][c], old_role_egress[1][c]);
+    $display("RESULT ctx %0d: %0d and %0d egress start flags off the frame start", c,
+             flag_misses[0][c], flag_misses[1][c]);
+    if (!renewed[c]) fail_check($sformatf("ctx %0d: no new ring", c));
+    if (next_seq[0][c] <= renew_seq[c] + ODU_WORDS) begin
+      fail_check($sformatf("ctx %0d: new role never carried a whole frame on the line", c));
+    end
+    for (int p = 1; p <= PORTS; p++) begin
+      if (new_carrier && next_seq[p][c] <= renew_seq[c] + ODU_WORDS) begin
+        fail_check($sformatf("ctx %0d: new role never delivered a whole frame on port %0d", c,
+                             p - 1));
+      end
+      if (!new_carrier && next_seq[p][c] >= renew_seq[c]) begin
+        fail_check($sformatf("ctx %0d: word of its new ring on port %0d", c, p - 1));
+      end
+    end
+  endtask
+
+  // An ODU1 of the ODU3 becomes a direct ODU1, read by the mapper once its new ring holds a few
+  // words, at a rate just below its client's
+  localparam int unsigned MOVE_DIRECT = 3;
+
+  task automatic move_direct();
+    int idle;
+    idle = 1 - int'(gmx_tx_bank);
+    desc[idle][MOVE_DIRECT] = '{enable: 1, sub: 0, kind: ODU1, parent: 0, slots: 0};
+    write_ctx(idle, MOVE_DIRECT);
+    flush_at_flip[MOVE_DIRECT] = 1'b1;
+    touched[MOVE_DIRECT] = 1'b1;
+    flip_after_mf_start(idle);
+    fork
+      begin
+        while (fifo_data[MOVE_DIRECT].size() < 30) @(posedge clk);
+        direct_on[MOVE_DIRECT] = 1'b1;
+        carrier_rate[MOVE_DIRECT] = client_rate[MOVE_DIRECT] * 0.998;
+      end
+    join_none
+
+    // The ODU3 is lost on port 1 while it still holds the old bank there, which must not fail
+    // the context that left it
+    run_frames(0, 16);
+    for (int c = 1; c <= 16; c++) begin
+      if (c == MOVE_DIRECT) continue;
+      resync[2][c]   = 1'b1;
+      tolerant[2][c] = 1'b1;
+    end
+    fault_ctx  = 0;
+    fault_mode = FAULT_LOSS;
+    run_frames(0, 6);
+    $display("RESULT ODU3 lost on port 1 at bank %0d in force there, cycle %0d",
+             amp_csr_carrier[0].rx[1].bank, cycle);
+    fault_mode = FAULT_NONE;
+    repeat (20) @(posedge clk);
+    for (int c = 1; c <= 16; c++) tolerant[2][c] = 1'b0;
+    run_frames(0, 16 * 6);
+    check_moved(MOVE_DIRECT, 1'b0);
+  endtask
+
+  // The ODU1 on carrier slot 3 of the ODU2 and the one on carrier slot 14 of the ODU3 change
+  // carriers, to the free slot 15 of the ODU3 and to the slot that the first one leaves. Each
+  // new carrier waits as its old one did, so whichever takes the bank first, the other still
+  // holds the context that it gains.
+  localparam int unsigned MOVE_TO_ODU3 = 24;
+  localparam int unsigned MOVE_TO_ODU2 = 15;
+
+  task automatic move_carrier();
+    int idle;
+    idle = 1 - int'(gmx_tx_bank);
+    set_sub(idle, MOVE_TO_ODU3, 0, ODU1, 16'h8000);
+    set_sub(idle, MOVE_TO_ODU2, 20, ODU1, 16'h0008);
+    write_ctx(idle, MOVE_TO_ODU3);
+    write_ctx(idle, MOVE_TO_ODU2);
+    foreach (flush_at_flip[c]) begin
+      if (c == MOVE_TO_ODU3 || c == MOVE_TO_ODU2) begin
+        flush_at_flip[c] = 1'b1;
+        touched[c] = 1'b1;
+      end
+    end
+    flip_after_mf_start(idle);
+    wait (car_bank[0] == idle && car_bank[20] == idle);
+    $display("RESULT both carriers in bank %0d at cycle %0d", idle, cycle);
+    run_frames(0, 16 * 6);
+    check_moved(MOVE_TO_ODU3, 1'b1);
+    check_moved(MOVE_TO_ODU2, 1'b1);
+  endtask
+
   // A fault on carrier 0 at port 1 only, optionally with a table switch inside it
   task automatic port1_fault(input fault_e mode, input bit with_switch);
     for (int c = 1; c <= 16; c++) begin
@@ -1148,7 +1377,8 @@ module tb_amp;
         setup_drain();
       end
       "reslot", "reslot_jc", "loss", "lck", "tap", "new_carrier", "new_carrier_jc", "miss", "start",
-          "fault_odu0", "fault_disabled", "fault_sub", "fault_odu2e", "fault_range", "fault_fit":
+          "fault_odu0", "fault_disabled", "fault_sub", "fault_odu2e", "fault_range", "fault_fit",
+          "move_direct", "move_carrier":
       begin
         setup_odu3_odu1(1'b1, 15);
       end
@@ -1198,6 +1428,14 @@ module tb_amp;
       "drain": begin
         run_frames(0, 16 * 6);
         drain();
+      end
+      "move_direct": begin
+        run_frames(0, 16 * 6);
+        move_direct();
+      end
+      "move_carrier": begin
+        run_frames(0, 16 * 6);
+        move_carrier();
       end
       "tap": begin
         tap_ctx = 7;

@@ -89,3 +89,11 @@ TESTS += test-amp-drain
 .PHONY: test-amp-drain
 test-amp-drain: sim-amp
 	@scripts/vsim amp-drain $(AMP_SIM) -- +test=drain
+
+TESTS += test-amp-move-direct test-amp-move-carrier
+
+.PHONY: test-amp-move-direct test-amp-move-carrier
+test-amp-move-direct: sim-amp
+	@scripts/vsim amp-move-direct $(AMP_SIM) -- +test=move_direct
+test-amp-move-carrier: sim-amp
+	@scripts/vsim amp-move-carrier $(AMP_SIM) -- +test=move_carrier
