@@ -456,3 +456,64 @@ in the same form.
      - Only reads issued 2 cycles before the decision are added to the queue
        count.
      - test-amp-drain
+
+Review of contexts that leave a carrier
+---------------------------------------
+
+A carrier follows an ODU4 table switch one or two carrier multiframes late.
+The reviewer worked every way a context can leave or join a carrier through
+the specification and checked each case against the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - L1
+     - An ODU1 of an ODU3 is made direct. Until the ODU3 takes the new bank,
+       the mux still places it and reads its new direct ring, so its client
+       words leave on the ODU3 while its own GMP positions starve, and the
+       ODU3's demux writes the old role's words into its new egress ring.
+     - major
+     - While a carrier's bank in force is not the ODU4 bank, the mux and each
+       demux skip a sub-tributary that is not under the same parent in the
+       other bank. A read decided before the flip is not made after it.
+     - test-amp-move-direct
+   * - L2
+     - An ODU1 moves from an ODU3 to an ODU2. While both carriers hold it, both
+       read its ring and share its position, JC and mode state, so each
+       carrier's multiframe start resets the other's positions.
+     - major
+     - As L1.
+     - test-amp-move-carrier
+   * - L3
+     - A context made direct keeps being reported by the demux, with a Cm of
+       0 that overwrites the demapper's, and its copy fails when its old
+       carrier fails on that port.
+     - major
+     - The demux reports a Cm, and fails a copy with its carrier, only for a
+       sub-tributary of the port's ODU4 bank.
+     - test-amp-move-direct
+   * - L4
+     - A context that joins a carrier keeps the mux mode and the demux frame
+       phase of its earlier life. Unless its ingress has been idle longer than
+       the idle time of GMX_CFG, it joins in data mode with an empty ring, so
+       its first data positions carry all-ones words and its data starts
+       mid-frame. Its egress start flags keep the old phase until its LO frame
+       is lost.
+     - major
+     - None yet. The mux and demux state of a context should restart when it
+       joins a carrier.
+     - none (the egress flags are counted in test-amp-move-carrier)
+   * - L5
+     - A carrier changes from ODU3 to ODU2 with its sub-tributary entries
+       unchanged. Until it takes the new bank, its frames keep the ODU3 format
+       at the ODU2 rate, so each ODU1 is read four times too slowly and
+       overflows again and again.
+     - minor
+     - None yet.
+     - none

@@ -134,6 +134,16 @@ client can therefore start at the SWITCH write. On the line the sub-tributary
 is sent as ODU-AIS until its buffer holds its target fill, and from its next
 frame start on it carries every word in order.
 
+A context that leaves its carrier at a table switch (made direct, moved to
+another carrier or removed) is no longer carried by the old carrier from the
+ODU4 flip on, although that carrier shows the old bank in TX_BANK for one or
+two more carrier multiframes. Nothing is read from the context's new ring for
+the old carrier. Its positions in the old carrier carry all-zero words, except
+data positions decided just before the flip, which carry all-ones words. On
+receive, the old carrier's demux emits none of its words from the port's ODU4
+flip on. A context made direct also gets no Cm and no copy failure from the
+demux after that flip.
+
 The egress buffer never holds back the words demapped from either port. A
 word whose bank queue in the egress buffer is full is dropped, and its context
 takes this as an overflow. The context loses the word, is recentered at its

@@ -294,9 +294,26 @@ Carrier tables:
 * A re-slotted sub-tributary, or one whose carrier moves or changes its own
   entry, has the same parent in both banks and is never flagged. One that
   moves to another carrier is flagged until the new carrier takes the bank.
-* Sub-tributary entries are always read in the carrier's own bank. Adding,
-  removing or re-slotting a sub-tributary leaves the carrier's own entry as it
-  is, so the carrier and its other sub-tributaries continue without a gap.
+* Sub-tributary entries are read in the carrier's own bank. Adding, removing
+  or re-slotting a sub-tributary leaves the carrier's own entry as it is, so
+  the carrier and its other sub-tributaries continue without a gap.
+* A sub-tributary leaves its carrier at a switch when it is a sub-tributary of
+  that carrier in the old bank, not faulty, and is not one of the same
+  carrier in the new bank (made direct, moved to another carrier, removed or
+  made faulty). The ingress buffer gives it its new ring, or takes its ring
+  away, at the ODU4 flip, while its old carrier keeps the old bank one or two
+  carrier multiframes longer. The mux therefore carries a sub-tributary only
+  while it is a sub-tributary of the carrier in both the carrier's bank in
+  force and the ODU4 transmit bank in force. In between, the leaving
+  sub-tributary's carrier slots carry all-zero words, the JC bytes of its
+  FIRST_SLOT are zero, the carrier's multiframe start leaves its state alone
+  and no word of its ring is read. From the cycle after the mapper's flip no
+  read is made for it, and a data position decided before the flip but taken
+  after it carries an all-ones word, as for a miss.
+* The carrier sweep flags, for each bank, every sub-tributary entry that is
+  not faulty and that is not a sub-tributary of the same parent in the other
+  bank. Like the other flags, these follow a table write within the context
+  count plus 2 cycles, long before the ODU4 flip.
 * A context that is a carrier in either bank takes one of 20 carrier state
   entries. One bank holds at most 10 carriers, so 20 always suffice while
   software follows the management rules.
@@ -391,19 +408,30 @@ Receive demux (one per port):
   in front of a fresh demux would hold back the sub-tributaries of slots 0 and
   1 for its whole first multiframe in force, one LO frame more than the
   others. A JC of a frame before those two is never taken.
-* A word is emitted for a sub-tributary only when its PARENT, in that port's
-  bank for this carrier, is this carrier and the bank is in force.
+* A word is emitted for a sub-tributary only when it is a sub-tributary of
+  this carrier in that port's bank for the carrier, that bank is in force, and
+  it is a sub-tributary of this carrier in the ODU4 bank of the word as well.
+  The last condition drops the words of a sub-tributary that leaves the
+  carrier (see Carrier tables) from the port's ODU4 flip until the carrier
+  takes the new bank there. Such a sub-tributary also takes no JC from a
+  frame whose announced bank is not the ODU4 bank of its row 4, and its state
+  is left alone at the carrier's multiframe start.
 * Each sub-tributary is delineated by its own FAS like a direct context
   (2 hits to lock, 5 misses to lose, and the restart rule inside an all-AIS
   frame).
 * A sub-tributary fails on a port when its carrier fails there, when the
   carrier's bank is not in force, or when its own LO frame is lost. Its
   selector can then move, and its egress carries ODU-AIS when the selected
-  copy has failed.
+  copy has failed. Only a context that is a sub-tributary in the port's ODU4
+  bank in force fails in this way, so a context made direct at a flip no
+  longer follows its old carrier on that port.
 * The demux counts the words it delivers for each sub-tributary during each
   ODU4 multiframe of the port. At the end of the multiframe it reports each
   count to the pacer as that sub-tributary's Cm, one per cycle after the
-  demapper's own Cm reports.
+  demapper's own Cm reports. It reports only contexts that are
+  sub-tributaries in the ODU4 bank of the multiframe that ended and that it
+  has delivered words for, so a context made direct keeps the demapper's Cm
+  alone.
 
 Inner taps:
 
@@ -464,8 +492,9 @@ Management writes a bank and requests a switch.
   chip hold. Nothing in the block checks that the announced bank has been
   written at this end.
 * A carrier flips at its own next multiframe boundary, also announced in band,
-  under the same acceptance rule. An AMP demux emits a word only for a context
-  whose parent, in that port's bank, is that carrier.
+  under the same acceptance rule. An AMP demux emits a word only for a
+  sub-tributary of that carrier (see the receive demux of the AMP second
+  stage).
 
 Management rules:
 
