@@ -85,6 +85,7 @@ module am_amp_dmx
     logic jc_bank;  // bank announced in this frame, valid in row 4
     logic lag;  // bank is not the ODU4 bank of the word
     logic jc_lag;  // jc_bank is not the ODU4 bank of the word
+    logic flip;  // multiframe start that takes another bank
     logic deliver;
     logic mf_start;
     logic jc_valid;
@@ -250,6 +251,7 @@ module am_amp_dmx
         st_new.bank   = st.accepted_bank;
         st_new.locked = 1'b1;
       end
+      x1_car.flip = x1_car.mf_start && (st_new.bank != st.bank);
     end
 
     if (k == ROW2_WORD) begin
@@ -403,6 +405,7 @@ module am_amp_dmx
   car_t x3_q;
   logic x3_sub_hit;
   logic [CTX_W-1:0] x3_sub;
+  logic x3_sub_leave;
   logic x3_jc_any;
   logic [CTX_W-1:0] x3_jc_sub;
 
@@ -423,6 +426,7 @@ module am_amp_dmx
       .f          (x2_q.f),
       .sub_hit    (x3_sub_hit),
       .sub        (x3_sub),
+      .sub_leave  (x3_sub_leave),
       .jc_any     (x3_jc_any),
       .jc_sub     (x3_jc_sub)
   );
@@ -475,7 +479,15 @@ module am_amp_dmx
       pos_op = pos_q[ctx_index(x3_sub)];
     end
     jc_op = x4_mf_same ? jc_next_q[ctx_index(x3_sub)] : jc_cur_q[ctx_index(x3_sub)];
-    lo_op = forward ? lo_new : lo_q[ctx_index(x3_sub)];
+
+    // A sub-tributary that joins the carrier at its flip hunts its LO frame afresh
+    if (forward) begin
+      lo_op = lo_new;
+    end else if (x4_mf_same && x4_q.flip && x3_sub_leave && !x3_q.lag) begin
+      lo_op = '0;
+    end else begin
+      lo_op = lo_q[ctx_index(x3_sub)];
+    end
   end
 
   // STAGE X4 POSITION AND LO FRAME
@@ -561,10 +573,12 @@ module am_amp_dmx
     localparam logic [CTX_W-1:0] CTX = CTX_W'(c);
     logic state_wr_en;
     logic mf_here;
+    logic join_here;
 
     assign state_wr_en = x4_write && (x4_sub_q == CTX);
     assign mf_here = x4_mf_event && tbl_ctx[x4_q.bank][c].sub
         && (tbl_ctx[x4_q.bank][c].parent == x4_q.ctx) && !(x4_q.lag && tbl_leave[x4_q.bank][c]);
+    assign join_here = mf_here && x4_q.flip && !x4_q.lag && tbl_leave[x4_q.bank][c];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -577,6 +591,8 @@ module am_amp_dmx
         lo_q[c] <= lo_new;
         live_q[c] <= 1'b1;
         parent_entry_q[c] <= x4_q.entry;
+      end else if (join_here) begin
+        lo_q[c] <= '0;
       end
     end
 

@@ -63,6 +63,7 @@ module am_amp_mux
     logic announce;
     logic lag;  // bank is not the ODU4 bank
     logic jc_lag;  // announce is not the ODU4 bank
+    logic flip;  // multiframe start that takes another bank
     logic consume;
     logic [AMP_SLOT_W-1:0] slot;
     logic word0;
@@ -167,6 +168,7 @@ module am_amp_mux
     a_car.word0 = (a_car.k == '0);
     a_car.mf_start = a_car.word0 && (a_car.f == '0);
     a_car.bank = a_car.mf_start ? announce_q[a_entry_q] : bank_q[a_entry_q];
+    a_car.flip = a_car.mf_start && (announce_q[a_entry_q] != bank_q[a_entry_q]);
     a_car.announce = a_car.mf_start ? gmx_tx_bank : announce_q[a_entry_q];
     a_car.lag = (a_car.bank != gmx_tx_bank);
     a_car.jc_lag = (a_car.announce != gmx_tx_bank);
@@ -225,6 +227,7 @@ module am_amp_mux
   car_t c_q;
   logic c_sub_hit;
   logic [CTX_W-1:0] c_sub;
+  logic c_sub_leave;
   logic c_jc_any;
   logic [CTX_W-1:0] c_jc_sub;
 
@@ -245,6 +248,7 @@ module am_amp_mux
       .f          (b_q.f),
       .sub_hit    (c_sub_hit),
       .sub        (c_sub),
+      .sub_leave  (c_sub_leave),
       .jc_any     (c_jc_any),
       .jc_sub     (c_jc_sub)
   );
@@ -302,6 +306,13 @@ module am_amp_mux
   // A multiframe start one stage ahead has not yet marked this carrier's positions stale
   assign d_mf_same = d_valid_q && d_q.carrier && d_q.mf_start && (d_q.ctx == c_q.ctx);
 
+  // A sub-tributary that joins the carrier at its flip starts over as ODU-AIS, whatever mode it
+  // had in its earlier life
+  logic c_join;
+
+  assign c_join = c_sub_leave && !c_q.lag
+      && ((c_q.mf_start && c_q.flip) || (d_mf_same && d_q.flip));
+
   always_comb begin
     if (c_q.mf_start) begin
       pos_op = '0;
@@ -313,7 +324,13 @@ module am_amp_mux
       pos_op = pos_q[ctx_index(c_sub)];
     end
     jc_op = (c_q.mf_start || d_mf_same) ? jc_next_q[ctx_index(c_sub)] : jc_cur_q[ctx_index(c_sub)];
-    mode_op = forward ? mode_new : mode_q[ctx_index(c_sub)];
+    if (forward) begin
+      mode_op = mode_new;
+    end else if (c_join) begin
+      mode_op = MODE_AIS;
+    end else begin
+      mode_op = mode_q[ctx_index(c_sub)];
+    end
     lo_word_op = forward ? lo_word_new : lo_word_q[ctx_index(c_sub)];
     lo_mfas_op = forward ? lo_mfas_new : lo_mfas_q[ctx_index(c_sub)];
     found_op = (found_q[ctx_index(c_sub)] && !(forward && found_clear)) ||
@@ -388,7 +405,7 @@ module am_amp_mux
         d_jc_ais_q <= (mode_q[ctx_index(c_jc_sub)] == MODE_AIS);
         d_jc_fill_q <= tbuf_amp_fill[ctx_index(c_jc_sub)];
         d_jc_target_q <= sub_target(c_q.odu3, tbl_ctx[c_q.announce][ctx_index(c_jc_sub)].kind);
-        d_leave_q <= tbl_leave[c_q.bank][ctx_index(c_sub)];
+        d_leave_q <= c_sub_leave;
       end
     end
   end
@@ -478,10 +495,12 @@ module am_amp_mux
     localparam logic [CTX_W-1:0] CTX = CTX_W'(c);
     logic state_wr_en;
     logic mf_here;
+    logic join_here;
 
     assign state_wr_en = d_write && (d_sub_q == CTX);
     assign mf_here = d_mf_event && tbl_ctx[d_q.bank][c].sub
         && (tbl_ctx[d_q.bank][c].parent == d_q.ctx) && !(d_q.lag && tbl_leave[d_q.bank][c]);
+    assign join_here = mf_here && d_q.flip && !d_q.lag && tbl_leave[d_q.bank][c];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -494,6 +513,8 @@ module am_amp_mux
         mode_q[c] <= mode_new;
         lo_word_q[c] <= lo_word_new;
         lo_mfas_q[c] <= lo_mfas_new;
+      end else if (join_here) begin
+        mode_q[c] <= MODE_AIS;
       end
     end
 

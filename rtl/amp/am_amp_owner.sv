@@ -22,6 +22,7 @@ module am_amp_owner
     // One cycle after the input
     output logic             sub_hit,
     output logic [CTX_W-1:0] sub,
+    output logic             sub_leave,  // sub is flagged in tbl_leave of slot_bank
     output logic             jc_any,
     output logic [CTX_W-1:0] jc_sub
 );
@@ -43,14 +44,17 @@ module am_amp_owner
   // ENCODE
   logic [CONTEXTS-1:0] slot_hit_q;
   logic [CONTEXTS-1:0] jc_hit_q;
+  logic [CONTEXTS-1:0] leave_hit_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_hit_q <= '0;
-      jc_hit_q   <= '0;
+      slot_hit_q  <= '0;
+      jc_hit_q    <= '0;
+      leave_hit_q <= '0;
     end else if (in_valid) begin
-      slot_hit_q <= slot_hit;
-      jc_hit_q   <= jc_hit;
+      slot_hit_q  <= slot_hit;
+      jc_hit_q    <= jc_hit;
+      leave_hit_q <= slot_hit & tbl_leave[slot_bank];
     end
   end
 
@@ -62,6 +66,7 @@ module am_amp_owner
       jc_sub = jc_sub | (jc_hit_q[c] ? CTX_W'(c) : '0);
     end
     sub_hit = |slot_hit_q;
+    sub_leave = |leave_hit_q;
     jc_any  = |jc_hit_q;
   end
 
