@@ -146,7 +146,8 @@ module tb_amp;
   int renew_seq[CONTEXTS];
   int old_carrier_reads[CONTEXTS];
   int old_role_egress[PORTS][CONTEXTS];
-  int flag_misses[PORTS][CONTEXTS];  // egress start flags off the frame start in the new role
+  int renew_first[POINTS][CONTEXTS];  // first word of the new role, or -1
+  int renew_ones[POINTS][CONTEXTS];  // all-ones words after it
 
   // Client words carry their context and sequence number, so any word can be checked alone
   function automatic logic [WORD_BITS-1:0] client_word(input int ctx, input int seq);
@@ -231,6 +232,7 @@ module tb_amp;
     end
     if (seq == -1) begin
       if (started[point][ctx]) ones_seen[point][ctx]++;
+      if (renew_first[point][ctx] >= 0) renew_ones[point][ctx]++;
       if (started[point][ctx] && !resync[point][ctx] && !touched[ctx]) begin
         stream_errors[point][ctx]++;
         fail_check($sformatf("point %0d ctx %0d: AIS after data", point, ctx));
@@ -251,6 +253,9 @@ module tb_amp;
         return;
       end
       if (point == 0 && line_first_seq[ctx] < 0) line_first_seq[ctx] = seq;
+      if (renewed[ctx] && seq >= renew_seq[ctx] && renew_first[point][ctx] < 0) begin
+        renew_first[point][ctx] = seq;
+      end
       if (egress_first_seq[point][ctx] < 0) egress_first_seq[point][ctx] = seq;
       started[point][ctx] = 1'b1;
       resync[point][ctx]  = 1'b0;
@@ -260,11 +265,7 @@ module tb_amp;
                  "point %0d ctx %0d: seq %0d, expected %0d", point, ctx, seq, next_seq[point][ctx]
                  ));
     end
-    // The demux delineation of a moved context holds the old phase until it loses its frame
-    if (sof >= 0 && (sof == 1) != (seq % ODU_WORDS == 0) && (point == 1 || point == 2)
-        && renewed[ctx] && seq >= renew_seq[ctx]) begin
-      flag_misses[point-1][ctx]++;
-    end else if (sof >= 0 && (sof == 1) != (seq % ODU_WORDS == 0)) begin
+    if (sof >= 0 && (sof == 1) != (seq % ODU_WORDS == 0)) begin
       stream_errors[point][ctx]++;
       fail_check($sformatf(
                  "point %0d ctx %0d: frame start flag %0d at seq %0d", point, ctx, sof, seq));
@@ -1094,9 +1095,19 @@ module tb_amp;
              renew_seq[c], next_seq[0][c], next_seq[1][c], next_seq[2][c]);
     $display("RESULT ctx %0d: %0d old carrier reads, %0d and %0d old role egress words", c,
              old_carrier_reads[c], old_role_egress[0][c], old_role_egress[1][c]);
-    $display("RESULT ctx %0d: %0d and %0d egress start flags off the frame start", c,
-             flag_misses[0][c], flag_misses[1][c]);
     if (!renewed[c]) fail_check($sformatf("ctx %0d: no new ring", c));
+
+    // A context that joins a carrier starts as a new one, from a frame start with no fill word
+    if (new_carrier) begin
+      $display("RESULT ctx %0d: new role from word %0d on the line, %0d and %0d on egress", c,
+               renew_first[0][c], renew_first[1][c], renew_first[2][c]);
+      for (int p = 0; p <= PORTS; p++) begin
+        if (renew_ones[p][c] != 0) begin
+          fail_check($sformatf("ctx %0d: %0d all-ones words at point %0d after its new start", c,
+                               renew_ones[p][c], p));
+        end
+      end
+    end
     if (next_seq[0][c] <= renew_seq[c] + ODU_WORDS) begin
       fail_check($sformatf("ctx %0d: new role never carried a whole frame on the line", c));
     end
@@ -1330,6 +1341,7 @@ module tb_amp;
       startup_seq[c] = -1;
       burst_run[c] = 31;
       for (int p = 0; p < POINTS; p++) egress_first_seq[p][c] = -1;
+      for (int p = 0; p < POINTS; p++) renew_first[p][c] = -1;
       for (int b = 0; b < 2; b++)
       desc[b][c] = '{enable: 0, sub: 0, kind: ODU0, parent: 0, slots: 0};
     end
