@@ -506,9 +506,10 @@ the specification and checked each case against the RTL.
        mid-frame. Its egress start flags keep the old phase until its LO frame
        is lost.
      - major
-     - None yet. The mux and demux state of a context should restart when it
-       joins a carrier.
-     - none (the egress flags are counted in test-amp-move-carrier)
+     - A sub-tributary that is flagged in the bank its carrier takes joins at
+       that multiframe start. The mux sets it back to ODU-AIS and each demux
+       clears its LO frame, so it starts like a new sub-tributary.
+     - test-amp-move-carrier
    * - L5
      - A carrier changes from ODU3 to ODU2 with its sub-tributary entries
        unchanged. Until it takes the new bank, its frames keep the ODU3 format

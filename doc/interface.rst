@@ -127,7 +127,8 @@ own words, is recentered at its next frame start and counts the event.
 
 The words of a sub-tributary that its carrier does not carry yet are also
 accepted and dropped, with no event and no count. A sub-tributary added at a
-table switch drops its words until its carrier shows the new bank in TX_BANK
+table switch, or moved there from another carrier or from a direct context,
+drops its words until its carrier shows the new bank in TX_BANK
 of CARRIER_STATUS, one or two carrier multiframes after TX_BANK of TABLE_CTRL
 flips, and for at most C + 2 cycles (82 in the full build) after that. Its
 client can therefore start at the SWITCH write. On the line the sub-tributary

@@ -228,11 +228,11 @@ Justification:
 * The carrier runs at its nominal rate (below), so a client within 100 ppm of
   nominal needs at most one justification per multiframe and is carried
   without loss.
-* A newly enabled sub-tributary is sent as ODU-AIS at its positions until its
-  fill reaches T. It then reads words and sends AIS in their place until the
-  first frame start, and carries data from that word on. Its fill starts from
-  zero, because its ingress words are dropped until its carrier carries it
-  (see Carrier tables). A sub-tributary whose ingress has stopped (GMX_CFG)
+* A newly enabled sub-tributary, or one that joins a carrier at a switch, is
+  sent as ODU-AIS at its positions until its fill reaches T. It then reads
+  words and sends AIS in their place until the first frame start, and carries
+  data from that word on. Its fill starts from zero, because its ingress words
+  are dropped until its carrier carries it (see Carrier tables). A sub-tributary whose ingress has stopped (GMX_CFG)
   is sent as ODU-AIS with its own frame counter. A data position whose
   buffer is empty carries an all-ones word. This also covers a read that
   misses because the sub-tributary was flushed at a table flip after its
@@ -314,6 +314,12 @@ Carrier tables:
   not faulty and that is not a sub-tributary of the same parent in the other
   bank. Like the other flags, these follow a table write within the context
   count plus 2 cycles, long before the ODU4 flip.
+* The same flag in the new bank marks a sub-tributary that joins its carrier
+  (added, moved from another carrier or from a direct context, or no longer
+  faulty). At the carrier multiframe start where the carrier takes the new
+  bank, the mux puts it back to waiting as ODU-AIS, whatever mode it had in
+  its earlier life, and each demux hunts its LO frame afresh when its carrier
+  takes that bank on the port.
 * A context that is a carrier in either bank takes one of 20 carrier state
   entries. One bank holds at most 10 carriers, so 20 always suffice while
   software follows the management rules.

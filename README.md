@@ -111,7 +111,7 @@ unless the row names an older commit.
 | Hold-off, WTR and commands | WTR of 30 frames returns to working 14,645 to 16,003 cycles (27.9 to 30.5 frames) after the reads around the last SF clear. A hold-off of 40 frames declares after 20,904 cycles (39.8 frames). Lockout, forced and manual switches against SF and both ports failing agree with the selector model | `make test-top-prot-wtr`, `test-top-prot-holdoff`, `test-top-prot-commands`, `test-top-prot-both` |
 | Pacing: after 200 frames, within ±2 words of an ideal clock at the true rate | Judged at every egress word. Unit bench: ODU0 at +100 and -100 ppm 0.616 words, an ODU3 among 49 ODU0 1.859, all 80 slots with 12% of cycles busy per buffer bank 1.970, and an ODU3, a 20-slot ODUflex, an ODU2, an ODU2e, an ODU1 and ten ODU0 on 79 slots 1.906. Missed by an 80-slot ODUflex alone (2.718), by a 40-slot ODUflex whose rate steps inside the window (2.197), and at the top level at full load by an ODU3 (see the known issues) | `make test-pace-ppm`, `test-pace-odu3`, `test-pace-full`, `test-pace-highrate`, `test-pace-flex`, `test-pace-transient`, `test-top-pace-load` |
 | Failed context at egress | After a 4,000-cycle LOS on the selected port, and after a lost JC, every buffered word leaves before the ODU-AIS and the first word after it was received after the return. No context turns to ODU-AIS with a word buffered (unit bench, 16 pacer cases) | `make test-top-pace-drain`, `test-pace-drain` |
-| A sub-tributary that leaves its carrier at a table switch | An ODU1 of an ODU3 made direct, and two ODU1 that trade an ODU3 and an ODU2 carrier, each switched just after the ODU3's multiframe start: 0 reads of the new rings by the old carriers, 0 old-role words on either egress port after the flip, and each new role carried on the line (and on both egress ports for the traded pair). No Cm report and no copy failure of the made-direct context from the demux, also with its old carrier lost on port 1 | `make test-amp-move-direct`, `test-amp-move-carrier` |
+| A sub-tributary that leaves its carrier at a table switch | An ODU1 of an ODU3 made direct, and two ODU1 that trade an ODU3 and an ODU2 carrier, each switched just after the ODU3's multiframe start: 0 reads of the new rings by the old carriers, 0 old-role words on either egress port after the flip, and each new role carried on the line. Each of the traded pair starts its new role from a frame start on the line and both egress ports, with no all-ones word and every start flag in place. No Cm report and no copy failure of the made-direct context from the demux, also with its old carrier lost on port 1 | `make test-amp-move-direct`, `test-amp-move-carrier` |
 | A sub-tributary whose client starts with the table switch | ODU1 in ODU2, ODU1 in ODU3 and ODU2 in ODU3, each client started at the TABLE_CTRL write at +50 ppm: 0 ingress overflows, the line starts at a frame start and carries every later word in order with no all-ones word. Two sub-tributary clients that stop under running carriers: every written word reaches the line before the first all-ones word | `make test-top-amp-start`, `test-amp-switch-start`, `test-amp-drain` |
 | Frame alignment at every bit offset | All 256 offsets acquired and descrambled | `make test-lrx` |
 | JC errors at the demapper | 24 single-bit errors corrected and counted as corrected with no word lost. 276 two-bit errors counted, each costing its context one multiframe on that port and nothing else. 4 JC lost to frames flagged OOF cost their contexts one multiframe and count nothing. 24 single-bit errors on words with the FEC flag counted as JC errors, each costing its multiframe, and 8 clean JC with the flag taken (unit level) | `make test-gdm-jcfix`, `test-gdm-jcdouble`, `test-gdm-jcoof`, `test-gdm-jcfec` |
@@ -208,14 +208,6 @@ tbuf-small.
 - The projected-credit scheduler of am_pace and the ingress drop of new
   sub-tributaries have had no design review by reviewers outside their
   design.
-- A context that joins a carrier at a table switch (moved from another
-  carrier, or a former sub-tributary or direct context) keeps the AMP mux
-  mode and the demux frame phase of its earlier life. Unless its ingress has
-  been idle for the GMX_CFG idle time, it joins in data mode with an empty
-  ring, so its first data positions carry all-ones words and its data starts
-  mid-frame, and its egress start flags keep the old phase until its LO frame
-  is lost (10 misplaced flags per port in `test-amp-move-carrier`, which
-  counts them without failing). Only that context is touched.
 - A carrier whose KIND changes between ODU2 and ODU3 at a switch, with its
   sub-tributary entries unchanged, keeps its old frame format until it takes
   the new bank, while the mapper already reads it at the new rate. Its
