@@ -11,6 +11,7 @@ TOP_TESTS += dv/top/am_top_irq_tests.sv dv/top/am_top_prot_amp_tests.sv dv/top/a
 TOP_TESTS += dv/top/am_top_prot_jc_tests.sv
 TOP_TESTS += dv/top/am_top_probe_tests.sv
 TOP_TESTS += dv/top/am_top_sub_start_tests.sv dv/top/am_top_drain_tests.sv
+TOP_TESTS += dv/top/am_top_move_tests.sv
 TOP_BENCH := $(TOP_RTL) $(TOP_TB) $(TOP_TESTS) dv/tb/tb_top.sv
 
 # The one-chip build serves most tests, so it is built from the profile of short runs of a
@@ -381,3 +382,10 @@ TESTS += test-top-amp-start
 .PHONY: test-top-amp-start
 test-top-amp-start: sim-top
 	@SEED=251 scripts/vsim top-amp-start $(TOP_SIM) -- +TEST=sub_switch_start
+
+# ODU1 sub-tributaries made direct and moved between carriers by one table switch, with their
+# clients sending through it
+TESTS += test-top-amp-move
+.PHONY: test-top-amp-move
+test-top-amp-move: sim-top
+	@SEED=263 scripts/vsim top-amp-move $(TOP_SIM) -- +TEST=sub_move
