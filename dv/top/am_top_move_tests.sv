@@ -299,11 +299,13 @@ package am_top_move_tests;
       int unsigned old_words;
       int unsigned before_data;
       int unsigned before_ones;
+      int unsigned before_foreign;
       string detail;
       bit ok;
       start = -1;
       before_data = 0;
       before_ones = 0;
+      before_foreign = 0;
       if (t.new_started[0]) begin
         foreach (t.egress_seqs[i]) begin
           if (t.egress_seqs[i] >= 0 && t.egress_seqs[i] >= int'(t.new_first[0])) begin
@@ -311,6 +313,7 @@ package am_top_move_tests;
             break;
           end
           if (t.egress_seqs[i] == ALL_ONES) before_ones++;
+          else if (t.egress_seqs[i] == FOREIGN) before_foreign++;
           else before_data++;
         end
       end
@@ -352,9 +355,9 @@ package am_top_move_tests;
         end
       end
       $display(
-          "RESULT %s ctx%0d egress before_new_role data %0d all_ones %0d first_seq %0d at_cycle %0d words %0d gaps %0d lost %0d behind %0d all_ones %0d old_role %0d foreign %0d",
-          t.name, t.ctx, before_data, before_ones, (start >= 0) ? t.egress_seqs[start] : -1,
-          (start >= 0) ? t.egress_cycles[start] : 0, words, gaps, lost, behind, ones, old_words,
+          "RESULT %s ctx%0d egress before_new_role data %0d all_ones %0d foreign %0d first_seq %0d at_cycle %0d words %0d gaps %0d lost %0d behind %0d all_ones %0d old_role %0d foreign %0d",
+          t.name, t.ctx, before_data, before_ones, before_foreign,
+          (start >= 0) ? t.egress_seqs[start] : -1, (start >= 0) ? t.egress_cycles[start] : 0, words, gaps, lost, behind, ones, old_words,
           foreign);
       ok = start >= 0 && words >= ODU_WORDS && gaps == 0 && behind == 0 && ones == 0 &&
           foreign == 0 && old_words == 0;
