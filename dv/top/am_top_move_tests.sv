@@ -357,8 +357,8 @@ package am_top_move_tests;
       $display(
           "RESULT %s ctx%0d egress before_new_role data %0d all_ones %0d foreign %0d first_seq %0d at_cycle %0d words %0d gaps %0d lost %0d behind %0d all_ones %0d old_role %0d foreign %0d",
           t.name, t.ctx, before_data, before_ones, before_foreign,
-          (start >= 0) ? t.egress_seqs[start] : -1, (start >= 0) ? t.egress_cycles[start] : 0, words, gaps, lost, behind, ones, old_words,
-          foreign);
+          (start >= 0) ? t.egress_seqs[start] : -1, (start >= 0) ? t.egress_cycles[start] : 0,
+          words, gaps, lost, behind, ones, old_words, foreign);
       ok = start >= 0 && words >= ODU_WORDS && gaps == 0 && behind == 0 && ones == 0 &&
           foreign == 0 && old_words == 0;
       detail = $sformatf(
