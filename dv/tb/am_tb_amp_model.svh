@@ -332,6 +332,16 @@ class am_tb_amp_demux;
     return entry.enable && entry.sub && int'(entry.parent) == int'(carrier);
   endfunction
 
+  // A carrier whose own entry changes between ODU2 and ODU3 keeps the old
+  // frame format until the multiframe start at which it takes the new bank
+  function void adopt_kind(bit b);
+    am_odu_kind_e entry_kind;
+    entry_kind = am_odu_kind_e'(tables.contexts[b][carrier].kind);
+    if (entry_kind == kind || (entry_kind != ODU2 && entry_kind != ODU3)) return;
+    kind = entry_kind;
+    slot_total = am_tb_amp_geometry::slots_of(kind);
+  endfunction
+
   // Every sub-tributary of this carrier in either bank lost its place
   function void blind_subs();
     for (int c = 0; c < CONTEXTS; c++) begin
@@ -541,6 +551,7 @@ class am_tb_amp_demux;
       if (mf_started) close_multiframe();
       bank_valid = announced_valid;
       bank = announced_bank;
+      if (bank_valid) adopt_kind(bank);
       for (int c = 0; c < CONTEXTS; c++) begin
         jc_force_valid[c] = jc_next_valid[c];
         jc_force[c] = jc_next[c];
