@@ -133,6 +133,7 @@ module tb_top;
     else if (am_top_probe_tests::owns()) am_top_probe_tests::run(env);
     else if (am_top_sub_start_tests::owns()) am_top_sub_start_tests::run(env);
     else if (am_top_drain_tests::owns()) am_top_drain_tests::run(env);
+    else if (am_top_restart_tests::owns()) am_top_restart_tests::run(env);
     else am_top_line_tests::run(env);
     $finish;
   end

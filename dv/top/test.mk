@@ -11,6 +11,7 @@ TOP_TESTS += dv/top/am_top_irq_tests.sv dv/top/am_top_prot_amp_tests.sv dv/top/a
 TOP_TESTS += dv/top/am_top_prot_jc_tests.sv
 TOP_TESTS += dv/top/am_top_probe_tests.sv
 TOP_TESTS += dv/top/am_top_sub_start_tests.sv dv/top/am_top_drain_tests.sv
+TOP_TESTS += dv/top/am_top_restart_tests.sv
 TOP_BENCH := $(TOP_RTL) $(TOP_TB) $(TOP_TESTS) dv/tb/tb_top.sv
 
 # The one-chip build serves most tests, so it is built from the profile of short runs of a
@@ -381,3 +382,10 @@ TESTS += test-top-amp-start
 .PHONY: test-top-amp-start
 test-top-amp-start: sim-top
 	@SEED=251 scripts/vsim top-amp-start $(TOP_SIM) -- +TEST=sub_switch_start
+
+# Sub-tributaries flushed by a re-slot and by a change of their carrier's kind, and two that
+# return as sub-tributaries, with AIS_IDLE_CYCLES at its largest value
+TESTS += test-top-amp-restart
+.PHONY: test-top-amp-restart
+test-top-amp-restart: sim-top
+	@SEED=269 scripts/vsim top-amp-restart $(TOP_SIM) -- +TEST=sub_restart
