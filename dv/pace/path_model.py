@@ -159,7 +159,6 @@ def run(args, rng):
         report_cycle[int(math.ceil(at))] = cm_now if args.cm_late else cm_next
     period = MF_CYCLES * (1 + args.period_ppm * 1e-6)
     target = max(8, 8 * args.slots)
-    busy = rng.random(end) < args.busy
     rate_ff = nominal / period
     fill = 0
     lag = 0.0
@@ -176,7 +175,7 @@ def run(args, rng):
         if t in report_cycle:
             rate_ff = report_cycle[t] / period
         if running:
-            if lag >= 1 and fill >= 1 and not busy[t]:
+            if lag >= 1 and fill >= 1:
                 lag -= 1
                 fill -= 1
                 sent += 1
@@ -227,8 +226,6 @@ def main():
                     help="cycles from the multiframe byte of frame 79 to the new rate")
     ap.add_argument("--line-delay", type=float, default=60.0)
     ap.add_argument("--period-ppm", type=float, default=0.0)
-    ap.add_argument("--busy", type=float, default=0.0,
-                    help="share of egress cycles taken by other contexts")
     ap.add_argument("--phase", type=float, help="client start in frames after a multiframe start")
     ap.add_argument("--warm", type=int, default=2, help="multiframes of ODU-AIS before the client")
     ap.add_argument("--settle", type=float, default=200.0,
@@ -273,7 +270,7 @@ def main():
     halves = np.array(halves)
     variant = "".join(" " + name for name, on in [
         ("feed-forward", args.feed_forward), ("even", args.even), ("ais-loop", args.ais_loop),
-        ("cm-late", args.cm_late), ("busy %g" % args.busy, args.busy > 0)] if on)
+        ("cm-late", args.cm_late)] if on)
     print("%s %d slots %+g ppm gain %g ki %g%s window %.0f: half range median %.3f max %.3f, "
           "%d of %d runs above 2 words" %
           (args.kind, args.slots, args.ppm, args.gain, args.ki, variant, args.window,
