@@ -41,6 +41,8 @@ def positions(slots):
 
 
 def pick_slots(layout, count, rng):
+    if isinstance(layout, list):
+        return np.array(sorted(layout))
     if layout == "contiguous":
         return np.arange(count)
     if layout == "spread":
@@ -211,6 +213,7 @@ def main():
     ap.add_argument("--ppm", type=float, default=0.0)
     ap.add_argument("--gbits", type=float, default=24.0, help="ODUflex rate")
     ap.add_argument("--layout", choices=["random", "contiguous", "spread"], default="random")
+    ap.add_argument("--slot-list", help="the context's slots, separated by commas")
     ap.add_argument("--even", action="store_true",
                     help="spread the positions evenly over the multiframe instead of the slot map")
     ap.add_argument("--seed", type=int, default=1)
@@ -244,6 +247,9 @@ def main():
         args.nominal = None
         if args.slots is None:
             args.slots = SLOTS[args.kind]
+    if args.slot_list:
+        args.layout = [int(s) for s in args.slot_list.split(",")]
+        args.slots = len(args.layout)
     fixed_phase = args.phase
     halves = []
     for trial in range(args.runs):
