@@ -217,6 +217,14 @@ module tb_gmx;
   int unsigned underflow_reads = 0;
   int unsigned max_fill[CONTEXTS];
 
+  // Ingress backpressure: a context with a hold rate now and then keeps its due words back for
+  // a while and then lets them in at no more than one word every second cycle
+  int unsigned hold_chance[CONTEXTS];  // one hold in this many cycles on average, 0 for none
+  int unsigned hold_left[CONTEXTS];
+  am_ctx_word_t backlog[CONTEXTS][$];
+  longint unsigned fill_sum[CONTEXTS];  // fill summed over the cycles of this multiframe
+  longint unsigned fill_cycles;
+
   function automatic void set_rate(input int ctx, input real words_per_mf);
     rate_words[ctx] = words_per_mf;
     step[ctx] = longint'(words_per_mf / real'(MF_WORDS) * 4294967296.0);
@@ -238,6 +246,7 @@ module tb_gmx;
     if (!rst_n) begin
       for (int c = 0; c < CONTEXTS; c++) begin
         fifo[c].delete();
+        backlog[c].delete();
         phase[c] = 0;
       end
       rd_pipe.delete();
@@ -272,14 +281,27 @@ module tb_gmx;
               w.ctx  = CTX_W'(c);
               w.sof  = (next_seq[c] % ODU_WORDS == 0);
               w.data = lo_word(c, next_seq[c]);
-              fifo[c].push_back(w);
+              if (hold_chance[c] != 0) backlog[c].push_back(w);
+              else fifo[c].push_back(w);
               next_seq[c]++;
             end
           end
         end
       end
       for (int c = 0; c < CONTEXTS; c++) begin
+        if (hold_chance[c] == 0) continue;
+        if (hold_left[c] > 0) begin
+          hold_left[c]--;
+        end else if ($urandom_range(hold_chance[c] - 1) == 0) begin
+          hold_left[c] = $urandom_range(80, 20);
+        end else if (backlog[c].size() > 0 && cycle % 2 == 0) begin
+          fifo[c].push_back(backlog[c].pop_front());
+        end
+      end
+      fill_cycles++;
+      for (int c = 0; c < CONTEXTS; c++) begin
         tbuf_gmx_fill[c] <= FILL_W'(fifo[c].size());
+        fill_sum[c] += fifo[c].size();
         if (fifo[c].size() > max_fill[c]) max_fill[c] = fifo[c].size();
       end
     end
@@ -681,6 +703,7 @@ module tb_gmx;
       if (gmx_ltx_word.index == ODU_ROW_WORD[3] && line_frame_mf >= 0) process_jc();
       if (gmx_ltx_word.index == ODU_WORDS - 1 && line_frame_mf >= 0) begin
         process_frame();
+        track_line_clock();
         if (line_frame_mf == MF_FRAMES - 1) begin
           mf_serial++;
           for (int c = 0; c < CONTEXTS; c++) position[c] = 0;
@@ -1208,6 +1231,98 @@ module tb_gmx;
       if (!carrier_mask[gmx_tx_bank][gmx_tbuf_rd_ctx]) fail_check("carrier read for a leaf");
     end
   end
+
+  // LINE CLOCK
+  // Words a context has carried on the line since the window opened, against an ideal clock at
+  // its true rate that steps by a frame's share of the rate at each frame end
+  bit clock_on[CONTEXTS];
+  longint unsigned clock_frames[CONTEXTS];
+  int unsigned clock_base[CONTEXTS];
+  real clock_low[CONTEXTS];
+  real clock_high[CONTEXTS];
+
+  task automatic track_line_clock();
+    real lead;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (!clock_on[c]) continue;
+      clock_frames[c]++;
+      lead = real'(line_words[c] - clock_base[c])
+          - rate_words[c] * real'(clock_frames[c]) / real'(MF_FRAMES);
+      if (lead < clock_low[c]) clock_low[c] = lead;
+      if (lead > clock_high[c]) clock_high[c] = lead;
+    end
+  endtask
+
+  task automatic start_line_clock(input int c);
+    clock_on[c] = 1'b1;
+    clock_frames[c] = 0;
+    clock_base[c] = line_words[c];
+    clock_low[c] = 0.0;
+    clock_high[c] = 0.0;
+  endtask
+
+  // An ODU3 and an ODU2 at exactly their nominal rates under ingress backpressure. From 200
+  // frames after each carries data, the words on the line must keep to an ideal clock at the true
+  // rate, and the mean fill of every multiframe must sit at the target of 10n words.
+  localparam real SETTLE_CLOCK_LIMIT = 2.0;  // words, half the range of the lead
+  localparam real SETTLE_FILL_LIMIT = 2.0;  // words from the target
+
+  task automatic run_settle();
+    int slots_odu3[$];
+    int slots_odu2[$];
+    int contexts[$];
+    int slot_counts[$];
+    real distance;  // of a multiframe's mean fill from the target
+    real worst_fill[CONTEXTS];
+    for (int k = 0; k < 31; k++) slots_odu3.push_back((k * 80 + 40) / 31);
+    slots_odu2 = '{0, 10, 20, 30, 41, 51, 61, 71};
+    contexts = '{6, 5};
+    slot_counts = '{31, 8};
+    map_context(0, 6, slots_odu3, 14712.68);
+    map_context(0, 5, slots_odu2, 3662.65);
+    set_rate(6, 14712.68);
+    set_rate(5, 3662.65);
+    hold_chance[6] = 2000;
+    hold_chance[5] = 2000;
+    wait (line_synced[6] && line_synced[5]);
+    wait_frames(200);
+    foreach (contexts[i]) begin
+      start_line_clock(contexts[i]);
+      worst_fill[contexts[i]] = 0.0;
+    end
+    measure_from_serial = mf_serial + 1;
+    wait_multiframes(1);
+    repeat (8) begin
+      foreach (contexts[i]) fill_sum[contexts[i]] = 0;
+      fill_cycles = 0;
+      wait_multiframes(1);
+      foreach (contexts[i]) begin
+        int c;
+        c = contexts[i];
+        distance = real'(fill_sum[c]) / real'(fill_cycles) - 10.0 * slot_counts[i];
+        if (distance < 0.0) distance = -distance;
+        if (distance > worst_fill[c]) worst_fill[c] = distance;
+      end
+    end
+    foreach (contexts[i]) begin
+      int c;
+      real half;
+      c = contexts[i];
+      half = (clock_high[c] - clock_low[c]) / 2.0;
+      $display("RESULT context %0d line clock lead %0.2f to %0.2f words over %0d frames, half range %0.2f",
+               c, clock_low[c], clock_high[c], clock_frames[c], half);
+      $display("RESULT context %0d worst multiframe mean fill %0.2f words from the target %0d", c,
+               worst_fill[c], 10 * slot_counts[i]);
+      if (half > SETTLE_CLOCK_LIMIT) begin
+        fail_check($sformatf("context %0d strays %0.2f words from its line clock", c, half));
+      end
+      if (worst_fill[c] > SETTLE_FILL_LIMIT) begin
+        fail_check($sformatf("context %0d mean fill %0.2f words from its target", c, worst_fill[c]));
+      end
+      report_cm(c, rate_words[c], slot_counts[i]);
+      clock_on[c] = 1'b0;
+    end
+  endtask
 
   // Cm at both ends of its range in a full ODU4, and JC errors
   task automatic run_cm_range();
@@ -2064,6 +2179,9 @@ module tb_gmx;
       step[c] = 0;
       stopped[c] = 1'b0;
       max_fill[c] = 0;
+      hold_chance[c] = 0;
+      hold_left[c] = 0;
+      clock_on[c] = 1'b0;
       ais_frames[c] = 0;
       ais_pos[c] = 0;
       line_syncs[c] = 0;
@@ -2112,6 +2230,7 @@ module tb_gmx;
       "carrier": run_carrier();
       "start": run_start();
       "idle": run_idle();
+      "settle": run_settle();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     for (int p = 0; p < PORTS; p++) begin

@@ -3,6 +3,7 @@ TESTS += test-gdm-reset test-gdm-bank-ais test-gdm-realign test-gmx-carrier test
 TESTS += test-gdm-slip test-gdm-relock test-gmx-start test-gdm-jckeep
 TESTS += test-gdm-failgate test-gdm-los79 test-gdm-restart test-gdm-bank-rewrite test-gmx-idle
 TESTS += test-gdm-losfreeze test-gdm-jcfix test-gdm-jcdouble test-gdm-jcoof test-gdm-jcfec
+TESTS += test-gmx-settle
 SIM_BUILDS += sim-gmx
 
 GMX_SIM := tb_gmx -f dv/gmx/tb_gmx.f
@@ -11,6 +12,7 @@ GMX_SIM := tb_gmx -f dv/gmx/tb_gmx.f
 .PHONY: test-gdm-realign test-gmx-carrier test-gdm-recover test-gdm-slip test-gdm-relock test-gmx-start
 .PHONY: test-gdm-jckeep test-gdm-failgate test-gdm-los79 test-gdm-restart test-gdm-bank-rewrite
 .PHONY: test-gmx-idle test-gdm-losfreeze test-gdm-jcfix test-gdm-jcdouble test-gdm-jcoof test-gdm-jcfec
+.PHONY: test-gmx-settle
 sim-gmx:
 	@VSIM_BUILD_ONLY=1 scripts/vsim sim-gmx $(GMX_SIM)
 
@@ -40,6 +42,8 @@ test-gdm-relock: sim-gmx
 	@scripts/vsim gdm-relock $(GMX_SIM) -- +test=gdm_relock
 test-gmx-idle: sim-gmx
 	@scripts/vsim gmx-idle $(GMX_SIM) -- +test=idle
+test-gmx-settle: sim-gmx
+	@scripts/vsim gmx-settle $(GMX_SIM) -- +test=settle
 test-gmx-start: sim-gmx
 	@scripts/vsim gmx-start $(GMX_SIM) -- +test=start
 test-gdm-jckeep: sim-gmx
