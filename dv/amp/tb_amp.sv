@@ -429,15 +429,13 @@ module tb_amp;
     if (f == 0) begin
       car_bank[car] = car_announce[car];
       car_jc_prev[car] = car_jc_cur[car];
+      // A context that another carrier still carries in its own bank keeps its positions there
       for (int c = 0; c < CONTEXTS; c++) begin
-        if (!(desc[0][c].sub && desc[0][c].parent == car)
-            && !(desc[1][c].sub && desc[1][c].parent == car)) begin
+        if (car_bank[car] < 0 || !(desc[car_bank[car]][c].enable && desc[car_bank[car]][c].sub
+            && desc[car_bank[car]][c].parent == car)) begin
           continue;
         end
-        if (car_bank[car] >= 0 && desc[car_bank[car]][c].enable && desc[car_bank[car]][c].sub
-            && desc[car_bank[car]][c].parent == car) begin
-          sub_mf_words[c].push_back(sub_data_words[c]);
-        end
+        sub_mf_words[c].push_back(sub_data_words[c]);
         sub_pos[c] = 0;
         sub_data_words[c] = 0;
       end
