@@ -172,6 +172,7 @@ module tb_amp;
   longint words_seen[POINTS][CONTEXTS];
   bit touched[CONTEXTS];  // reconfigured on purpose in this test
   bit faulty[CONTEXTS];  // sub-tributary entry that must be neither placed nor emitted
+  bit unchecked[CONTEXTS];  // its streams are judged by the test's own counts
   int tap_ctx = -1;  // words of this context are rewritten through the tap
   bit miss_on[CONTEXTS];  // some reads of this context miss once it carries data
   bit misses_stopped = 1'b0;
@@ -187,6 +188,7 @@ module tb_amp;
   task automatic check_stream(input int point, input int ctx, input logic [WORD_BITS-1:0] w,
                               input int sof);
     int seq;
+    if (ctx < CONTEXTS && unchecked[ctx]) return;
     if (ctx < CONTEXTS && faulty[ctx]) begin
       stream_errors[point][ctx]++;
       fail_check($sformatf("point %0d: word of faulty ctx %0d", point, ctx));
@@ -998,6 +1000,193 @@ module tb_amp;
     return (desc[0][c].kind == ODU2) ? 152 : 36;
   endfunction
 
+  // A CONTEXT THAT LEAVES ITS CARRIER
+  // From the ODU4 flip the context's ring is the one of its new role, and from the flip of each
+  // port's bank it is delivered in that role only. The old carrier still has it in its own bank
+  // in force for one or two carrier multiframes, and nothing of it may go through that carrier.
+  localparam int unsigned LEAVER = 5;  // ODU1 on carrier slot 4 of carrier 0
+  localparam int unsigned MOVER = 24;  // ODU1 on carrier slot 3 of carrier 20
+  localparam int unsigned FLIP_MARGIN = 100;  // carrier words decided before the flip
+  int leave_ctx = -1;
+  int leave_carrier = -1;
+  longint leave_cycle;
+  int leave_reads = 0;
+  int leave_overlap = -1;  // the new carrier, whose bank in force is watched
+  int leave_overlap_reads = 0;
+  int leave_bank;
+  int leave_words[PORTS];
+  bit leave_cm_check = 1'b0;
+  int leave_cms[PORTS];
+  longint leave_cm_words[PORTS];
+
+  always @(posedge clk) begin
+    if (rst_n && leave_ctx >= 0 && cycle > leave_cycle + FLIP_MARGIN) begin
+      if (amp_tbuf_rd_valid && int'(amp_tbuf_rd_ctx) == leave_ctx && gmx_amp_rd_valid
+          && int'(gmx_amp_rd.ctx) == leave_carrier) begin
+        if (leave_reads == 0) begin
+          $display("RESULT cycle %0d: first read of ctx %0d by carrier %0d after the flip", cycle,
+                   leave_ctx, leave_carrier);
+        end
+        leave_reads++;
+        if (leave_overlap >= 0 && car_bank[leave_overlap] == leave_bank) leave_overlap_reads++;
+      end
+      if (u_dut.g_port[0].u_dmx.emit && int'(u_dut.g_port[0].u_dmx.x4_sub_q) == leave_ctx
+          && int'(u_dut.g_port[0].u_dmx.x4_q.ctx) == leave_carrier) begin
+        if (leave_words[0] == 0) begin
+          $display("RESULT cycle %0d: first word of ctx %0d emitted by carrier %0d after the flip",
+                   cycle, leave_ctx, leave_carrier);
+        end
+        leave_words[0]++;
+      end
+      if (u_dut.g_port[1].u_dmx.emit && int'(u_dut.g_port[1].u_dmx.x4_sub_q) == leave_ctx
+          && int'(u_dut.g_port[1].u_dmx.x4_q.ctx) == leave_carrier) begin
+        leave_words[1]++;
+      end
+      for (int p = 0; p < PORTS; p++) begin
+        if (leave_cm_check && amp_pace_cm_valid[p] && int'(amp_pace_cm[p].ctx) == leave_ctx) begin
+          leave_cms[p]++;
+          leave_cm_words[p] += longint'(amp_pace_cm[p].cm);
+        end
+      end
+    end
+  end
+
+  task automatic leave_switch(input int ctx, input int carrier);
+    int idle;
+    int slots;
+    idle = 1 - int'(gmx_tx_bank);
+    write_ctx(idle, ctx);
+    touched[ctx] = 1'b1;
+    unchecked[ctx] = 1'b1;
+    repeat (200) @(posedge clk);
+
+    // Flip just after the old carrier has started a multiframe, so that it keeps the old bank
+    // for almost two multiframes
+    slots = (desc[gmx_tx_bank][carrier].kind == ODU3) ? 16 : 4;
+    do @(negedge clk); while (!(car_last_mfas[carrier] % slots == slots - 1 && car_k[carrier] >= 10));
+    gmx_tx_bank <= 1'(idle);
+    @(posedge clk);
+
+    // The buffer model keeps the words of the old ring, so that no read decided before the flip
+    // meets an empty buffer. They count like the new ring's words.
+    leave_ctx = ctx;
+    leave_carrier = carrier;
+    leave_cycle = cycle;
+    leave_bank = idle;
+    $display("RESULT ctx %0d leaves carrier %0d at the flip, cycle %0d", ctx, carrier, cycle);
+    if (leave_overlap >= 0) begin
+      wait (car_bank[leave_overlap] == idle);
+      $display("RESULT carrier %0d takes the new bank at cycle %0d", leave_overlap, cycle);
+    end
+    wait (car_bank[carrier] == idle);
+    $display("RESULT carrier %0d takes the new bank at cycle %0d", carrier, cycle);
+  endtask
+
+  function automatic bit demux_in_bank(input int carrier, input int bank);
+    for (int p = 0; p < PORTS; p++) begin
+      if (!amp_csr_carrier[carrier].rx[p].locked || int'(amp_csr_carrier[carrier].rx[p].bank) != bank)
+        return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // ctx 5 becomes a direct ODU1. The mapper would read it by GMP and the demapper would report its
+  // Cm, so the AMP unit must neither read it, nor emit it, nor report a Cm or a failure for it.
+  task automatic made_direct();
+    int idle;
+    idle = 1 - int'(gmx_tx_bank);
+    desc[idle][LEAVER] = '{enable: 1, sub: 0, kind: ODU1, parent: 0, slots: 0};
+    leave_switch(LEAVER, 0);
+    client_on[LEAVER] = 1'b0;
+    wait (demux_in_bank(0, idle));
+
+    // The first report after the demux flip may still count words delivered as a sub
+    do @(posedge clk); while (!gdm_amp_mf_tick[0]);
+    repeat (200) @(posedge clk);
+    leave_cm_check = 1'b1;
+    run_frames(0, 16 * 2);
+
+    // Carrier 0 fails on port 1 while ctx 5 is still a sub in the old bank
+    port1_fault(FAULT_LOSS, 1'b0);
+
+    // The live table is copied into the old bank
+    desc[1-idle][LEAVER] = desc[idle][LEAVER];
+    write_ctx(1 - idle, LEAVER);
+    run_frames(0, 16 * 2);
+    leave_cm_check = 1'b0;
+    $display("RESULT ctx %0d after it became direct: %0d buffer reads by carrier 0,", LEAVER,
+             leave_reads);
+    $display("RESULT   %0d and %0d words emitted, %0d and %0d Cm reports of %0d and %0d words",
+             leave_words[0], leave_words[1], leave_cms[0], leave_cms[1], leave_cm_words[0],
+             leave_cm_words[1]);
+    if (leave_reads != 0) fail_check($sformatf("ctx %0d: read by its old carrier", LEAVER));
+    for (int p = 0; p < PORTS; p++) begin
+      if (leave_words[p] != 0) fail_check($sformatf("ctx %0d: emitted on port %0d", LEAVER, p));
+      if (leave_cms[p] != 0) fail_check($sformatf("ctx %0d: Cm reported on port %0d", LEAVER, p));
+    end
+  endtask
+
+  // ctx 24 moves from carrier slot 3 of the ODU2 carrier to carrier slot 15 of the ODU3 carrier
+  task automatic moved();
+    int idle;
+    idle = 1 - int'(gmx_tx_bank);
+    set_sub(idle, MOVER, 0, ODU1, 16'h8000);
+    leave_overlap = 0;
+    leave_switch(MOVER, 20);
+    wait (car_bank[0] == idle);
+    run_frames(0, 16 * 2);
+    $display("RESULT ctx %0d after it moved: %0d buffer reads by carrier 20, %0d in the new bank",
+             MOVER, leave_reads, leave_overlap_reads);
+    $display("RESULT   %0d and %0d words emitted by the demux of carrier 20", leave_words[0],
+             leave_words[1]);
+    if (leave_reads != 0) fail_check($sformatf("ctx %0d: read by its old carrier", MOVER));
+    for (int p = 0; p < PORTS; p++) begin
+      if (leave_words[p] != 0) begin
+        fail_check($sformatf("ctx %0d: emitted by its old carrier on port %0d", MOVER, p));
+      end
+    end
+  endtask
+
+  // ctx 5 is removed, and a later switch adds it back on the same carrier slot. Its second start
+  // follows the start rule of a new sub-tributary. The testbench never raises gmx_amp_idle, as
+  // with AIS_IDLE_CYCLES above the time that the context waits for its carrier.
+  task automatic readd();
+    int idle;
+    idle = 1 - int'(gmx_tx_bank);
+    desc[idle][LEAVER].enable = 1'b0;
+    write_ctx(idle, LEAVER);
+    touched[LEAVER] = 1'b1;
+    repeat (200) @(posedge clk);
+    gmx_tx_bank <= 1'(idle);
+    @(posedge clk);
+    client_on[LEAVER] = 1'b0;
+    wait (car_bank[0] == idle);
+    desc[1-idle][LEAVER] = desc[idle][LEAVER];
+    write_ctx(1 - idle, LEAVER);
+    run_frames(0, 16 * 2);
+
+    idle = 1 - int'(gmx_tx_bank);
+    set_sub(idle, LEAVER, 0, ODU1, 16'h0010);
+    write_ctx(idle, LEAVER);
+    repeat (200) @(posedge clk);
+    for (int p = 0; p < POINTS; p++) begin
+      started[p][LEAVER] = 1'b0;
+      resync[p][LEAVER] = 1'b0;
+      ones_seen[p][LEAVER] = 0;
+      egress_first_seq[p][LEAVER] = -1;
+    end
+    line_first_seq[LEAVER] = -1;
+    startup_seq[LEAVER] = -1;
+    touched[LEAVER] = 1'b0;
+    gmx_tx_bank <= 1'(idle);
+    @(posedge clk);
+    start_client(LEAVER, 0, 473.98, 50.0);
+    run_frames(0, 16 * 8);
+    $display("RESULT ctx %0d added again: first on the line %0d, %0d all-ones words after it",
+             LEAVER, line_first_seq[LEAVER], ones_seen[0][LEAVER]);
+    if (line_first_seq[LEAVER] < 0) fail_check($sformatf("ctx %0d never carried data", LEAVER));
+  endtask
+
   // RESULTS
   task automatic report_and_finish();
     int total;
@@ -1135,7 +1324,8 @@ module tb_amp;
         setup_drain();
       end
       "reslot", "reslot_jc", "loss", "lck", "tap", "new_carrier", "new_carrier_jc", "miss", "start",
-          "fault_odu0", "fault_disabled", "fault_sub", "fault_odu2e", "fault_range", "fault_fit":
+          "fault_odu0", "fault_disabled", "fault_sub", "fault_odu2e", "fault_range", "fault_fit",
+          "made_direct", "moved", "readd":
       begin
         setup_odu3_odu1(1'b1, 15);
       end
@@ -1185,6 +1375,18 @@ module tb_amp;
       "drain": begin
         run_frames(0, 16 * 6);
         drain();
+      end
+      "made_direct": begin
+        run_frames(0, 16 * 6);
+        made_direct();
+      end
+      "moved": begin
+        run_frames(0, 16 * 6);
+        moved();
+      end
+      "readd": begin
+        run_frames(0, 16 * 6);
+        readd();
       end
       "tap": begin
         tap_ctx = 7;

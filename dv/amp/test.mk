@@ -89,3 +89,10 @@ TESTS += test-amp-drain
 .PHONY: test-amp-drain
 test-amp-drain: sim-amp
 	@scripts/vsim amp-drain $(AMP_SIM) -- +test=drain
+
+AMP_LEAVE := made-direct moved readd
+TESTS += $(addprefix test-amp-,$(AMP_LEAVE))
+
+.PHONY: $(addprefix test-amp-,$(AMP_LEAVE))
+$(addprefix test-amp-,$(AMP_LEAVE)): test-amp-%: sim-amp
+	@scripts/vsim amp-$* $(AMP_SIM) -- +test=$(subst -,_,$*)
