@@ -456,3 +456,86 @@ in the same form.
      - Only reads issued 2 cycles before the decision are added to the queue
        count.
      - test-amp-drain
+
+Review of the AMP carrier banks
+-------------------------------
+
+Each AMP carrier keeps its own bank in force and takes an ODU4 switch one or
+two carrier multiframes late, while both tributary buffers give every context
+its new ring at the ODU4 flip. We worked every way in which a context's role
+can differ between the ODU4 bank and its carrier's bank through the
+specification and the RTL of am_amp, am_top and am_pace: a new, removed or
+re-slotted sub-tributary, one made direct and a direct one made a
+sub-tributary, one moved to another carrier, a carrier moved, removed or
+changed in kind, a context number reused, and a switch while a carrier is not
+locked on one port. A new sub-tributary is handled by the ingress drop of Q2.
+A re-slot, a moved carrier, a removed carrier and a removed sub-tributary
+lose nothing beyond the flush that the specification states. The faults
+below are the remaining cases.
+
+We also checked the drop rule against start-up. The register block refuses
+every table write to the transmit bank in force, so at the top level no table
+is ever loaded into it, and the drop flags of new sub-tributaries are always
+formed before the flip that needs them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - A1
+     - An ODU1 of an ODU3 carrier is made a direct ODU1. Each port's demux
+       keeps reporting a Cm for it at every ODU4 multiframe until software
+       copies the table into the old bank, because it still has SUB set there
+       and the demux delivered it before. Once the carrier has taken the new
+       bank that Cm is 0, it comes after the demapper's and replaces it in
+       the pacer, so the pacer's rate floor sends the context as ODU-AIS.
+       If the old carrier fails on a port in that time, the direct context
+       is failed on that port too.
+     - major
+     - Open. The demux must report a Cm, and show a failure, only for a
+       context that is a sub-tributary in that port's bank.
+     - test-amp-made-direct (fails, 7 Cm reports of 0 words on each port and
+       a failure on port 1)
+   * - A2
+     - The same ODU1 made direct is still read by its old carrier in the
+       carrier's old bank, from the new direct ring, until the carrier takes
+       the new bank (939 reads). The mapper sends it as ODU-AIS meanwhile,
+       because the carrier keeps the fill near zero, and each port's demux
+       writes the carrier's words of it into its new egress ring among the
+       demapper's (940 words on each port). An ODU1 moved to another carrier
+       is read and emitted by the old carrier in the same way, and where the
+       new carrier takes the bank first both carriers read it and share its
+       position and JC state, so a read finds its buffer empty.
+     - major
+     - Open. The old carrier must neither read nor place a context that it
+       does not carry under the same parent in the ODU4 bank, and each
+       port's demux must emit none of it while the carrier's bank differs
+       from the port's ODU4 bank.
+     - test-amp-made-direct, test-amp-moved (both fail)
+   * - A3
+     - An ODU1 is removed and later added back. The mux keeps its placement
+       mode from before, so where AIS_IDLE_CYCLES is longer than the wait for
+       its carrier it starts in data at once, with all-ones words at its
+       first positions and data from mid-frame (word 3,763), and carries an
+       all-ones word among its data later. The demux keeps its old LO frame
+       phase, so egress frame start flags are wrong for several frames. An
+       ODU1 made direct leaves its carrier in data at any setting.
+     - major
+     - Open. The mux and demux state of a context must restart when it
+       becomes a sub-tributary.
+     - test-amp-readd (fails)
+   * - A4
+     - An ODU3 carrier becomes an ODU2, and an ODU1 keeps its entry at
+       FIRST_SLOT 2. From the ODU4 flip the mapper takes the carrier at the
+       ODU2 rate, while the mux builds ODU3 carrier frames until it takes
+       the new bank, up to 390 us later. The ODU1 gets about a quarter of
+       its rate, so its ring overflows and recenters again and again instead
+       of being flushed once.
+     - minor
+     - Open.
+     - none
