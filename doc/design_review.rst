@@ -559,8 +559,9 @@ Review of contexts that leave a carrier
 ---------------------------------------
 
 A carrier follows an ODU4 table switch one or two carrier multiframes late.
-The reviewer worked every way a context can leave or join a carrier through
-the specification and checked each case against the RTL.
+We worked every way a context can leave or join a carrier through the
+specification and checked each case against the RTL. The review of the AMP
+carrier banks below found the same faults with tests of its own.
 
 .. list-table::
    :header-rows: 1
@@ -580,22 +581,24 @@ the specification and checked each case against the RTL.
      - While a carrier's bank in force is not the ODU4 bank, the mux and each
        demux skip a sub-tributary that is not under the same parent in the
        other bank. A read decided before the flip is not made after it.
-     - test-amp-move-direct
+     - test-amp-move-direct, test-amp-made-direct
    * - L2
      - An ODU1 moves from an ODU3 to an ODU2. While both carriers hold it, both
        read its ring and share its position, JC and mode state, so each
        carrier's multiframe start resets the other's positions.
      - major
      - As L1.
-     - test-amp-move-carrier
+     - test-amp-move-carrier, test-amp-moved
    * - L3
-     - A context made direct keeps being reported by the demux, with a Cm of
-       0 that overwrites the demapper's, and its copy fails when its old
-       carrier fails on that port.
+     - A context made direct keeps being reported by the demux until the old
+       bank is rewritten. Once its carrier has taken the new bank that Cm is
+       0 and overwrites the demapper's, so the pacer's rate floor sends the
+       context as ODU-AIS. Its copy also fails when its old carrier fails on
+       that port.
      - major
      - The demux reports a Cm, and fails a copy with its carrier, only for a
        sub-tributary of the port's ODU4 bank.
-     - test-amp-move-direct
+     - test-amp-move-direct, test-amp-made-direct
    * - L4
      - A context that joins a carrier keeps the mux mode and the demux frame
        phase of its earlier life. Unless its ingress has been idle longer than
@@ -607,12 +610,72 @@ the specification and checked each case against the RTL.
      - A sub-tributary that is flagged in the bank its carrier takes joins at
        that multiframe start. The mux sets it back to ODU-AIS and each demux
        clears its LO frame, so it starts like a new sub-tributary.
-     - test-amp-move-carrier
+     - test-amp-move-carrier, test-amp-readd
    * - L5
      - A carrier changes from ODU3 to ODU2 with its sub-tributary entries
        unchanged. Until it takes the new bank, its frames keep the ODU3 format
        at the ODU2 rate, so each ODU1 is read four times too slowly and
        overflows again and again.
      - minor
-     - None yet.
+     - None yet. The README lists it.
+     - none
+
+Review of the AMP carrier banks
+-------------------------------
+
+Each AMP carrier keeps its own bank in force and takes an ODU4 switch one or
+two carrier multiframes late, while both tributary buffers give every context
+its new ring at the ODU4 flip. We worked every way in which a context's role
+can differ between the ODU4 bank and its carrier's bank through the
+specification and the RTL of am_amp, am_top and am_pace: a new, removed or
+re-slotted sub-tributary, one made direct and a direct one made a
+sub-tributary, one moved to another carrier, a carrier moved, removed or
+changed in kind, a context number reused, and a switch while a carrier is not
+locked on one port. A new sub-tributary is handled by the ingress drop of Q2.
+A re-slot, a moved carrier, a removed carrier and a removed sub-tributary
+lose nothing beyond the flush that the specification states. The faults
+below are the remaining cases. Each of them is also a row of the review of
+contexts that leave a carrier, which gives the fix.
+
+We also checked the drop rule against start-up. The register block refuses
+every table write to the transmit bank in force, so at the top level no table
+is ever loaded into it, and the drop flags of new sub-tributaries are always
+formed before the flip that needs them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - A1
+     - The Cm and failure of a context made direct, as in L3. Before the fix,
+       test-amp-made-direct saw 7 Cm reports of 0 words on each port and a
+       failure on port 1.
+     - major
+     - As L3.
+     - test-amp-made-direct
+   * - A2
+     - The reads and words of a context that leaves its carrier, as in L1 and
+       L2. Before the fix, the ODU1 made direct was read 939 times by its old
+       carrier and each demux emitted 940 of its words, and the moved ODU1
+       met an empty buffer (a_read_has_word).
+     - major
+     - As L1.
+     - test-amp-made-direct, test-amp-moved
+   * - A3
+     - The stale mux and demux state of a context that comes back, as in L4.
+       Before the fix, an ODU1 removed and added back started in data
+       mid-frame (word 3,763) with an all-ones word among its data, and
+       egress flagged frame starts at its old phase.
+     - major
+     - As L4.
+     - test-amp-readd
+   * - A4
+     - A carrier whose kind changes, as in L5.
+     - minor
+     - None yet, as L5.
      - none

@@ -97,3 +97,10 @@ test-amp-move-direct: sim-amp
 	@scripts/vsim amp-move-direct $(AMP_SIM) -- +test=move_direct
 test-amp-move-carrier: sim-amp
 	@scripts/vsim amp-move-carrier $(AMP_SIM) -- +test=move_carrier
+
+AMP_LEAVE := made-direct moved readd
+TESTS += $(addprefix test-amp-,$(AMP_LEAVE))
+
+.PHONY: $(addprefix test-amp-,$(AMP_LEAVE))
+$(addprefix test-amp-,$(AMP_LEAVE)): test-amp-%: sim-amp
+	@scripts/vsim amp-$* $(AMP_SIM) -- +test=$(subst -,_,$*)
