@@ -139,6 +139,11 @@ module tb_amp;
     return desc[b][c].enable && desc[b][c].sub && !faulty[c] && desc[b][c].parent == car;
   endfunction
 
+  // A sub-tributary of carrier car in bank b, sound or faulty
+  function automatic bit carried_in(input int b, input int c, input int car);
+    return desc[b][c].enable && desc[b][c].sub && desc[b][c].parent == car;
+  endfunction
+
   // Contexts that take a new ring at the flip. Their words from renew_seq on belong to the new
   // role, and the earlier ones to the old.
   bit flush_at_flip[CONTEXTS];
@@ -148,6 +153,7 @@ module tb_amp;
   int old_role_egress[PORTS][CONTEXTS];
   int renew_first[POINTS][CONTEXTS];  // first word of the new role, or -1
   int renew_ones[POINTS][CONTEXTS];  // all-ones words after it
+  int left_ones[CONTEXTS];  // all-ones words at positions left at a flip
 
   // Client words carry their context and sequence number, so any word can be checked alone
   function automatic logic [WORD_BITS-1:0] client_word(input int ctx, input int seq);
@@ -421,6 +427,10 @@ module tb_amp;
   int car_frames[CONTEXTS];
   int car_bank[CONTEXTS];  // bank in force in the current carrier multiframe, -1 unknown
   bit car_word_bank[CONTEXTS][ODU_WORDS];  // ODU4 bank of each word of the frame
+  int car_word_age[CONTEXTS][ODU_WORDS];  // words of the carrier taken before it in that bank
+  bit car_request_bank[CONTEXTS];
+  int car_bank_words[CONTEXTS];
+  localparam int unsigned DECIDED_WORDS = 8;  // decided carrier words queued per carrier
   int car_announce[CONTEXTS];
   int car_last_mfas[CONTEXTS];
   int car_jc_prev[CONTEXTS][16];
@@ -485,24 +495,28 @@ module tb_amp;
 
     // A new multiframe takes the bank announced in the last one
     if (f == 0) begin
+      int last_bank;
+      last_bank = car_bank[car];
       car_bank[car] = car_announce[car];
       car_jc_prev[car] = car_jc_cur[car];
       // A context that another carrier still carries in its own bank keeps its positions there
       for (int c = 0; c < CONTEXTS; c++) begin
         bit here;
+        bit joined;
         if (!(desc[0][c].sub && desc[0][c].parent == car)
             && !(desc[1][c].sub && desc[1][c].parent == car)) begin
           continue;
         end
-        here = car_bank[car] >= 0 && desc[car_bank[car]][c].enable && desc[car_bank[car]][c].sub
-            && desc[car_bank[car]][c].parent == car;
-        if (here) sub_mf_words[c].push_back(sub_data_words[c]);
+        here = car_bank[car] >= 0 && carried_in(car_bank[car], c, car);
+        joined = last_bank >= 0 && !carried_in(last_bank, c, car);
 
-        // A context that leaves this carrier keeps its positions under the new one
+        // A context that leaves this carrier keeps its positions under the new one, and the
+        // multiframe of its flip is cut short, so it is not counted
         if (!here || (car_word_bank[car][0] != car_bank[car]
             && !sub_of(car_word_bank[car][0], c, car))) begin
           continue;
         end
+        if (!joined) sub_mf_words[c].push_back(sub_data_words[c]);
         sub_pos[c] = 0;
         sub_data_words[c] = 0;
       end
@@ -532,17 +546,18 @@ module tb_amp;
         end
       end
       // A context that leaves the carrier has no positions in words of the ODU4 bank that it
-      // leaves for, and no word of its new ring may appear there
+      // leaves for. They carry zeros, except that a data position decided before the flip may
+      // carry an all-ones word. At most one queue of decided words can be taken after the flip,
+      // and their kind is not tracked here, so any of them may be all ones.
       if (owner >= 0) begin
         int k;
         k = (w < int'(ODU_ROW_WORD[3])) ? w : w + 1;
         if (car_word_bank[car][k] != car_bank[car] && !sub_of(car_word_bank[car][k], owner, car))
         begin
-          if (pw != '0 && classify(owner, pw) == -2) begin
-            fail_check($sformatf("carrier %0d: foreign word at a position that ctx %0d left", car,
-                                 owner));
-          end else if (renewed[owner] && classify(owner, pw) >= renew_seq[owner]) begin
-            fail_check($sformatf("carrier %0d: word %0d of ctx %0d from its new ring", car,
+          if (pw == ONES && car_word_age[car][k] < DECIDED_WORDS) begin
+            left_ones[owner]++;
+          end else if (pw != '0) begin
+            fail_check($sformatf("carrier %0d: word %0d at a position that ctx %0d left", car,
                                  classify(owner, pw), owner));
           end
           continue;
@@ -618,6 +633,10 @@ module tb_amp;
             car_lanes[ctx][car_k[ctx]*LANES+q] = amp_gmx_rd_word.data[WORD_BITS-1-LANE_BITS*q-:LANE_BITS];
           end
           car_word_bank[ctx][car_k[ctx]] = bank;
+          if (bank != car_request_bank[ctx]) car_bank_words[ctx] = 0;
+          car_request_bank[ctx] = bank;
+          car_word_age[ctx][car_k[ctx]] = car_bank_words[ctx];
+          if (car_bank_words[ctx] < DECIDED_WORDS) car_bank_words[ctx]++;
           car_k[ctx]++;
           if (car_k[ctx] == ODU_WORDS) begin
             car_k[ctx] = 0;
@@ -1438,6 +1457,8 @@ module tb_amp;
     run_frames(0, 16 * 8);
     $display("RESULT ctx %0d added again: first on the line %0d, %0d all-ones words after it",
              LEAVER, line_first_seq[LEAVER], ones_seen[0][LEAVER]);
+    $display("RESULT ctx %0d: %0d all-ones words at the positions it left", LEAVER,
+             left_ones[LEAVER]);
     if (line_first_seq[LEAVER] < 0) fail_check($sformatf("ctx %0d never carried data", LEAVER));
   endtask
 
