@@ -184,15 +184,25 @@ tbuf-small.
 
 ## Known issues
 
-- The pacing target is missed at the top level at full ODU4 load. With all
-  80 slots in use, judged at every egress word over 60,000 cycles, the ODU3
-  of `test-top-pace-load` strays 3.087 words from the ideal clock at its
-  true rate, while every other context stays within 1.739 words. Each
-  10,000-cycle slice of the ODU3 spans under 2 words, but its count falls
-  about 4 words behind over some 140,000 cycles after settling and then
-  levels off, which points at slow settling of its rate loop rather than at
-  the scheduler. The slices were measured with instrumentation that is not
-  committed, and the cause has not been traced.
+- The pacing target is missed at full ODU4 load, and two attempts have not
+  met it. In `test-top-pace-load` (all 80 slots, judged at every egress word
+  over 60,000 cycles) the ODU3 strays 3.087 words from the ideal clock at its
+  true rate, while every other context stays within 1.739 words. The egress
+  fill of the ODU3 stays at its target, and the drift comes from the mapper's
+  Cm loop, which takes a quarter of the ingress fill error of one sample and
+  acts a multiframe later. It settles over about 8 multiframes, where the
+  target allows 200 frames (2.5 multiframes), and a sample taken in a dip
+  behind ingress backpressure leaves the fill high for several multiframes
+  (`test-gmx-settle`: the ODU3 4.56 words from its ideal clock on the line).
+  A loop on the mean fill of a multiframe with its drain predicted brought
+  the ODU3 to 2.619 words but took the 20-slot ODUflex to 2.163 and the
+  ODU2e to 2.085, and it was not taken. The floating-point path model
+  (`dv/pace/path_model.py`) puts an ODU3 at ±100 ppm over 2 words with the
+  loop as specified. With a Cm fed forward from the words that arrived in
+  the last multiframe plus 1/64 of the fill error it stays within 2 words in
+  each of 20 random slot draws at +100 and at -100 ppm, but 2 of 20 draws
+  with the ODU3's slots side by side still exceed it. That loop has not been
+  built.
 - The sign-off runs are incomplete for this tree. The whole-block synthesis
   and the gate-level runs are of the RTL of aba39b0. Since then am_tbuf
   gained an output that reports the contexts whose words it drops, am_looh
