@@ -49,7 +49,9 @@ Every unit is built, connected in `am_top` and tested in its own testbench.
   (`am_gmx`), and the matching demapper with in-band bank tracking and LO frame
   delineation per port (`am_gdm`).
 - The AMP second stage for ODU1 in ODU2 or ODU3 and ODU2 in ODU3, with JC
-  majority vote in the demux (`am_amp`).
+  majority vote in the demux. A sub-tributary that joins or leaves a carrier
+  at a table switch is carried only once the carrier's own bank agrees with
+  the ODU4 bank, on transmit and on each receive port (`am_amp`).
 - The shared tributary buffer per direction, with rings of 20n words, a capped
   pool, per-bank staging queues and overflow recentering counted on the
   context that overflowed (`am_tbuf`).
