@@ -226,7 +226,16 @@ tbuf-small.
   sub-tributary entries unchanged, keeps its old frame format until it takes
   the new bank, while the mapper already reads it at the new rate. Its
   sub-tributaries overflow or carry all-ones words for up to two carrier
-  multiframes. Found by review, and no test covers it.
+  multiframes. In `test-top-amp-restart` an ODU1 under an ODU3 carrier that
+  becomes an ODU2 counts 6 ingress overflows and loses 1,970 words in 7 gaps
+  on each line.
+- A sub-tributary in data that is flushed at a switch (re-slotted in its
+  carrier, or its carrier moved) stays in data with an empty ring, so a few
+  of its data positions carry all-ones words and egress flags frame starts at
+  its old phase until its LO framer finds the new one (2 to 4 all-ones words
+  and up to 10 misplaced start flags in `test-top-amp-restart` and
+  `test-top-amp-move`). The specification gives no restart rule for this
+  case, and the tests count these words without judging them.
 - The interface gives the stall of one transmit port that costs nothing (up
   to 27 cycles from reset) and the stall that overruns (31 cycles) from a
   cycle model of the pull logic of am_ltx and am_gmx. No test checks either
