@@ -189,7 +189,10 @@ endclass
 // carrier frame by its FAS, follows the carrier multiframe, bank and JC sent in
 // band, and hands every sub-tributary data word to the scoreboard. A frame is
 // taken only once the FAS of the next frame is seen, so a slip never feeds
-// shifted words downstream.
+// shifted words downstream. Each word keeps the ODU4 bank of the line
+// multiframe that carried it, because a sub-tributary of the carrier's bank
+// that is not one of this carrier in that ODU4 bank is leaving, and its
+// positions then carry no data.
 class am_tb_amp_demux;
   int port;
   int unsigned carrier;
@@ -205,6 +208,7 @@ class am_tb_amp_demux;
 
   // FRAME
   logic [WORD_BITS-1:0] words[ODU_WORDS];
+  bit word_bank[ODU_WORDS];  // ODU4 bank of each word on the line
   int unsigned count;
   bit locked;
   bit confirmed;
@@ -225,6 +229,7 @@ class am_tb_amp_demux;
   bit jc_next_valid[CONTEXTS];
   int unsigned position[CONTEXTS];
   int unsigned data_count[CONTEXTS];
+  bit leaving_seen[CONTEXTS];  // in this carrier multiframe
   bit [7:0] last_bip;
   bit last_bip_valid;
 
@@ -243,6 +248,13 @@ class am_tb_amp_demux;
   longint unsigned multiframes;
   int words_min[CONTEXTS];
   int words_max[CONTEXTS];
+
+  // LEAVING SUB-TRIBUTARIES
+  longint unsigned leaving_zero;
+  longint unsigned leaving_ones;
+  longint unsigned leaving_other;
+  longint unsigned leaving_jc;  // JC frames not taken
+  longint unsigned leaving_jc_nonzero;
 
   // LEVELS OF THE CARRIER
   longint unsigned level_frames;
@@ -278,6 +290,11 @@ class am_tb_amp_demux;
     bip_checks = 0;
     bip_errors = 0;
     multiframes = 0;
+    leaving_zero = 0;
+    leaving_ones = 0;
+    leaving_other = 0;
+    leaving_jc = 0;
+    leaving_jc_nonzero = 0;
     foreach (words_min[c]) begin
       words_min[c] = 1 << 30;
       words_max[c] = -1;
@@ -314,6 +331,7 @@ class am_tb_amp_demux;
       jc_next_valid[c] = 0;
       position[c] = 0;
       data_count[c] = 0;
+      leaving_seen[c] = 0;
     end
   endfunction
 
@@ -356,18 +374,20 @@ class am_tb_amp_demux;
     blind_subs();
   endfunction
 
-  function void push(logic [WORD_BITS-1:0] data, longint signed tx_cycle);
+  function void push(logic [WORD_BITS-1:0] data, longint signed tx_cycle, bit odu4_bank);
     if (!locked) begin
       if (!is_fas(data)) return;
       locked = 1;
       confirmed = 0;
       words[0] = data;
+      word_bank[0] = odu4_bank;
       count = 1;
       start_cycle = tx_cycle;
       return;
     end
     if (count < ODU_WORDS) begin
       words[count] = data;
+      word_bank[count] = odu4_bank;
       count++;
       return;
     end
@@ -379,21 +399,60 @@ class am_tb_amp_demux;
     next_start_cycle = tx_cycle;
     process_frame();
     words[0] = data;
+    word_bank[0] = odu4_bank;
     count = 1;
     start_cycle = next_start_cycle;
   endfunction
 
   // Payload byte i of the carrier frame is column 9 + (i mod 3816) of row i / 3816
+  static function int unsigned frame_byte_of(int unsigned i);
+    return ODU_COLS * (i / (ODU_COLS - 8)) + 8 + (i % (ODU_COLS - 8));
+  endfunction
+
   function logic [WORD_BITS-1:0] payload_word(int unsigned w);
     logic [WORD_BITS-1:0] data;
-    int unsigned i;
     int unsigned frame_byte;
     for (int k = 0; k < WORD_BYTES; k++) begin
-      i = w * WORD_BYTES + k;
-      frame_byte = ODU_COLS * (i / (ODU_COLS - 8)) + 8 + (i % (ODU_COLS - 8));
+      frame_byte = frame_byte_of(w * WORD_BYTES + k);
       data[WORD_BITS-1-8*k-:8] = words[frame_byte/WORD_BYTES][WORD_BITS-1-8*(frame_byte%WORD_BYTES)-:8];
     end
     return data;
+  endfunction
+
+  // A payload word mostly spans two line words. One that the ODU4 flip
+  // splits holds either the sub-tributary's data or a word of the leaving
+  // rule, so it is taken as leaving only when it is all zeros or all ones.
+  function bit leaving_word(int c, int unsigned w, logic [WORD_BITS-1:0] data);
+    bit first_bank;
+    bit last_bank;
+    bit first_away;
+    bit last_away;
+    first_bank = word_bank[frame_byte_of(w*WORD_BYTES)/WORD_BYTES];
+    last_bank  = word_bank[frame_byte_of(w*WORD_BYTES+WORD_BYTES-1)/WORD_BYTES];
+    if (first_bank == bank && last_bank == bank) return 0;
+    first_away = !is_sub(first_bank, c);
+    last_away  = !is_sub(last_bank, c);
+    if (first_away && last_away) return 1;
+    return (first_away || last_away) && (data == '0 || data == '1);
+  endfunction
+
+  function void count_leaving(int c, logic [WORD_BITS-1:0] data);
+    leaving_seen[c] = 1;
+    if (data == '0) begin
+      leaving_zero++;
+      return;
+    end
+    if (data == '1) begin
+      leaving_ones++;
+      return;
+    end
+    leaving_other++;
+    scoreboard.ctx_errors[c]++;
+    if (leaving_other <= 5) begin
+      scoreboard.error(
+          $sformatf(
+          "line%0d carrier %0d ctx %0d: leaving position carries %h", port, carrier, c, data));
+    end
   endfunction
 
   function bit [7:0] frame_bip();
@@ -461,7 +520,7 @@ class am_tb_amp_demux;
     for (int c = 0; c < CONTEXTS; c++) begin
       int unsigned expected;
       am_ctx_cfg_t entry;
-      if (!bank_valid || !is_sub(bank, c) || !jc_force_valid[c]) continue;
+      if (!bank_valid || !is_sub(bank, c) || !jc_force_valid[c] || leaving_seen[c]) continue;
       entry = tables.contexts[bank][c];
       expected = am_tb_amp_geometry::nominal_words(entry.kind, kind);
       if (jc_force[c] == 2'b01) expected++;
@@ -558,6 +617,7 @@ class am_tb_amp_demux;
         jc_next_valid[c] = 0;
         position[c] = 0;
         data_count[c] = 0;
+        leaving_seen[c] = 0;
       end
       announced_valid = 0;
       mf_started = 1;
@@ -572,6 +632,8 @@ class am_tb_amp_demux;
     announced_valid = 1;
 
     // JC, PLACED BY THE ANNOUNCED BANK
+    // A leaving sub-tributary takes no JC from a frame whose row 4 went out
+    // under an ODU4 bank that no longer holds it in this carrier.
     jc = (jc_byte[0][1:0] & jc_byte[1][1:0]) | (jc_byte[0][1:0] & jc_byte[2][1:0]) |
         (jc_byte[1][1:0] & jc_byte[2][1:0]);
     if (jc == 2'b10) jc = 2'b00;
@@ -600,7 +662,10 @@ class am_tb_amp_demux;
           starting = c;
         end
       end
-      if (starting >= 0) begin
+      if (starting >= 0 && !is_sub(word_bank[ODU_ROW_WORD[3]], starting)) begin
+        leaving_jc++;
+        if (jc_byte[0] != 0 || jc_byte[1] != 0 || jc_byte[2] != 0) leaving_jc_nonzero++;
+      end else if (starting >= 0) begin
         jc_next[starting] = jc;
         jc_next_valid[starting] = 1;
         if (jc_model != null) begin
@@ -633,6 +698,11 @@ class am_tb_amp_demux;
       bit is_data;
       c = slot_owner[(PAYLOAD_WORDS*f+w)%slot_total];
       if (c < 0) continue;
+      data = payload_word(w);
+      if (leaving_word(c, w, data)) begin
+        count_leaving(c, data);
+        continue;
+      end
       if (!jc_force_valid[c]) begin
         scoreboard.blind_multiframe(port, c);
         continue;
@@ -645,7 +715,6 @@ class am_tb_amp_demux;
       else if (p == fixed) is_data = jc_force[c] == 2'b01;
       else if (p == fixed + 1) is_data = jc_force[c] != 2'b11;
       else is_data = 1;
-      data = payload_word(w);
       if (is_data) begin
         data_count[c]++;
         scoreboard.check_word(port, c, data, 0, 0, 0);
@@ -672,6 +741,9 @@ class am_tb_amp_demux;
              mf_errors, bank_errors, jc_errors, stuff_errors);
     $display("RESULT %s_count_errors %0d bip_checks %0d bip_errors %0d maintenance_jc %0d", name,
              count_errors, bip_checks, bip_errors, maintenance_jc);
+    $display(
+        "RESULT %s_leaving zero_words %0d all_ones_words %0d other_words %0d jc_frames %0d jc_nonzero %0d",
+        name, leaving_zero, leaving_ones, leaving_other, leaving_jc, leaving_jc_nonzero);
     if (looh != null) begin
       $display("RESULT %s_level_frames %0d bip_frames %0d level_errors %0d", name, level_frames,
                level_bip_frames, level_errors);
@@ -870,7 +942,7 @@ class am_tb_amp_scoreboard extends am_tb_looh_scoreboard;
                                    bit sof_known, bit sof, longint unsigned now);
     logic [WORD_BITS-1:0] clean;
     if (sink != EGRESS && ctx < CONTEXTS && demux[sink][ctx] != null) begin
-      demux[sink][ctx].push(data, tx_cycle(sink));
+      demux[sink][ctx].push(data, tx_cycle(sink), env.monitor[sink].bank);
       return;
     end
     if (ctx < CONTEXTS && streams[ctx] != null && fault_kind[ctx] != FAULT_NONE) begin

@@ -37,7 +37,6 @@ package am_top_move_tests;
     int unsigned old_seqs0[$];
     int unsigned old_seqs1[$];
     int unsigned old_ones[PORTS];
-    int unsigned old_zeros[PORTS];  // the positions that a leaving context no longer fills
     int unsigned old_foreign[PORTS];
     int unsigned other_role[PORTS];
 
@@ -65,7 +64,6 @@ package am_top_move_tests;
         new_ones[p] = 0;
         new_foreign[p] = 0;
         old_ones[p] = 0;
-        old_zeros[p] = 0;
         old_foreign[p] = 0;
         other_role[p] = 0;
       end
@@ -95,7 +93,6 @@ package am_top_move_tests;
       if (!split) return 1;
       if (path == old_parent) begin
         if (ones) old_ones[port]++;
-        else if (data == '0) old_zeros[port]++;
         else if (!mine) old_foreign[port]++;
         else if (port == 0) old_seqs0.push_back(seq);
         else old_seqs1.push_back(seq);
@@ -376,10 +373,10 @@ package am_top_move_tests;
         overlap = t.overlap(p);
         old_words = (p == 0) ? t.old_seqs0.size() : t.old_seqs1.size();
         $display(
-            "RESULT %s ctx%0d line%0d new_role first_seq %0d words %0d gaps %0d lost %0d repeats %0d all_ones %0d foreign %0d old_role words %0d all_ones %0d zeros %0d foreign %0d past_new_first %0d other_paths %0d",
+            "RESULT %s ctx%0d line%0d new_role first_seq %0d words %0d gaps %0d lost %0d repeats %0d all_ones %0d foreign %0d old_role words %0d all_ones %0d foreign %0d past_new_first %0d other_paths %0d",
             t.name, t.ctx, p, t.new_first[p], t.new_words[p], t.new_gaps[p], t.new_lost[p],
             t.new_repeats[p], t.new_ones[p], t.new_foreign[p], old_words, t.old_ones[p],
-            t.old_zeros[p], t.old_foreign[p], overlap, t.other_role[p]);
+            t.old_foreign[p], overlap, t.other_role[p]);
         ok = t.new_started[p] && t.new_words[p] >= ODU_WORDS && t.new_gaps[p] == 0 &&
             t.new_repeats[p] == 0 && t.new_ones[p] == 0 && t.new_foreign[p] == 0 &&
             t.old_foreign[p] == 0 && overlap == 0 && t.other_role[p] == 0;
