@@ -44,16 +44,16 @@ ports only. The unit syntheses take about two hours, and the OpenSTA session
 needs 10 GB. No synthesis log shows a latch, a combinational loop or a
 dropped initial value.
 
-The figures below are from ``make synth`` on the RTL of aba39b0, at the WC
-corner before placement. Every unit netlist, am_pace included, was synthesized
-from that RTL. The block meets by +165.3 ps (TNS 0) over 2,607,185 cells,
-353,403 flops and 50 macros, and its worst path runs from the table bank flag
-of am_gmx (``gmx_tx_bank``) to the lag registers of am_pace. The worst hold
-slack is -1.7 ps, but it is taken with an ideal clock before any hold repair,
-so it is not a sign-off figure. The RTL column is the last change to the unit's file list at or
-before aba39b0. "Inside" is the worst path that starts and ends in the
-instance, and "into it" the worst path that ends in it from another unit or
-a port.
+The figures below are from ``make synth`` on the RTL of 54aada4, at the WC
+corner before placement, and every unit netlist was synthesized from that
+RTL. The block meets by +235.3 ps (TNS 0) over 2,638,751 cells, 355,336 flops
+and 50 macros, and its worst path runs from the table bank flag of am_gmx
+(``gmx_tx_bank``) to the lag registers of am_pace. The worst hold slack is
+-1.7 ps, but it is taken with an ideal clock before any hold repair, so it is
+not a sign-off figure. The RTL column is the last change to the unit's file
+list at or before 54aada4. "Inside" is the worst path that starts and ends in
+the instance, and "into it" the worst path that ends in it from another unit
+or a port.
 
 .. list-table::
    :header-rows: 1
@@ -69,23 +69,23 @@ a port.
    * - am_top own logic
      - am_top
      - 2,042.8
-     - 1,591.4
-     - 4,757
+     - 1,634.6
+     - 5,122
      - 2,666
      - 0
-     - 7ae692d
+     - 3885879
    * - u_amp
      - am_amp
-     - 810.6
-     - 740.7
-     - 356,248
-     - 45,846
+     - 855.1
+     - 779.4
+     - 364,688
+     - 46,899
      - 0
-     - d20bec3
+     - 084799a
    * - u_csr
      - am_csr
      - 622.3
-     - 935.7
+     - 923.5
      - 71,202
      - 9,764
      - 2
@@ -109,7 +109,7 @@ a port.
    * - u_gdm0
      - am_gdm
      - 1,084.8
-     - 931.2
+     - 919.6
      - 92,023
      - 17,103
      - 2
@@ -117,7 +117,7 @@ a port.
    * - u_gdm1
      - am_gdm_port1
      - 1,084.8
-     - 931.2
+     - 919.6
      - 92,023
      - 17,103
      - 2
@@ -132,12 +132,12 @@ a port.
      - d20bec3
    * - u_looh
      - am_looh
-     - 850.7
-     - 821.3
-     - 242,933
-     - 35,855
+     - 782.8
+     - 857.8
+     - 244,659
+     - 35,935
      - 19
-     - d20bec3
+     - e8ef1df
    * - u_lrx0
      - am_lrx
      - 1,416.1
@@ -188,12 +188,12 @@ a port.
      - 7ae692d
    * - u_pace
      - am_pace
-     - 595.1
-     - 165.3
-     - 197,891
-     - 26,796
+     - 537.6
+     - 235.3
+     - 215,431
+     - 27,436
      - 0
-     - d20bec3
+     - 5828e89
    * - u_snc
      - am_snc
      - 1,604.3
@@ -204,20 +204,20 @@ a port.
      - d20bec3
    * - u_tbuf_egr
      - am_tbuf_egress
-     - 464.2
-     - 940.7
-     - 365,258
-     - 39,869
+     - 354.1
+     - 929.8
+     - 369,457
+     - 39,949
      - 8
-     - d20bec3
+     - dc30703
    * - u_tbuf_ing
      - am_tbuf
-     - 723.7
-     - 626.1
-     - 311,255
-     - 39,082
+     - 693.8
+     - 288.4
+     - 310,551
+     - 39,162
      - 8
-     - d20bec3
+     - dc30703
 
 The pacer and the egress buffer meet through registered busy flags, a
 registered read and a registered refusal. The unit outputs that still follow
@@ -681,11 +681,12 @@ parses the whole netlist. ``gls-top`` prints a ``PROGRESS`` line every 10,000
 cycles (``+PROGRESS=``). Both checks fail when a netlist file is missing, and
 at a wall-clock limit of 4 hours (``gls-top``) or 1 hour (``gls-x``).
 
-Both checks passed on the netlist of the RTL of aba39b0, which ``make
-gls-netlist`` wrote in 43 minutes beside the layout runs. am_lrx, am_fecd,
+Both checks passed on the netlist of the RTL of 54aada4, which ``make
+gls-netlist`` wrote beside the synthesis and layout runs. am_lrx, am_fecd,
 am_ltx and am_ohm (both ports) took their full-size netlists, and am_gdm's
-port 1 took the netlist of port 0. ``gls-top`` ran 481,403 cycles in 980 s
-with 0 scoreboard errors, and ``gls-x`` took 13 minutes with its build. In the
+port 1 took the netlist of port 0. ``gls-top`` ran 481,403 cycles in 1,225
+CPU seconds with 0 scoreboard errors, and ``gls-x`` passed with all 15
+control output bits known. In the
 builds with 8 contexts some reads still go through a truncated context index
 whose value is then discarded (the mapper, demapper and LO tap state of a slot
 that is not a context), and none of them writes anything.

@@ -8,9 +8,9 @@ RS(255,239) FEC. PM and TCM1 to TCM6 are monitored on the ODU4 and on every LO
 ODU, each tributary is selected from either line, and each leaves at its own
 rate. The block runs on one 450 MHz clock and targets ASAP7.
 
-This is not release 1.0, because the sign-off runs (`make synth`, `make pnr`
-and `make gls`) are not complete and the pacing target is missed at full load
-(see Known issues).
+This is not release 1.0, because `make pnr` is not complete, the pacing
+target is missed at full load and a carrier that changes its kind at a table
+switch loses words of its sub-tributaries (see Known issues).
 
 ```
                  +------------------------------------------------------------------+
@@ -113,7 +113,7 @@ unless the row names an older commit.
 | Hold-off, WTR and commands | WTR of 30 frames returns to working 14,645 to 16,003 cycles (27.9 to 30.5 frames) after the reads around the last SF clear. A hold-off of 40 frames declares after 20,904 cycles (39.8 frames). Lockout, forced and manual switches against SF and both ports failing agree with the selector model | `make test-top-prot-wtr`, `test-top-prot-holdoff`, `test-top-prot-commands`, `test-top-prot-both` |
 | Pacing: after 200 frames, within ±2 words of an ideal clock at the true rate | Judged at every egress word. Unit bench: ODU0 at +100 and -100 ppm 0.616 words, an ODU3 among 49 ODU0 1.859, all 80 slots with 12% of cycles busy per buffer bank 1.970, and an ODU3, a 20-slot ODUflex, an ODU2, an ODU2e, an ODU1 and ten ODU0 on 79 slots 1.906. Missed by an 80-slot ODUflex alone (2.718), by a 40-slot ODUflex whose rate steps inside the window (2.197), by the ODU3 of the full-load case with another draw of busy banks (2.260) or with busy banks in two-cycle runs (2.405), and at the top level at full load by an ODU3 (see the known issues) | `make test-pace-ppm`, `test-pace-odu3`, `test-pace-full`, `test-pace-highrate`, `test-pace-flex`, `test-pace-transient`, `test-pace-full-seed2`, `test-pace-pairs`, `test-top-pace-load` |
 | Failed context at egress | After a 4,000-cycle LOS on the selected port, and after a lost JC, every buffered word leaves before the ODU-AIS and the first word after it was received after the return. No context turns to ODU-AIS with a word buffered (unit bench, 19 pacer cases), also when the read of its last word is refused | `make test-top-pace-drain`, `test-pace-drain`, `test-pace-refused` |
-| A sub-tributary that leaves its carrier at a table switch | An ODU1 of an ODU3 made direct, and two ODU1 that trade an ODU3 and an ODU2 carrier, each switched just after the ODU3's multiframe start: 0 reads of the new rings by the old carriers, 0 old-role words on either egress port after the flip, and each new role carried on the line. Each of the traded pair starts its new role from a frame start on the line and both egress ports, with no all-ones word and every start flag in place. No Cm report and no copy failure of the made-direct context from the demux, also with its old carrier lost on port 1 | `make test-amp-move-direct`, `test-amp-move-carrier` |
+| A sub-tributary that leaves or joins its carrier at a table switch | Unit bench: an ODU1 of an ODU3 made direct, and two ODU1 that trade an ODU3 and an ODU2 carrier: 0 reads of the new rings by the old carriers, 0 old-role words on either egress port after the flip, each new role from a frame start with no all-ones word and every start flag in place, and no Cm report or copy failure of the made-direct context from the demux, also with its old carrier lost on port 1. An ODU1 removed and added back returns at a frame start. Top level: two ODU1 made direct and two that trade carriers, with their clients sending through the switch, carry every word of the new role in order on both lines and egress (0 all-ones, 0 old-role words), 9 untouched contexts clean. Two ODU1 that return as sub-tributaries with AIS_IDLE_CYCLES at 65,535 start from word 0 of a frame with no all-ones word | `make test-amp-move-direct`, `test-amp-move-carrier`, `test-amp-made-direct`, `test-amp-moved`, `test-amp-readd`, `test-top-amp-move`, `test-top-amp-restart` |
 | A sub-tributary whose client starts with the table switch | ODU1 in ODU2, ODU1 in ODU3 and ODU2 in ODU3, each client started at the TABLE_CTRL write at +50 ppm: 0 ingress overflows, the line starts at a frame start and carries every later word in order with no all-ones word. Two sub-tributary clients that stop under running carriers: every written word reaches the line before the first all-ones word | `make test-top-amp-start`, `test-amp-switch-start`, `test-amp-drain` |
 | Frame alignment at every bit offset | All 256 offsets acquired and descrambled | `make test-lrx` |
 | JC errors at the demapper | 24 single-bit errors corrected and counted as corrected with no word lost. 276 two-bit errors counted, each costing its context one multiframe on that port and nothing else. 4 JC lost to frames flagged OOF cost their contexts one multiframe and count nothing. 24 single-bit errors on words with the FEC flag counted as JC errors, each costing its multiframe, and 8 clean JC with the flag taken (unit level) | `make test-gdm-jcfix`, `test-gdm-jcdouble`, `test-gdm-jcoof`, `test-gdm-jcfec` |
@@ -130,9 +130,9 @@ unless the row names an older commit.
 | Coverage: 90% of lines and branches | Lines 97.7% (2,685 of 2,747) and branches 97.6% (1,828 of 1,872) over the unit benches, every unit at 90% or more, every cover point hit, on 3faa2af. Exclusions and reasons are in `dv/coverage/exclusions.txt` | `make coverage` (in `.ci/run`) |
 | Formal: buffer isolation and table-switch atomicity at four tributaries and an 8-byte word | At 4 contexts and a 64-bit word, pointer isolation and staging queues of at most 4 entries proved unbounded, order and no loss or duplication to depth 9, pool page isolation to depth 10. Table switch proved unbounded (abc pdr) at 4 contexts and 4 slots | `make formal`, `make formal-gmx_switch` |
 | Mutants: 30 one-line faults, each caught by a test or proved equivalent, at most two waived | 44 rows: 35 killed (M45 now by `test-pace-full`, because `test-pace-transient` misses the pacing target on the clean tree), 8 proved equivalent (M16, M20, M28 and M43 on an older tree, on files unchanged since), 1 waived (M21) | `make mutants`, `make mutants-equiv` |
-| Timing at 450 MHz, whole block | +165.3 ps (TNS 0) at WC before placement over 2,607,185 cells, 353,403 flops and 50 macros, every unit netlist from the RTL of aba39b0 (am_pace included). Worst path from the table bank flag of am_gmx to the lag registers of am_pace. am_pace alone on the RTL of 4167b90, whose am_pace files are unchanged since: +133.7 ps (TNS 0) at WC over 216,190 cells | `make synth`, `make syn-pace` |
-| Layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 11 of 31 builds met (amp-tbl-c8, amp-own-c8 and amp-mux-own-c8 on the current RTL, 4 on the RTL of aba39b0), 2 missed in their first run and 18 have not run (see Layout on ASAP7) | `make pnr` |
-| Gate level: one top-level test on the netlist, and reset from X | On the netlist of the RTL of aba39b0 at 8 contexts (`make gls-netlist`): `test-top-odu0-p0` passes with 0 scoreboard errors over 481,403 cycles (980 s of simulation). Reset from X passes in Icarus, with all 15 control output bits known in the last reset cycle and from the 16th to the 512th cycle after release and no data output bit unknown (13 min with the build) | `make gls-top`, `make gls-x` |
+| Timing at 450 MHz, whole block | +235.3 ps (TNS 0) at WC before placement over 2,638,751 cells, 355,336 flops and 50 macros, every unit netlist from the RTL of 54aada4. Worst path from the table bank flag of am_gmx to the lag registers of am_pace | `make synth` |
+| Layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 12 of 31 builds met (amp-tbl-c8, amp-own-c8 and amp-mux-own-c8 on the RTL of 54aada4, pace-c8 on the am_pace RTL before its last change, the other 8 on older RTL), 2 missed in their first run and 17 have not run to the end (see Layout on ASAP7) | `make pnr` |
+| Gate level: one top-level test on the netlist, and reset from X | On the netlist of the RTL of 54aada4 at 8 contexts (`make gls-netlist`): `test-top-odu0-p0` passes with 0 scoreboard errors over 481,403 cycles. Reset from X passes in Icarus, with all 15 control output bits known in the last reset cycle and from the 16th to the 512th cycle after release and no data output bit unknown | `make gls-top`, `make gls-x` |
 | CI run time: half an hour, and within 100 minutes on two cores | `.ci/run` from a fresh clone of 3faa2af with CI=true and an empty HOME, five jobs at a time on a machine shared with layout runs: exit 0 in 2,345 s, 209 passed, 0 failed, 3 listed known failures, coverage targets met, pool 9,969 CPU seconds. Two cores were last measured at 4,902 s (81.7 minutes) on ab88057 with a pool of 9,770 CPU seconds and have not been measured since. The half-hour aim was met on eight cores on 9138baf and is not shown by this run | `.ci/run` |
 
 ## Layout on ASAP7
@@ -164,9 +164,10 @@ uncertainty than the SDC gives, and signed off with the SDC's own 50 ps.
 | ltx-scr | scrambler of am_ltx | 1,466 | 0 | 43.9% | 1,044.4 / 87.9 | 1,269.4 / 38.6 | 0 | 0 | 15 min | 2.4 GB | 9506e51 | `make pnr-ltx-scr` |
 | gdm-delay-c8 | payload delay line of am_gdm | 9,642 | 2 | 41.2% | 474.7 / 31.0 | 1,007.4 / 19.2 | 0 | 0 | 23 min | 5.6 GB | aba39b0 | `make pnr-gdm-delay-c8` |
 | looh-engine-c8 (missed) | overhead engine of am_looh with its state RAMs | not routed | 13 | 41% after CTS | | | | global route overflow 656 | 73 min | 1.5 GB | aba39b0 | `make pnr-looh-engine-c8` |
-| amp-tbl-c8 | table copy of am_amp | 6,976 | 0 | 46.5% | 690.6 / 21.3 | 1,129.3 / 25.4 | 0 | 0 | 19 min | 3.4 GB | 3faa2af | `make pnr-amp-tbl-c8` |
-| amp-own-c8 | am_amp logic around its table, mux and demuxes | 3,212 | 0 | 42.7% | 856.0 / 20.2 | 1,228.5 / 23.8 | 0 | 0 | 16 min | 3.5 GB | 3faa2af | `make pnr-amp-own-c8` |
-| amp-mux-own-c8 | AMP mux logic around its queues and word assembly | 9,596 | 0 | 43.7% | 174.5 / 27.6 | 538.1 / 25.2 | 0 | 0 | 20 min | 3.6 GB | 3faa2af | `make pnr-amp-mux-own-c8` |
+| amp-tbl-c8 | table copy of am_amp | 7,081 | 0 | 47.0% | 605.4 / 26.1 | 1,090.8 / 26.5 | 0 | 0 | 10 min | 3.8 GB | 54aada4 | `make pnr-amp-tbl-c8` |
+| amp-own-c8 | am_amp logic around its table, mux and demuxes | 3,212 | 0 | 42.7% | 856.0 / 20.2 | 1,228.5 / 23.8 | 0 | 0 | 6 min | 3.4 GB | 54aada4 | `make pnr-amp-own-c8` |
+| amp-mux-own-c8 | AMP mux logic around its queues and word assembly | 9,881 | 0 | 43.8% | 269.8 / 37.8 | 579.0 / 26.5 | 0 | 0 | 15 min | 3.6 GB | 54aada4 | `make pnr-amp-mux-own-c8` |
+| pace-c8 | am_pace at 8 contexts | 38,582 | 0 | 42.2% | 174.3 / 36.6 | 909.4 / 14.3 | 0 | 0 | 80 min | not kept | 1c92255 | `make pnr-pace-c8` |
 | tbuf-bank-c8 | one of 8 ingress banks, with its RAM macro | 10,975 | 1 | 41.8% | 69.1 / 40.9 | 454.0 / 21.0 | 0 | 0 | 28 min | 5.0 GB | aba39b0 | `make pnr-tbuf-bank-c8` |
 | tbuf-bank-egress-c8 | one of 8 egress banks, with its RAM macro | 12,795 | 1 | 41.8% | 10.1 / 58.5 | 402.2 / 22.7 | 0 | 0 | 38 min | 5.9 GB | aba39b0 | `make pnr-tbuf-bank-egress-c8` |
 | tbuf-small-egress (missed) | whole egress am_tbuf at a reduced size | 36,587 | 0 | 41.1% | **-37.3** (TNS -5,913.9) / 41.0 | 1,048.0 / 20.9 | 0 | 0 | 69 min | 11.6 GB | aba39b0 | `make pnr-tbuf-small-egress` |
@@ -176,13 +177,18 @@ and tbuf-small-egress (aba39b0, before its setup repair margin). Since the
 RTL commits of the older rows, am_snc and am_lrx have changed, and the package
 has gained the FEC row flag, so the snc and lrx rows are not of this RTL. The
 files of am_fecd_chien and am_ltx_scr have not changed since. The rows of
-3faa2af ran on the flow of this tree. am_tbuf has changed since the tbuf
-rows, and am_amp since the amp rows.
+54aada4 and 1c92255 ran on the flow of this tree. am_tbuf has changed since
+the tbuf rows. The pace-c8 row is of the RTL of 1c92255, and am_pace has
+since changed in the drained check of a refused read, so it is not of this
+RTL.
 
 These builds have not been laid out: ohm, fecd-syn, fecd-kes, fecd-delay,
-ltx-fifo, ltx-rsenc, ltx-own, csr-c8, gmx-c8, pace-c8, gdm-own-c8, looh-tap-c8,
-looh-tap-rx-c8, looh-own-c8, amp-queue-c8, amp-asm-c8, amp-dmx-c8 and
-tbuf-small.
+ltx-fifo, ltx-rsenc, ltx-own, csr-c8, gmx-c8, gdm-own-c8, looh-tap-c8,
+looh-tap-rx-c8, looh-own-c8, amp-asm-c8 and tbuf-small. amp-queue-c8 and
+amp-dmx-c8 were started on the RTL of 54aada4 and stopped in detailed route,
+where they took 12.3 and 12.9 GB beside other runs, and pace-c8 on that RTL
+was stopped by the machine running out of memory beside them and then for
+the end of the session. None of the three has a result on this RTL.
 
 ## Known issues
 
@@ -205,18 +211,16 @@ tbuf-small.
   each of 20 random slot draws at +100 and at -100 ppm, but 2 of 20 draws
   with the ODU3's slots side by side still exceed it. That loop has not been
   built.
-- The sign-off runs are incomplete for this tree. The whole-block synthesis
-  and the gate-level runs are of the RTL of aba39b0. Since then am_tbuf
-  gained an output that reports the contexts whose words it drops, am_looh
-  and am_top use it, am_pace gained its projected-credit scheduler and a
-  shorter window of pending reads, am_amp drops the ingress words of a
-  sub-tributary that its carrier does not carry yet, counts each pending
-  read of its mux once and skips a sub-tributary that leaves its carrier,
-  and am_top drops those words and passes each port's ODU4 bank to am_amp.
-  Of these, only `make syn-pace` (+133.7 ps at WC) has run on the current
-  RTL. The layouts of amp-tbl-c8, amp-own-c8 and amp-mux-own-c8 ran before
-  the skip of leaving sub-tributaries, and those of pace-c8 and amp-queue-c8
-  have not run.
+- The layouts of the changed AMP and pacer builds are incomplete on the RTL
+  of 54aada4, which holds every RTL change of the AMP bank rule, the pacer's
+  read window and the projected-credit scheduler. `make synth` and `make gls`
+  ran on it, and amp-tbl-c8, amp-own-c8 and amp-mux-own-c8 met. amp-queue-c8,
+  amp-dmx-c8 and pace-c8 have no result on it (see Layout on ASAP7).
+- Through am_amp, the mapper's read passes to the ingress buffer without a
+  register (`gmx_amp_rd` to `amp_tbuf_rd_ctx` and `amp_tbuf_rd_valid`). Timed
+  alone against the port budget of the SDC, this path misses by 32.3 ps on
+  the RTL of 54aada4. In the linked block it meets with the block's worst
+  slack of +235.3 ps or more.
 - At unit level the ODU3 of the full-load case misses the pacing target when
   the busy banks are drawn from another seed (2.260 words in
   `test-pace-full-seed2`) or stay busy for two cycles at the same 12% of
