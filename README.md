@@ -127,13 +127,13 @@ unless the row names an older commit.
 | Egress TREADY stalls | Stalls of 45 cycles up to the specification's bound (6,169 cycles for five ODU0) move no counter and keep every context within 1.091 words of its ideal clock, judged at every egress word. A 20,000-cycle stall costs each context 1 or 2 overflows and 1 underflow, counted on that context, with 0 byte errors | `make test-top-egress-stall` |
 | ODU4 monitoring | 916 injected bit errors over 150 frames: for SM, PM and every TCM the BIP-8 count, the BEI sent back and the far-end BEI counter all equal the model's 446 | `make test-top-ohm` |
 | Reset under traffic and the first access after it | No ready and no valid from the first edge of reset to the second after release, the first access and ingress word after release taken, 1,348 registers at their reset values, among them port counter 24 (corrected JC) after a corrected JC on each line before every reset | `make test-top-reset-rst_n`, `test-top-reset-access` |
-| Coverage: 90% of lines and branches | Lines 97.7% (2,685 of 2,747) and branches 97.6% (1,828 of 1,872) over the unit benches, every unit at 90% or more, every cover point hit, on 3faa2af. Exclusions and reasons are in `dv/coverage/exclusions.txt` | `make coverage` (in `.ci/run`) |
+| Coverage: 90% of lines and branches | Lines 97.7% (2,721 of 2,785) and branches 97.7% (1,830 of 1,874) over the unit benches, every unit at 90% or more, every cover point hit, on bd4488e. Exclusions and reasons are in `dv/coverage/exclusions.txt` | `make coverage` (in `.ci/run`) |
 | Formal: buffer isolation and table-switch atomicity at four tributaries and an 8-byte word | At 4 contexts and a 64-bit word, pointer isolation and staging queues of at most 4 entries proved unbounded, order and no loss or duplication to depth 9, pool page isolation to depth 10. Table switch proved unbounded (abc pdr) at 4 contexts and 4 slots | `make formal`, `make formal-gmx_switch` |
 | Mutants: 30 one-line faults, each caught by a test or proved equivalent, at most two waived | 44 rows: 35 killed (M45 now by `test-pace-full`, because `test-pace-transient` misses the pacing target on the clean tree), 8 proved equivalent (M16, M20, M28 and M43 on an older tree, on files unchanged since), 1 waived (M21) | `make mutants`, `make mutants-equiv` |
 | Timing at 450 MHz, whole block | +235.3 ps (TNS 0) at WC before placement over 2,638,751 cells, 355,336 flops and 50 macros, every unit netlist from the RTL of 54aada4. Worst path from the table bank flag of am_gmx to the lag registers of am_pace | `make synth` |
 | Layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 12 of 31 builds met (amp-tbl-c8, amp-own-c8 and amp-mux-own-c8 on the RTL of 54aada4, pace-c8 on the am_pace RTL before its last change, the other 8 on older RTL), 2 missed in their first run and 17 have not run to the end (see Layout on ASAP7) | `make pnr` |
 | Gate level: one top-level test on the netlist, and reset from X | On the netlist of the RTL of 54aada4 at 8 contexts (`make gls-netlist`): `test-top-odu0-p0` passes with 0 scoreboard errors over 481,403 cycles. Reset from X passes in Icarus, with all 15 control output bits known in the last reset cycle and from the 16th to the 512th cycle after release and no data output bit unknown | `make gls-top`, `make gls-x` |
-| CI run time: half an hour, and within 100 minutes on two cores | `.ci/run` from a fresh clone of 3faa2af with CI=true and an empty HOME, five jobs at a time on a machine shared with layout runs: exit 0 in 2,345 s, 209 passed, 0 failed, 3 listed known failures, coverage targets met, pool 9,969 CPU seconds. Two cores were last measured at 4,902 s (81.7 minutes) on ab88057 with a pool of 9,770 CPU seconds and have not been measured since. The half-hour aim was met on eight cores on 9138baf and is not shown by this run | `.ci/run` |
+| CI run time: half an hour, and within 100 minutes on two cores | `.ci/run` from a fresh clone of bd4488e with CI=true and an empty HOME on eight cores: exit 0 in 1,807 s, 216 passed, 0 failed, 7 listed known failures, coverage targets met, pool 13,450 CPU seconds. Two cores were not measured; at half the pool that is about 112 minutes, over the 100-minute limit, and the top-level tests run up to twice their former CPU time (see Known issues) | `.ci/run` |
 
 ## Layout on ASAP7
 
@@ -211,6 +211,7 @@ the end of the session. None of the three has a result on this RTL.
   each of 20 random slot draws at +100 and at -100 ppm, but 2 of 20 draws
   with the ODU3's slots side by side still exceed it. That loop has not been
   built.
+- CI has not been timed on two cores since the pool grew to 13,450 CPU seconds. test-top-pace-drain took 77 CPU seconds alone on an idle machine against 36 in the previous CI run, and the cause of the slower top-level model has not been traced.
 - The layouts of the changed AMP and pacer builds are incomplete on the RTL
   of 54aada4, which holds every RTL change of the AMP bank rule, the pacer's
   read window and the projected-credit scheduler. `make synth` and `make gls`
