@@ -211,7 +211,7 @@ the end of the session. None of the three has a result on this RTL.
   each of 20 random slot draws at +100 and at -100 ppm, but 2 of 20 draws
   with the ODU3's slots side by side still exceed it. That loop has not been
   built.
-- CI has not been timed on two cores since the pool grew to 13,450 CPU seconds. test-top-pace-drain took 77 CPU seconds alone on an idle machine against 36 in the previous CI run, and the cause of the slower top-level model has not been traced.
+- CI has not been timed on two cores since the pool grew to 13,450 CPU seconds. test-top-pace-drain took 77 CPU seconds alone on an idle machine against 36 in the previous CI run, and 68 on the RTL of 1c92255 in the same way, so most of the slowdown came before the RTL changes of 54aada4. Its cause has not been traced.
 - The layouts of the changed AMP and pacer builds are incomplete on the RTL
   of 54aada4, which holds every RTL change of the AMP bank rule, the pacer's
   read window and the projected-credit scheduler. `make synth` and `make gls`
