@@ -1225,6 +1225,78 @@ module tb_gmx;
     report_cm(0, 454.0, 1);
   endtask
 
+  // Switch to a bank where carrier 3 has other slots and another nominal Cm. From the first
+  // multiframe of the new bank on, every Cm on the line must be within one word of the new
+  // nominal and every data position must carry the next word of the carrier.
+  task automatic change_carrier(input bit bank, input int slot_list[$], input real nominal,
+                                input real old_nominal);
+    int serial;
+    int cm;
+    int checked;
+    int unsigned words_before;
+    int unsigned words;
+    real expected;
+    clear_bank(bank);
+    map_context(bank, 0, '{0}, 454.0);
+    map_context(bank, 3, slot_list, nominal);
+    request_switch();
+    wait_multiframes(1);
+    checked = 0;
+    words_before = line_words[3];
+    repeat (10) begin
+      wait_multiframes(1);
+      serial = mf_serial - 1;
+      words = line_words[3] - words_before;
+      words_before = line_words[3];
+      if (!bank_of_serial.exists(serial) || !cm_of.exists(3) || !cm_of[3].exists(serial)) begin
+        fail_check($sformatf("carrier: no Cm decoded for multiframe %0d", serial));
+        continue;
+      end
+      cm = cm_of[3][serial];
+      expected = (bank_of_serial[serial] == bank) ? nominal : old_nominal;
+      if (bank_of_serial[serial] == bank) checked++;
+      $display("RESULT carrier multiframe %0d bank %0d Cm %0d words on the line %0d", serial,
+               bank_of_serial[serial], cm, words);
+      if (real'(cm) <= expected - 1.0 || real'(cm) >= expected + 1.0) begin
+        fail_check($sformatf("carrier Cm %0d in multiframe %0d, nominal %0.2f", cm, serial,
+                             expected));
+      end
+      if (words != cm) begin
+        fail_check($sformatf("carrier multiframe %0d: %0d words on the line, Cm %0d", serial,
+                             words, cm));
+      end
+    end
+    if (gmx_tx_bank != bank) fail_check("transmit bank did not flip");
+    if (checked < 8) fail_check($sformatf("only %0d multiframes of the new bank", checked));
+    check_running(3);
+    check_running(0);
+    while (!(gdm_csr_status[0].bank == bank && gdm_csr_status[0].bank_locked
+             && gdm_csr_status[1].bank == bank && gdm_csr_status[1].bank_locked)) begin
+      @(posedge clk);
+    end
+  endtask
+
+  // An ODU3 carrier on 31 slots becomes an ODU2 on 8 of them at a switch, and an ODU3 again at
+  // the next. Its client runs above the ODU3 rate, so the carrier never runs short of words.
+  task automatic run_carrier_change();
+    int slots_odu3[$];
+    int slots_odu2[$];
+    for (int s = 16; s < 47; s++) slots_odu3.push_back(s);
+    slots_odu2 = '{16, 20, 24, 28, 32, 36, 40, 44};
+    carrier_mask[0][3] = 1'b1;
+    carrier_mask[1][3] = 1'b1;
+    map_context(0, 3, slots_odu3, 14712.68);
+    map_context(0, 0, '{0}, 454.0);
+    set_rate(0, ppm(454.0, 100.0));
+    set_rate(3, ppm(14712.68, 300.0));
+    wait_multiframes(4);
+    check_running(3);
+    measure_from_serial = mf_serial + 1;
+    change_carrier(1, slots_odu2, 3662.65, 14712.68);
+    change_carrier(0, slots_odu3, 14712.68, 3662.65);
+    report_cm(0, 454.0, 1);
+  endtask
+
   always @(posedge clk) begin
     if (gmx_tbuf_rd_valid && gmx_amp_rd_carrier) begin
       carrier_reads++;
@@ -2228,6 +2300,7 @@ module tb_gmx;
       "gdm_jcoof": run_gdm_jcoof();
       "gdm_jcfec": run_gdm_jcfec();
       "carrier": run_carrier();
+      "carrier_change": run_carrier_change();
       "start": run_start();
       "idle": run_idle();
       "settle": run_settle();

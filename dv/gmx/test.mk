@@ -3,7 +3,7 @@ TESTS += test-gdm-reset test-gdm-bank-ais test-gdm-realign test-gmx-carrier test
 TESTS += test-gdm-slip test-gdm-relock test-gmx-start test-gdm-jckeep
 TESTS += test-gdm-failgate test-gdm-los79 test-gdm-restart test-gdm-bank-rewrite test-gmx-idle
 TESTS += test-gdm-losfreeze test-gdm-jcfix test-gdm-jcdouble test-gdm-jcoof test-gdm-jcfec
-TESTS += test-gmx-settle
+TESTS += test-gmx-settle test-gmx-carrier-change
 SIM_BUILDS += sim-gmx
 
 GMX_SIM := tb_gmx -f dv/gmx/tb_gmx.f
@@ -12,7 +12,7 @@ GMX_SIM := tb_gmx -f dv/gmx/tb_gmx.f
 .PHONY: test-gdm-realign test-gmx-carrier test-gdm-recover test-gdm-slip test-gdm-relock test-gmx-start
 .PHONY: test-gdm-jckeep test-gdm-failgate test-gdm-los79 test-gdm-restart test-gdm-bank-rewrite
 .PHONY: test-gmx-idle test-gdm-losfreeze test-gdm-jcfix test-gdm-jcdouble test-gdm-jcoof test-gdm-jcfec
-.PHONY: test-gmx-settle
+.PHONY: test-gmx-settle test-gmx-carrier-change
 sim-gmx:
 	@VSIM_BUILD_ONLY=1 scripts/vsim sim-gmx $(GMX_SIM)
 
@@ -34,6 +34,8 @@ test-gdm-realign: sim-gmx
 	@scripts/vsim gdm-realign $(GMX_SIM) -- +test=gdm_realign
 test-gmx-carrier: sim-gmx
 	@scripts/vsim gmx-carrier $(GMX_SIM) -- +test=carrier
+test-gmx-carrier-change: sim-gmx
+	@scripts/vsim gmx-carrier-change $(GMX_SIM) -- +test=carrier_change
 test-gdm-recover: sim-gmx
 	@scripts/vsim gdm-recover $(GMX_SIM) -- +test=gdm_recover
 test-gdm-slip: sim-gmx
