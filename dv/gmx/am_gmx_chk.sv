@@ -13,7 +13,10 @@ module am_gmx_chk
     input logic                     tbuf_gmx_rd_valid,
     input am_ctx_word_t             tbuf_gmx_rd_word,
     input logic                     gmx_tx_bank,
-    input logic                     gmx_tx_switch
+    input logic                     gmx_tx_switch,
+    input logic                     bank_q,
+    input logic                     announce_q,
+    input logic                     announcing_q
 );
 
   int unsigned cycles_since_reset;
@@ -70,5 +73,8 @@ module am_gmx_chk
       (cycles_since_reset > 1) |-> (gmx_tx_switch == (gmx_tx_bank != $past(
       gmx_tx_bank
   ))));
+
+  a_announcing_mirror :
+  assert property (@(posedge clk) disable iff (!rst_n) announcing_q == (announce_q != bank_q));
 
 endmodule

@@ -101,6 +101,7 @@ module am_gmx
   logic mf_end;
   logic bank_q;
   logic announce_q;
+  logic announcing_q;  // announce_q differs from bank_q
   logic pending_q;
   logic switch_q;
 
@@ -111,8 +112,14 @@ module am_gmx
   // multiframe swings by a whole Cm. The count rests at the target until the carrier has carried
   // data from one multiframe start, because reads inside a first partial multiframe would
   // otherwise drain the count and hold the carrier below its rate for many multiframes.
+  // A carrier of the announced bank whose slot count or nominal Cm changes at the flip starts its
+  // count afresh in the first cycle of the new bank, and in the announce multiframe its Cm loop
+  // takes no fill error, so the first Cm of the new bank is the new nominal. The entry compare is
+  // registered in renew_q to keep it off the paths of the bank flag.
   localparam int unsigned VFILL_W = FILL_W + 2 + CM_FRAC_W;
   logic [CONTEXTS-1:0] carrier_now;
+  logic [CONTEXTS-1:0] renew_q;
+  logic [CONTEXTS-1:0] cm_at_nominal;  // Cm loop takes no fill error
   logic [CONTEXTS-1:0][VFILL_W-1:0] vfill_q;
   logic [CONTEXTS-1:0][FILL_W-1:0] vfill_left_q;
   logic [CONTEXTS-1:0][FILL_W-1:0] ctx_fill;
@@ -127,8 +134,26 @@ module am_gmx
     logic [VFILL_W-1:0] risen;
     logic [VFILL_W:0] fallen;
     logic [FILL_W-1:0] left;
+    logic entry_changes;
+    logic restart;
+    logic count_start;
 
     assign carrier_now[c] = amp_gmx_carrier[bank_q][c];
+    assign entry_changes = (tbl_ctx[0][c].slot_count != tbl_ctx[1][c].slot_count)
+        || (tbl_ctx[0][c].cm_nominal != tbl_ctx[1][c].cm_nominal);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        renew_q[c] <= 1'b0;
+      end else begin
+        renew_q[c] <= announcing_q && amp_gmx_carrier[announce_q][c] && entry_changes;
+      end
+    end
+
+    // The flip clears announcing_q one cycle ahead of renew_q, so this is the first cycle of the
+    // new bank, with bank_q already selecting its entry.
+    assign restart = renew_q[c] && !announcing_q;
+    assign count_start = carrier_now[c] && ctx_data[c] && (mf_end || restart);
     assign target = FILL_W'({tbl_ctx[bank_q][c].slot_count, 3'b000})
         + FILL_W'({tbl_ctx[bank_q][c].slot_count, 1'b0});
     assign taken = gmx_tbuf_rd_valid && gmx_amp_rd_carrier && (gmx_tbuf_rd_ctx == CTX);
@@ -141,11 +166,11 @@ module am_gmx
         vfill_q[c] <= '0;
         vfill_left_q[c] <= '0;
         vfill_settled_q[c] <= 1'b0;
-      end else if (!carrier_now[c] || !ctx_data[c] || !vfill_settled_q[c]) begin
+      end else if (!carrier_now[c] || !ctx_data[c] || !vfill_settled_q[c] || restart) begin
         vfill_q[c] <= {2'b00, target, {CM_FRAC_W{1'b0}}};
         vfill_left_q[c] <= target;
-        vfill_settled_q[c] <= carrier_now[c] && ctx_data[c] && mf_end;
-        if (carrier_now[c] && ctx_data[c] && mf_end) begin
+        vfill_settled_q[c] <= count_start;
+        if (count_start) begin
           vfill_q[c] <= {2'b00, target, {CM_FRAC_W{1'b0}}}
               + VFILL_W'(tbl_ctx[bank_q][c].cm_nominal);
         end
@@ -158,6 +183,7 @@ module am_gmx
     end
 
     assign ctx_fill[c] = carrier_now[c] ? vfill_left_q[c] : tbuf_gmx_fill[c];
+    assign cm_at_nominal[c] = ctx_ais[c] || renew_q[c];
   end
 
   // PULL RULE
@@ -193,6 +219,7 @@ module am_gmx
     if (!rst_n) begin
       bank_q <= 1'b0;
       announce_q <= 1'b0;
+      announcing_q <= 1'b0;
       pending_q <= 1'b0;
       switch_q <= 1'b0;
     end else begin
@@ -200,6 +227,7 @@ module am_gmx
       if (mf_end) begin
         bank_q <= announce_q;
         announce_q <= pending_q ? !announce_q : announce_q;
+        announcing_q <= pending_q;
       end
       pending_q <= (pending_q && !mf_end)
           || (csr_gmx_switch_req && !pending_q && (announce_q == bank_q));
@@ -268,7 +296,7 @@ module am_gmx
       .tbl_slot      (tbl_slot),
       .tbl_ctx       (tbl_ctx),
       .tbuf_gmx_fill (ctx_fill),
-      .ctx_ais       (ctx_ais),
+      .ctx_ais       (cm_at_nominal),
       .cm_wr_valid   (cm_wr_valid),
       .cm_wr_ctx     (cm_wr_ctx),
       .cm_wr_cm      (cm_wr_cm),
