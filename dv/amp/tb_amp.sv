@@ -113,6 +113,9 @@ module tb_amp;
     am_odu_kind_e kind;
     int parent;
     logic [15:0] slots;
+    int first;  // lowest ODU4 slot of a direct context
+    int count;  // ODU4 slots of a direct context
+    int cm;  // CM_NOMINAL
   } ctx_desc_t;
 
   ctx_desc_t desc[2][CONTEXTS];
@@ -144,6 +147,25 @@ module tb_amp;
     return desc[b][c].enable && desc[b][c].sub && desc[b][c].parent == car;
   endfunction
 
+  // ODU4 slot table of each bank, the context of each slot or -1
+  int odu4_slot[2][SLOTS];
+
+  // A sub-tributary carried unchanged across a switch: sound under car in both banks, with the
+  // same own entry, and its carrier's entry (CM_NOMINAL aside) and ODU4 slots alike as well
+  function automatic bit unchanged_sub(input int c, input int car);
+    if (!sub_of(0, c, car) || !sub_of(1, c, car)) return 1'b0;
+    if (desc[0][c].kind != desc[1][c].kind || desc[0][c].slots != desc[1][c].slots) return 1'b0;
+    if (desc[0][car].enable != desc[1][car].enable || desc[0][car].sub != desc[1][car].sub
+        || desc[0][car].kind != desc[1][car].kind || desc[0][car].first != desc[1][car].first
+        || desc[0][car].count != desc[1][car].count) begin
+      return 1'b0;
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      if ((odu4_slot[0][s] == car) != (odu4_slot[1][s] == car)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   // Contexts that take a new ring at the flip. Their words from renew_seq on belong to the new
   // role, and the earlier ones to the old.
   bit flush_at_flip[CONTEXTS];
@@ -154,6 +176,11 @@ module tb_amp;
   int renew_first[POINTS][CONTEXTS];  // first word of the new role, or -1
   int renew_ones[POINTS][CONTEXTS];  // all-ones words after it
   int left_ones[CONTEXTS];  // all-ones words at positions left at a flip
+  bit restart_check[CONTEXTS];  // restarted by its carrier, judged from its new ring on
+  longint renew_cycle[CONTEXTS];
+  bit refilled[CONTEXTS];  // a word entered the new ring
+  int lag_reads[CONTEXTS];  // reads of the new ring before its first word
+  int restart_fill_max[CONTEXTS];
 
   // Client words carry their context and sequence number, so any word can be checked alone
   function automatic logic [WORD_BITS-1:0] client_word(input int ctx, input int seq);
@@ -253,6 +280,10 @@ module tb_amp;
     end
     if (!started[point][ctx] || resync[point][ctx]) begin
       if (seq % ODU_WORDS != 0) begin
+        if (point == 0 && restart_check[ctx] && renewed[ctx] && seq >= renew_seq[ctx]) begin
+          stream_errors[point][ctx]++;
+          fail_check($sformatf("ctx %0d: restarts mid-frame at %0d", ctx, seq));
+        end
         // The demux starts at a carrier multiframe, which may fall inside a LO frame
         if (!resync[point][ctx] && point == 0) begin
           stream_errors[point][ctx]++;
@@ -321,6 +352,10 @@ module tb_amp;
         rd_pipe[0].ctx = amp_tbuf_rd_ctx;
       end else if (amp_tbuf_rd_valid) begin
         if (faulty[amp_tbuf_rd_ctx]) fail_check($sformatf("read of faulty ctx %0d", amp_tbuf_rd_ctx));
+        if (restart_check[amp_tbuf_rd_ctx] && renewed[amp_tbuf_rd_ctx]
+            && !refilled[amp_tbuf_rd_ctx] && cycle > renew_cycle[amp_tbuf_rd_ctx] + 1) begin
+          lag_reads[amp_tbuf_rd_ctx]++;
+        end
         if (fifo_data[amp_tbuf_rd_ctx].size() == 0) begin
           fail_check($sformatf("read of empty buffer, ctx %0d", amp_tbuf_rd_ctx));
           rd_pipe[0] = '0;
@@ -337,8 +372,11 @@ module tb_amp;
         for (int c = 0; c < CONTEXTS; c++) begin
           if (!flush_at_flip[c]) continue;
           fifo_data[c].delete();
-          renewed[c]   = 1'b1;
+          renewed[c] = 1'b1;
           renew_seq[c] = client_seq[c];
+          renew_cycle[c] = cycle;
+          refilled[c] = 1'b0;
+          restart_fill_max[c] = 0;
         end
       end
       ring_bank <= gmx_tx_bank;
@@ -353,11 +391,15 @@ module tb_amp;
               client_dropped[c]++;
             end else begin
               fifo_data[c].push_back(client_word(c, client_seq[c]));
+              refilled[c] = 1'b1;
             end
             client_seq[c]++;
           end
         end
         if (fifo_data[c].size() > fill_max[c]) fill_max[c] = fifo_data[c].size();
+        if (renewed[c] && fifo_data[c].size() > restart_fill_max[c]) begin
+          restart_fill_max[c] = fifo_data[c].size();
+        end
         fill_staged[c] <= FILL_W'(fifo_data[c].size());
         tbuf_amp_fill[c] <= fill_staged[c];
       end
@@ -457,6 +499,15 @@ module tb_amp;
     return index >= first && index < first + slots;
   endfunction
 
+  // Carrier slots in a bank of the carrier, -1 for the mapper's bank. A carrier not enabled there
+  // is new, and takes its size from the other bank.
+  function automatic int carrier_size(input int car, input int bank);
+    int b;
+    b = (bank < 0) ? int'(gmx_tx_bank) : bank;
+    if (!desc[b][car].enable) b = 1 - b;
+    return (desc[b][car].kind == ODU3) ? 16 : 4;
+  endfunction
+
   function automatic int first_slot(input logic [15:0] slots);
     for (int s = 0; s < 16; s++) if (slots[s]) return s;
     return -1;
@@ -470,7 +521,7 @@ module tb_amp;
     logic [WORD_BITS-1:0] pw;
     int lane;
     int w;
-    slots = (desc[gmx_tx_bank][car].kind == ODU3) ? 16 : 4;
+    slots = carrier_size(car, car_bank[car]);
     for (int r = 0; r < ROWS; r++) oh[r] = car_lanes[car][r*ODU_WORDS];
     if (oh[0][63:40] != FAS_PATTERN) fail_check($sformatf("carrier %0d: no FAS", car));
     if (oh[0][31:8] != 24'h0 || oh[1][63:8] != 56'h0 || oh[2][63:8] != 56'h0
@@ -485,8 +536,6 @@ module tb_amp;
     if (car_frames[car] == 0) car_first_mfas[car] = mfas;
     line_startup_mf = startup_mf(car, car_frames[car], slots);
     f = mfas % slots;
-    if (int'(oh[3][6:0]) != f)
-      fail_check($sformatf("carrier %0d: index %0d in frame %0d", car, oh[3][6:0], f));
     if (oh[0][7:0] != oh[1][7:0] || oh[0][7:0] != oh[2][7:0] || oh[0][7:2] != 0
         || oh[0][1:0] == JC_UNUSED) begin
       fail_check($sformatf("carrier %0d: JC bytes %h %h %h", car, oh[0][7:0], oh[1][7:0], oh[2][7:0]
@@ -499,6 +548,10 @@ module tb_amp;
       last_bank = car_bank[car];
       car_bank[car] = car_announce[car];
       car_jc_prev[car] = car_jc_cur[car];
+
+      // A carrier that changes its size counts its multiframe in the new size from this frame
+      slots = carrier_size(car, car_bank[car]);
+      f = mfas % slots;
       // A context that another carrier still carries in its own bank keeps its positions there
       for (int c = 0; c < CONTEXTS; c++) begin
         bit here;
@@ -508,12 +561,12 @@ module tb_amp;
           continue;
         end
         here = car_bank[car] >= 0 && carried_in(car_bank[car], c, car);
-        joined = last_bank >= 0 && !carried_in(last_bank, c, car);
+        joined = last_bank >= 0 && (!carried_in(last_bank, c, car)
+            || (last_bank != car_bank[car] && !unchanged_sub(c, car)));
 
-        // A context that leaves this carrier keeps its positions under the new one, and the
-        // multiframe of its flip is cut short, so it is not counted
-        if (!here || (car_word_bank[car][0] != car_bank[car]
-            && !sub_of(car_word_bank[car][0], c, car))) begin
+        // A context that leaves this carrier, or is not carried unchanged, keeps its positions
+        // under the new entry, and the multiframe of its flip is cut short, so it is not counted
+        if (!here || (car_word_bank[car][0] != car_bank[car] && !unchanged_sub(c, car))) begin
           continue;
         end
         if (!joined) sub_mf_words[c].push_back(sub_data_words[c]);
@@ -523,6 +576,8 @@ module tb_amp;
     end else if (car_announce[car] != int'(oh[3][7]) && car_announce[car] >= 0) begin
       fail_check($sformatf("carrier %0d: announce changed inside a multiframe", car));
     end
+    if (int'(oh[3][6:0]) != f)
+      fail_check($sformatf("carrier %0d: index %0d in frame %0d", car, oh[3][6:0], f));
     car_announce[car] = int'(oh[3][7]);
     car_jc_cur[car][f] = int'(oh[0][1:0]);
 
@@ -545,15 +600,15 @@ module tb_amp;
           owner = c;
         end
       end
-      // A context that leaves the carrier has no positions in words of the ODU4 bank that it
-      // leaves for. They carry zeros, except that a data position decided before the flip may
-      // carry an all-ones word. At most one queue of decided words can be taken after the flip,
-      // and their kind is not tracked here, so any of them may be all ones.
+      // A context that leaves the carrier, or is not carried unchanged, has no positions in
+      // words of the ODU4 bank that it leaves for. They carry zeros, except that a data position
+      // decided before the flip may carry an all-ones word. At most one queue of decided words
+      // can be taken after the flip, and their kind is not tracked here, so any of them may be
+      // all ones.
       if (owner >= 0) begin
         int k;
         k = (w < int'(ODU_ROW_WORD[3])) ? w : w + 1;
-        if (car_word_bank[car][k] != car_bank[car] && !sub_of(car_word_bank[car][k], owner, car))
-        begin
+        if (car_word_bank[car][k] != car_bank[car] && !unchanged_sub(owner, car)) begin
           if (pw == ONES && car_word_age[car][k] < DECIDED_WORDS) begin
             left_ones[owner]++;
           end else if (pw != '0) begin
@@ -787,19 +842,58 @@ module tb_amp;
     csr_tbl_wr.cfg.sub <= desc[bank][ctx].sub;
     csr_tbl_wr.cfg.parent <= CTX_W'(desc[bank][ctx].parent);
     csr_tbl_wr.cfg.carrier_slots <= desc[bank][ctx].slots;
-    csr_tbl_wr.cfg.slot_count <= SLOT_W'($countones(desc[bank][ctx].slots));
-    csr_tbl_wr.cfg.first_slot <= SLOT_W'(first_slot(desc[bank][ctx].slots));
+    if (desc[bank][ctx].sub) begin
+      csr_tbl_wr.cfg.slot_count <= SLOT_W'($countones(desc[bank][ctx].slots));
+      csr_tbl_wr.cfg.first_slot <= SLOT_W'(first_slot(desc[bank][ctx].slots));
+    end else begin
+      csr_tbl_wr.cfg.slot_count <= SLOT_W'(desc[bank][ctx].count);
+      csr_tbl_wr.cfg.first_slot <= SLOT_W'(desc[bank][ctx].first);
+    end
+    csr_tbl_wr.cfg.cm_nominal <= 32'(desc[bank][ctx].cm);
     @(posedge clk);
     csr_tbl_wr_valid <= 1'b0;
   endtask
 
+  task automatic write_slot(input int bank, input int slot);
+    @(posedge clk);
+    csr_tbl_wr_valid <= 1'b1;
+    csr_tbl_wr <= '0;
+    csr_tbl_wr.bank <= 1'(bank);
+    csr_tbl_wr.is_ctx <= 1'b0;
+    csr_tbl_wr.index <= CTX_W'(slot);
+    csr_tbl_wr.slot.valid <= (odu4_slot[bank][slot] >= 0);
+    csr_tbl_wr.slot.ctx <= CTX_W'((odu4_slot[bank][slot] >= 0) ? odu4_slot[bank][slot] : 0);
+    @(posedge clk);
+    csr_tbl_wr_valid <= 1'b0;
+  endtask
+
+  // Gives a direct context the ODU4 slots first to last, with the given ones left out
+  task automatic place_odu4(input int bank, input int ctx, input int first, input int last,
+                            input int skip_first = -1, input int skip_last = -2);
+    int count;
+    count = 0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (odu4_slot[bank][s] == ctx) odu4_slot[bank][s] = -1;
+      if (s >= first && s <= last && !(s >= skip_first && s <= skip_last)) begin
+        odu4_slot[bank][s] = ctx;
+        count++;
+      end
+    end
+    desc[bank][ctx].first = first;
+    desc[bank][ctx].count = count;
+  endtask
+
+  task automatic write_slots(input int bank);
+    for (int s = 0; s < SLOTS; s++) write_slot(bank, s);
+  endtask
+
   task automatic set_carrier(input int bank, input int ctx, input am_odu_kind_e kind);
-    desc[bank][ctx] = '{enable: 1, sub: 0, kind: kind, parent: 0, slots: 0};
+    desc[bank][ctx] = '{enable: 1, sub: 0, kind: kind, parent: 0, slots: 0, default: 0};
   endtask
 
   task automatic set_sub(input int bank, input int ctx, input int parent, input am_odu_kind_e kind,
                          input logic [15:0] slots);
-    desc[bank][ctx] = '{enable: 1, sub: 1, kind: kind, parent: parent, slots: slots};
+    desc[bank][ctx] = '{enable: 1, sub: 1, kind: kind, parent: parent, slots: slots, default: 0};
   endtask
 
   // Client rate from the words it needs per carrier multiframe at the carrier's request rate
@@ -832,7 +926,7 @@ module tb_amp;
 
   task automatic add_faulty(input int parent, input am_odu_kind_e kind, input logic [15:0] slots);
     for (int b = 0; b < 2; b++) begin
-      desc[b][FAULT_SUB] = '{enable: 1, sub: 1, kind: kind, parent: parent, slots: slots};
+      desc[b][FAULT_SUB] = '{enable: 1, sub: 1, kind: kind, parent: parent, slots: slots, default: 0};
     end
     faulty[FAULT_SUB] = 1'b1;
     touched[FAULT_SUB] = 1'b1;
@@ -893,6 +987,8 @@ module tb_amp;
     write_ctx(idle, 6);
     write_ctx(idle, 17);
     touched[5] = 1'b1;
+    flush_at_flip[6] = 1'b1;
+    touched[6] = 1'b1;
     repeat (200) @(posedge clk);
     gmx_tx_bank <= 1'(idle);
     @(posedge clk);
@@ -916,6 +1012,8 @@ module tb_amp;
       write_ctx(idle, 1);
       write_ctx(idle, 2);
       touched[1] = 1'b1;
+      flush_at_flip[2] = 1'b1;
+      touched[2] = 1'b1;
       repeat (200) @(posedge clk);
       gmx_tx_bank <= 1'(idle);
       @(posedge clk);
@@ -1151,7 +1249,7 @@ module tb_amp;
   task automatic move_direct();
     int idle;
     idle = 1 - int'(gmx_tx_bank);
-    desc[idle][MOVE_DIRECT] = '{enable: 1, sub: 0, kind: ODU1, parent: 0, slots: 0};
+    desc[idle][MOVE_DIRECT] = '{enable: 1, sub: 0, kind: ODU1, parent: 0, slots: 0, default: 0};
     write_ctx(idle, MOVE_DIRECT);
     flush_at_flip[MOVE_DIRECT] = 1'b1;
     touched[MOVE_DIRECT] = 1'b1;
@@ -1210,6 +1308,169 @@ module tb_amp;
     run_frames(0, 16 * 6);
     check_moved(MOVE_TO_ODU3, 1'b1);
     check_moved(MOVE_TO_ODU2, 1'b1);
+  endtask
+
+  // CONTEXTS RESTARTED BY THEIR CARRIER
+  // A sub-tributary that keeps its parent but is not carried unchanged is flushed in both buffers
+  // at the flip. Its old carrier frame carries zeros at its slots until the carrier takes the new
+  // bank, and it then starts as a new sub-tributary: ODU-AIS, then data from a frame start.
+  localparam real RATE_ODU3 = 0.4;
+  localparam real RATE_ODU2 = RATE_ODU3 * 3662.65 / 14712.68;
+  localparam int CM_ODU3 = 32'h3978AE14;
+  localparam int CM_ODU2 = 32'h0E4EA666;
+
+  task automatic expect_restart(input int c);
+    flush_at_flip[c] = 1'b1;
+    touched[c] = 1'b1;
+    restart_check[c] = 1'b1;
+    for (int p = 0; p < POINTS; p++) begin
+      renew_first[p][c] = -1;
+      renew_ones[p][c]  = 0;
+    end
+  endtask
+
+  task automatic check_restart(input int c);
+    int share;
+    share = (desc[gmx_tx_bank][desc[gmx_tx_bank][c].parent].kind == ODU2) ? 40
+        : ((desc[gmx_tx_bank][c].kind == ODU2) ? 152 : 36);
+    check_moved(c, 1'b1);
+    $display("RESULT ctx %0d: %0d words dropped, %0d early reads, fill max %0d of %0d since the flip",
+             c, client_dropped[c], lag_reads[c], restart_fill_max[c], share);
+    if (client_dropped[c] == 0) fail_check($sformatf("ctx %0d: no word dropped", c));
+    if (lag_reads[c] != 0) fail_check($sformatf("ctx %0d: read before its new ring had a word", c));
+    if (restart_fill_max[c] > share) begin
+      fail_check($sformatf("ctx %0d: fill %0d beyond its own pages", c, restart_fill_max[c]));
+    end
+    if (renew_first[0][c] < 0) fail_check($sformatf("ctx %0d: no data after the restart", c));
+    for (int p = 1; p <= PORTS; p++) begin
+      if (renew_first[p][c] != renew_first[0][c]) begin
+        fail_check($sformatf("ctx %0d: egress %0d restarts at %0d, the line at %0d", c, p - 1,
+                             renew_first[p][c], renew_first[0][c]));
+      end
+    end
+  endtask
+
+  // Flip just after the carrier has started a multiframe, so that it keeps the old bank for
+  // almost two more
+  task automatic flip_after(input int car, input int idle);
+    int slots;
+    repeat (300) @(posedge clk);
+    slots = carrier_size(car, car_bank[car]);
+    do @(negedge clk); while (!(car_last_mfas[car] % slots == slots - 1 && car_k[car] < 2));
+    gmx_tx_bank <= 1'(idle);
+    @(posedge clk);
+    $display("RESULT switch to bank %0d at cycle %0d, carrier %0d word %0d of frame 0", idle,
+             cycle, car, car_k[car]);
+  endtask
+
+  // An ODU3 on ODU4 slots 0 to 30 and an ODU2 on slots 31 to 38, each with ODU1 on carrier
+  // slots 0 to 3, which fit both kinds
+  localparam int unsigned KIND_ODU3 = 0;
+  localparam int unsigned KIND_ODU2 = 20;
+
+  task automatic setup_carrier_change();
+    for (int b = 0; b < 2; b++) begin
+      for (int slot = 0; slot < SLOTS; slot++) odu4_slot[b][slot] = -1;
+    end
+    set_carrier(0, KIND_ODU3, ODU3);
+    desc[0][KIND_ODU3].cm = CM_ODU3;
+    place_odu4(0, KIND_ODU3, 0, 30);
+    set_carrier(0, KIND_ODU2, ODU2);
+    desc[0][KIND_ODU2].cm = CM_ODU2;
+    place_odu4(0, KIND_ODU2, 31, 38);
+    place_odu4(0, direct_ctx, 79, 79);
+    for (int s = 0; s < 4; s++) begin
+      set_sub(0, KIND_ODU3 + 1 + s, KIND_ODU3, ODU1, 16'(1) << s);
+      set_sub(0, KIND_ODU2 + 1 + s, KIND_ODU2, ODU1, 16'(1) << s);
+    end
+    desc[1] = desc[0];
+    odu4_slot[1] = odu4_slot[0];
+    load_both_banks();
+    write_slots(0);
+    write_slots(1);
+    repeat (200) @(posedge clk);
+    carrier_rate[KIND_ODU3] = RATE_ODU3;
+    carrier_rate[KIND_ODU2] = RATE_ODU2;
+    for (int s = 0; s < 4; s++) begin
+      start_client(KIND_ODU3 + 1 + s, KIND_ODU3, 473.98, -60.0 + 40.0 * real'(s));
+      start_client(KIND_ODU2 + 1 + s, KIND_ODU2, 475.99, 60.0 - 40.0 * real'(s));
+    end
+  endtask
+
+  // The ODU3 becomes an ODU2 on 8 of its slots, and the ODU2's only change is its CM_NOMINAL.
+  // The mapper reads each carrier at its new rate from the ODU4 flip.
+  task automatic carrier_kind_down();
+    int idle;
+    idle = 1 - int'(gmx_tx_bank);
+    desc[idle][KIND_ODU3].kind = ODU2;
+    desc[idle][KIND_ODU3].cm = CM_ODU2;
+    place_odu4(idle, KIND_ODU3, 0, 7);
+    desc[idle][KIND_ODU2].cm = CM_ODU2 + 32'h0000_8000;
+    write_ctx(idle, KIND_ODU3);
+    write_ctx(idle, KIND_ODU2);
+    write_slots(idle);
+    for (int s = 0; s < 4; s++) expect_restart(KIND_ODU3 + 1 + s);
+    flip_after(KIND_ODU3, idle);
+    carrier_rate[KIND_ODU3] = RATE_ODU2;
+    wait (car_bank[KIND_ODU3] == idle);
+    $display("RESULT carrier %0d takes the new bank at cycle %0d", KIND_ODU3, cycle);
+    run_frames(KIND_ODU3, 4 * 8);
+    for (int s = 0; s < 4; s++) check_restart(KIND_ODU3 + 1 + s);
+  endtask
+
+  // The ODU2 becomes an ODU3 on ODU4 slots 31 to 61
+  task automatic carrier_kind_up();
+    int idle;
+    idle = 1 - int'(gmx_tx_bank);
+    desc[idle][KIND_ODU2].kind = ODU3;
+    desc[idle][KIND_ODU2].cm = CM_ODU3;
+    place_odu4(idle, KIND_ODU2, 31, 61);
+    write_ctx(idle, KIND_ODU2);
+    write_slots(idle);
+    for (int s = 0; s < 4; s++) expect_restart(KIND_ODU2 + 1 + s);
+    flip_after(KIND_ODU2, idle);
+    carrier_rate[KIND_ODU2] = RATE_ODU3;
+    wait (car_bank[KIND_ODU2] == idle);
+    $display("RESULT carrier %0d takes the new bank at cycle %0d, MFAS %0d", KIND_ODU2, cycle,
+             car_last_mfas[KIND_ODU2]);
+    run_frames(KIND_ODU2, 16 * 6);
+    for (int s = 0; s < 4; s++) check_restart(KIND_ODU2 + 1 + s);
+  endtask
+
+  // The ODU3 moves to ODU4 slots 0 and 40 to 69. Its FIRST_SLOT and SLOT_COUNT stay, so only
+  // the slot table tells the move.
+  task automatic carrier_slots();
+    int idle;
+    idle = 1 - int'(gmx_tx_bank);
+    place_odu4(idle, KIND_ODU3, 0, 69, 1, 39);
+    write_slots(idle);
+    for (int s = 0; s < 4; s++) expect_restart(KIND_ODU3 + 1 + s);
+    flip_after(KIND_ODU3, idle);
+    wait (car_bank[KIND_ODU3] == idle);
+    $display("RESULT carrier %0d takes the new bank at cycle %0d", KIND_ODU3, cycle);
+    run_frames(KIND_ODU3, 16 * 6);
+    for (int s = 0; s < 4; s++) check_restart(KIND_ODU3 + 1 + s);
+  endtask
+
+  // ctx 6 moves from carrier slot 5 to 15 of the ODU3, and ctx 21 and 22 of the ODU2 swap
+  // carrier slots 0 and 1, all three while they carry data
+  task automatic reslot_restart();
+    int idle;
+    int subs[3];
+    idle = 1 - int'(gmx_tx_bank);
+    subs = '{6, 21, 22};
+    desc[idle][6].slots  = 16'h8000;
+    desc[idle][21].slots = 16'h0002;
+    desc[idle][22].slots = 16'h0001;
+    foreach (subs[i]) begin
+      write_ctx(idle, subs[i]);
+      expect_restart(subs[i]);
+    end
+    flip_after(0, idle);
+    wait (car_bank[0] == idle && car_bank[20] == idle);
+    $display("RESULT both carriers in bank %0d at cycle %0d", idle, cycle);
+    run_frames(0, 16 * 6);
+    foreach (subs[i]) check_restart(subs[i]);
   endtask
 
   // A fault on carrier 0 at port 1 only, optionally with a table switch inside it
@@ -1368,7 +1629,7 @@ module tb_amp;
   task automatic made_direct();
     int idle;
     idle = 1 - int'(gmx_tx_bank);
-    desc[idle][LEAVER] = '{enable: 1, sub: 0, kind: ODU1, parent: 0, slots: 0};
+    desc[idle][LEAVER] = '{enable: 1, sub: 0, kind: ODU1, parent: 0, slots: 0, default: 0};
     leave_switch(LEAVER, 0);
     client_on[LEAVER] = 1'b0;
     wait (demux_in_bank(0, idle));
@@ -1554,9 +1815,12 @@ module tb_amp;
       for (int p = 0; p < POINTS; p++) egress_first_seq[p][c] = -1;
       for (int p = 0; p < POINTS; p++) renew_first[p][c] = -1;
       for (int b = 0; b < 2; b++)
-      desc[b][c] = '{enable: 0, sub: 0, kind: ODU0, parent: 0, slots: 0};
+      desc[b][c] = '{enable: 0, sub: 0, kind: ODU0, parent: 0, slots: 0, default: 0};
     end
-    desc[0][direct_ctx] = '{enable: 1, sub: 0, kind: ODU0, parent: 0, slots: 0};
+    for (int b = 0; b < 2; b++) begin
+      for (int slot = 0; slot < SLOTS; slot++) odu4_slot[b][slot] = -1;
+    end
+    desc[0][direct_ctx] = '{enable: 1, sub: 0, kind: ODU0, parent: 0, slots: 0, default: 0};
     desc[1][direct_ctx] = desc[0][direct_ctx];
     client_rate[direct_ctx] = direct_rate * 1.001;
     client_on[direct_ctx] = 1'b0;
@@ -1572,7 +1836,7 @@ module tb_amp;
       "fault_sub": add_faulty(1, ODU1, 16'h8000);
       "fault_odu2e": begin
         for (int b = 0; b < 2; b++) begin
-          desc[b][72] = '{enable: 1, sub: 0, kind: ODU2E, parent: 0, slots: 0};
+          desc[b][72] = '{enable: 1, sub: 0, kind: ODU2E, parent: 0, slots: 0, default: 0};
         end
         add_faulty(72, ODU1, 16'h8000);
       end
@@ -1599,7 +1863,10 @@ module tb_amp;
       "drain": begin
         setup_drain();
       end
-      "reslot", "reslot_jc", "loss", "lck", "tap", "new_carrier", "new_carrier_jc", "miss", "start",
+      "carrier_kind", "carrier_kind_up", "carrier_slots": begin
+        setup_carrier_change();
+      end
+      "reslot_restart", "reslot", "reslot_jc", "loss", "lck", "tap", "new_carrier", "new_carrier_jc", "miss", "start",
           "fault_odu0", "fault_disabled", "fault_sub", "fault_odu2e", "fault_range", "fault_fit",
           "move_direct", "move_carrier", "made_direct", "moved", "readd":
       begin
@@ -1671,6 +1938,22 @@ module tb_amp;
       "readd": begin
         run_frames(0, 16 * 6);
         readd();
+      end
+      "carrier_kind": begin
+        run_frames(KIND_ODU3, 16 * 6);
+        carrier_kind_down();
+      end
+      "carrier_kind_up": begin
+        run_frames(KIND_ODU3, 16 * 6);
+        carrier_kind_up();
+      end
+      "carrier_slots": begin
+        run_frames(KIND_ODU3, 16 * 6);
+        carrier_slots();
+      end
+      "reslot_restart": begin
+        run_frames(0, 16 * 6);
+        reslot_restart();
       end
       "tap": begin
         tap_ctx = 7;

@@ -104,3 +104,10 @@ TESTS += $(addprefix test-amp-,$(AMP_LEAVE))
 .PHONY: $(addprefix test-amp-,$(AMP_LEAVE))
 $(addprefix test-amp-,$(AMP_LEAVE)): test-amp-%: sim-amp
 	@scripts/vsim amp-$* $(AMP_SIM) -- +test=$(subst -,_,$*)
+
+AMP_RESTART := carrier-kind carrier-kind-up carrier-slots reslot-restart
+TESTS += $(addprefix test-amp-,$(AMP_RESTART))
+
+.PHONY: $(addprefix test-amp-,$(AMP_RESTART))
+$(addprefix test-amp-,$(AMP_RESTART)): test-amp-%: sim-amp
+	@scripts/vsim amp-$* $(AMP_SIM) -- +test=$(subst -,_,$*)
