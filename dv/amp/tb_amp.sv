@@ -1351,12 +1351,15 @@ module tb_amp;
   endtask
 
   // Flip just after the carrier has started a multiframe, so that it keeps the old bank for
-  // almost two more
-  task automatic flip_after(input int car, input int idle);
+  // almost two more. The carrier's multiframes before the flip can be counted from an MFAS of
+  // the given phase modulo 16 instead.
+  task automatic flip_after(input int car, input int idle, input int phase = -1);
     int slots;
     repeat (300) @(posedge clk);
     slots = carrier_size(car, car_bank[car]);
-    do @(negedge clk); while (!(car_last_mfas[car] % slots == slots - 1 && car_k[car] < 2));
+    if (phase >= 0) slots = 16;
+    do @(negedge clk);
+    while (!(car_last_mfas[car] % slots == (phase >= 0 ? phase : slots) - 1 && car_k[car] < 2));
     gmx_tx_bank <= 1'(idle);
     @(posedge clk);
     $display("RESULT switch to bank %0d at cycle %0d, carrier %0d word %0d of frame 0", idle,
@@ -1418,8 +1421,10 @@ module tb_amp;
     for (int s = 0; s < 4; s++) check_restart(KIND_ODU3 + 1 + s);
   endtask
 
-  // The ODU2 becomes an ODU3 on ODU4 slots 31 to 61
-  task automatic carrier_kind_up();
+  // The ODU2 becomes an ODU3 on ODU4 slots 31 to 61. It takes the new bank at an MFAS of 0
+  // modulo 16, or of 4 with mid set, where its first ODU3 multiframe starts at carrier frame 4
+  // and has no JC frame for the sub-tributaries on carrier slots 0 to 3.
+  task automatic carrier_kind_up(input bit mid);
     int idle;
     idle = 1 - int'(gmx_tx_bank);
     desc[idle][KIND_ODU2].kind = ODU3;
@@ -1428,7 +1433,7 @@ module tb_amp;
     write_ctx(idle, KIND_ODU2);
     write_slots(idle);
     for (int s = 0; s < 4; s++) expect_restart(KIND_ODU2 + 1 + s);
-    flip_after(KIND_ODU2, idle);
+    flip_after(KIND_ODU2, idle, mid ? 12 : 8);
     carrier_rate[KIND_ODU2] = RATE_ODU3;
     wait (car_bank[KIND_ODU2] == idle);
     $display("RESULT carrier %0d takes the new bank at cycle %0d, MFAS %0d", KIND_ODU2, cycle,
@@ -1863,7 +1868,7 @@ module tb_amp;
       "drain": begin
         setup_drain();
       end
-      "carrier_kind", "carrier_kind_up", "carrier_slots": begin
+      "carrier_kind", "carrier_kind_up", "carrier_kind_up_mid", "carrier_slots": begin
         setup_carrier_change();
       end
       "reslot_restart", "reslot", "reslot_jc", "loss", "lck", "tap", "new_carrier", "new_carrier_jc", "miss", "start",
@@ -1943,9 +1948,9 @@ module tb_amp;
         run_frames(KIND_ODU3, 16 * 6);
         carrier_kind_down();
       end
-      "carrier_kind_up": begin
+      "carrier_kind_up", "carrier_kind_up_mid": begin
         run_frames(KIND_ODU3, 16 * 6);
-        carrier_kind_up();
+        carrier_kind_up(test_name == "carrier_kind_up_mid");
       end
       "carrier_slots": begin
         run_frames(KIND_ODU3, 16 * 6);
