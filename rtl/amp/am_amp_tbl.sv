@@ -20,11 +20,18 @@ module am_amp_tbl
     output am_amp_status_t tbl_status,
     output logic tbl_full_rise,
     output logic [1:0][CONTEXTS-1:0] tbl_drop,  // by ODU4 bank, ingress words dropped
-    output logic [1:0][CONTEXTS-1:0] tbl_leave  // by bank, no longer under the same parent in the other
+    output logic [1:0][CONTEXTS-1:0] tbl_leave  // by bank, not carried unchanged into the other
 );
 
   localparam int unsigned COUNT_W = 5;
   localparam logic [CTX_W-1:0] LAST_CTX = CTX_W'(CONTEXTS - 1);
+  localparam logic [SLOT_W-1:0] LAST_SLOT = SLOT_W'(SLOTS - 1);
+
+  // Fields that the buffers compare at the flip and am_amp_ctx_t does not hold
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot_count;
+    logic [SLOT_W-1:0] first_slot;
+  } side_t;
 
   // CONTEXT TABLE
   logic ctx_wr;
@@ -50,6 +57,7 @@ module am_amp_tbl
 
   // Entries per bank, with the sub-tributaries that name each context as parent
   am_amp_ctx_t [1:0][CONTEXTS-1:0] entry_q;
+  side_t [1:0][CONTEXTS-1:0] side_q;
   logic [1:0][CONTEXTS-1:0] slot_range_q;  // first slot below CARRIER_SLOTS_MAX
   logic [1:0][CONTEXTS-1:0] placed_q;
   logic [1:0][CONTEXTS-1:0][COUNT_W-1:0] subs_q;
@@ -71,9 +79,14 @@ module am_amp_tbl
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           entry_q[b][c] <= '0;
+          side_q[b][c] <= '0;
           slot_range_q[b][c] <= 1'b0;
         end else if (wr_here && (csr_tbl_wr.index == CTX)) begin
           entry_q[b][c] <= new_entry;
+          side_q[b][c] <= '{
+              slot_count: csr_tbl_wr.cfg.slot_count,
+              first_slot: csr_tbl_wr.cfg.first_slot
+          };
           slot_range_q[b][c] <= 32'(csr_tbl_wr.cfg.first_slot) < CARRIER_SLOTS_MAX;
         end
       end
@@ -106,6 +119,72 @@ module am_amp_tbl
     end
   end
 
+  // SLOT TABLE
+  logic slot_wr;
+  am_slot_entry_t [1:0][SLOTS-1:0] slot_q;
+
+  assign slot_wr = csr_tbl_wr_valid && !csr_tbl_wr.is_ctx && (32'(csr_tbl_wr.index) < SLOTS);
+
+  for (genvar b = 0; b < 2; b++) begin : g_slot_bank
+    localparam logic BANK = 1'(b);
+
+    for (genvar s = 0; s < SLOTS; s++) begin : g_slot
+      localparam logic [CTX_W-1:0] SLOT = CTX_W'(s);
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          slot_q[b][s] <= '0;
+        end else if (slot_wr && (csr_tbl_wr.bank == BANK) && (csr_tbl_wr.index == SLOT)) begin
+          slot_q[b][s] <= csr_tbl_wr.slot;
+        end
+      end
+    end
+  end
+
+  // SLOT SET SWEEP
+  // One slot per cycle is compared between the banks, as the buffers compare them, and every
+  // context named on either side of a difference is marked. The marks of a whole sweep are
+  // published at its end, so a slot write shows at most two sweeps later.
+  logic [SLOT_W-1:0] slot_sweep_q;
+  am_slot_entry_t [1:0] slot_check_q;
+  logic slot_check_last_q;
+  logic [CONTEXTS-1:0] slot_marks;
+  logic [CONTEXTS-1:0] slot_marks_q;  // marks of the sweep in progress
+  logic [CONTEXTS-1:0] slots_moved_q;  // slot set differs between the banks
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_sweep_q <= '0;
+      slot_check_q <= '0;
+      slot_check_last_q <= 1'b0;
+    end else begin
+      slot_sweep_q <= (slot_sweep_q == LAST_SLOT) ? '0 : slot_sweep_q + 1'b1;
+      slot_check_q[0] <= slot_q[0][slot_sweep_q];
+      slot_check_q[1] <= slot_q[1][slot_sweep_q];
+      slot_check_last_q <= (slot_sweep_q == LAST_SLOT);
+    end
+  end
+
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_slot_mark
+    localparam logic [CTX_W-1:0] CTX = CTX_W'(c);
+
+    assign slot_marks[c] = (slot_check_q[0] != slot_check_q[1]) &&
+        ((slot_check_q[0].valid && (slot_check_q[0].ctx == CTX)) ||
+         (slot_check_q[1].valid && (slot_check_q[1].ctx == CTX)));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_marks_q  <= '0;
+      slots_moved_q <= '0;
+    end else if (slot_check_last_q) begin
+      slot_marks_q  <= '0;
+      slots_moved_q <= slot_marks_q | slot_marks;
+    end else begin
+      slot_marks_q <= slot_marks_q | slot_marks;
+    end
+  end
+
   // SUB-TRIBUTARY CHECK
   // The carrier sweep also checks the swept context against its parent, over two stages so
   // that the parent lookup follows a registered entry. A write clears the result at once, and
@@ -116,20 +195,51 @@ module am_amp_tbl
   logic [CTX_W-1:0] check_ctx_q;
   logic [1:0] check_valid_q;
   am_amp_ctx_t [1:0] check_entry_q;
+  side_t [1:0] check_side_q;
   logic [1:0] check_range_q;
+  logic check_slots_moved_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      check_ctx_q   <= '0;
+      check_ctx_q <= '0;
       check_valid_q <= '0;
       check_entry_q <= '0;
+      check_side_q <= '0;
       check_range_q <= '0;
+      check_slots_moved_q <= 1'b0;
     end else begin
       check_ctx_q <= sweep_q;
+      check_slots_moved_q <= slots_moved_q[ctx_index(sweep_q)];
       for (int unsigned b = 0; b < 2; b++) begin
         check_valid_q[b] <= !(ctx_wr && (csr_tbl_wr.bank == 1'(b)) && (csr_tbl_wr.index == sweep_q));
         check_entry_q[b] <= entry_q[b][ctx_index(sweep_q)];
+        check_side_q[b] <= side_q[b][ctx_index(sweep_q)];
         check_range_q[b] <= slot_range_q[b][ctx_index(sweep_q)];
+      end
+    end
+  end
+
+  // Changes between the banks that flush a context in the buffers, kept for its sub-tributaries.
+  // The buffers do not compare CARRIER_SLOTS, which counts only for the swept entry itself.
+  logic entry_moved;
+  logic own_moved;
+  logic [CONTEXTS-1:0] entry_moved_q;
+
+  assign entry_moved = (check_entry_q[0].enable != check_entry_q[1].enable) ||
+      (check_entry_q[0].kind != check_entry_q[1].kind) ||
+      (check_entry_q[0].sub != check_entry_q[1].sub) ||
+      (check_entry_q[0].parent != check_entry_q[1].parent) || (check_side_q[0] != check_side_q[1]);
+  assign own_moved = entry_moved || check_slots_moved_q ||
+      (check_entry_q[0].carrier_slots != check_entry_q[1].carrier_slots);
+
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_moved
+    localparam logic [CTX_W-1:0] CTX = CTX_W'(c);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        entry_moved_q[c] <= 1'b0;
+      end else if ((&check_valid_q) && (check_ctx_q == CTX)) begin
+        entry_moved_q[c] <= entry_moved;
       end
     end
   end
@@ -140,6 +250,9 @@ module am_amp_tbl
   // bank in force carries it, because nothing drains the ring before that. In the same lag the
   // old carrier still holds a sub-tributary that leaves it, so the mux and demux skip one that
   // is flagged as leaving in the carrier's bank while that bank is not the ODU4 bank.
+  // A sub-tributary stays only when it is carried unchanged: the same parent, its own entry and
+  // its parent's entry and slots alike in both banks. Any other is flushed in the buffers at the
+  // flip, so it leaves and joins again like one that changes carrier.
   logic [1:0] check_sound;
 
   for (genvar b = 0; b < 2; b++) begin : g_check
@@ -156,6 +269,8 @@ module am_amp_tbl
     logic in_force;  // bank in force of the parent's carrier entry
     logic carried;
     logic stays;
+    logic parent_moved;
+    logic unchanged;
 
     assign parent_at = ctx_index(check_entry_q[b].parent);
     assign parent_enable = entry_q[b][parent_at].enable;
@@ -172,13 +287,17 @@ module am_amp_tbl
         parent_carries && fits;
     assign check_sound[b] = sound;
 
-    // Carried once the carrier's own bank in force places it under the same parent
-    assign in_force = car_bank[ctx_entry[parent_at]];
-    assign carried = ctx_has_entry[parent_at] && check_sound[in_force] &&
-        (check_entry_q[in_force].parent == check_entry_q[b].parent);
-
     // Leaves its parent when the other bank takes force
     assign stays = check_sound[!BANK] && (check_entry_q[!BANK].parent == check_entry_q[b].parent);
+    assign parent_moved = entry_moved_q[parent_at] || slots_moved_q[parent_at];
+    assign unchanged = stays && !own_moved && !parent_moved;
+
+    // Carried once the carrier's own bank in force places it under the same parent, and from
+    // the other bank only unchanged
+    assign in_force = car_bank[ctx_entry[parent_at]];
+    assign carried = ctx_has_entry[parent_at] && check_sound[in_force] &&
+        (check_entry_q[in_force].parent == check_entry_q[b].parent) &&
+        ((in_force == BANK) || unchanged);
 
     for (genvar c = 0; c < CONTEXTS; c++) begin : g_ctx
       localparam logic [CTX_W-1:0] CTX = CTX_W'(c);
@@ -199,7 +318,7 @@ module am_amp_tbl
           tbl_leave[b][c] <= 1'b0;
         end else if ((&check_valid_q) && (check_ctx_q == CTX)) begin
           tbl_drop[b][c]  <= sound && !carried;
-          tbl_leave[b][c] <= sound && !stays;
+          tbl_leave[b][c] <= sound && !unchanged;
         end
       end
     end
