@@ -252,7 +252,9 @@ module am_amp_tbl
   // is flagged as leaving in the carrier's bank while that bank is not the ODU4 bank.
   // A sub-tributary stays only when it is carried unchanged: the same parent, its own entry and
   // its parent's entry and slots alike in both banks. Any other is flushed in the buffers at the
-  // flip, so it leaves and joins again like one that changes carrier.
+  // flip, so it leaves and joins again like one that changes carrier. A parent's change reaches
+  // its sub-tributaries on the sweep after its own, so the flags follow a context write within
+  // 2 * CONTEXTS + 2 cycles and a slot write within 2 * SLOTS + CONTEXTS + 2.
   logic [1:0] check_sound;
 
   for (genvar b = 0; b < 2; b++) begin : g_check
