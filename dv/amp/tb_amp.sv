@@ -377,6 +377,9 @@ module tb_amp;
   bit request_carrier[$];
   bit request_bank[$];  // mapper bank in the cycle the unit sees the request
   bit direct_on[CONTEXTS];  // read as a direct context
+  int request_words[CONTEXTS];
+  real rate_after[CONTEXTS];  // carrier rate from the flip to rate_bank, 0 when none
+  int rate_bank[CONTEXTS];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -406,6 +409,17 @@ module tb_amp;
       if (pick >= 0) begin
         carrier_pending[pick]--;
         rr = pick + 1;
+
+        // A carrier that changes its frame format runs at its new rate from the first word of
+        // the frame where it takes the new bank, an ODU3 multiframe start after the line model
+        // has seen the announcement
+        if (rate_after[pick] > 0.0 && request_words[pick] % ODU_WORDS == 0
+            && (car_first_mfas[pick] + request_words[pick] / ODU_WORDS) % 16 == 0
+            && car_announce[pick] == rate_bank[pick] && car_bank[pick] != rate_bank[pick]) begin
+          carrier_rate[pick] = rate_after[pick];
+          rate_after[pick] = 0.0;
+        end
+        request_words[pick]++;
         gmx_amp_rd_valid <= 1'b1;
         gmx_amp_rd.ctx <= CTX_W'(pick);
         gmx_amp_rd.carrier <= !(pick == direct_ctx || direct_on[pick])
@@ -438,6 +452,8 @@ module tb_amp;
   int sub_pos[CONTEXTS];
   int sub_data_words[CONTEXTS];
   int sub_mf_words[CONTEXTS][$];
+  int sub_mf_frames[CONTEXTS][$];  // frames of the carrier multiframe of each count
+  int car_widen_mfas[CONTEXTS];  // MFAS where the carrier last became an ODU3, or -1
   int jc_count[CONTEXTS][4];
   longint carrier_words = 0;
 
@@ -462,6 +478,13 @@ module tb_amp;
     return -1;
   endfunction
 
+  // Frames per carrier multiframe in a bank, from the other bank where the carrier is not enabled
+  function automatic int carrier_frames(input int car, input int bank);
+    int b;
+    b = desc[bank][car].enable ? bank : 1 - bank;
+    return (desc[b][car].kind == ODU3) ? 16 : 4;
+  endfunction
+
   task automatic model_frame(input int car);
     int slots;
     int f;
@@ -470,7 +493,7 @@ module tb_amp;
     logic [WORD_BITS-1:0] pw;
     int lane;
     int w;
-    slots = (desc[gmx_tx_bank][car].kind == ODU3) ? 16 : 4;
+    slots = carrier_frames(car, (car_bank[car] >= 0) ? car_bank[car] : int'(gmx_tx_bank));
     for (int r = 0; r < ROWS; r++) oh[r] = car_lanes[car][r*ODU_WORDS];
     if (oh[0][63:40] != FAS_PATTERN) fail_check($sformatf("carrier %0d: no FAS", car));
     if (oh[0][31:8] != 24'h0 || oh[1][63:8] != 56'h0 || oh[2][63:8] != 56'h0
@@ -484,21 +507,29 @@ module tb_amp;
     car_last_mfas[car] = mfas;
     if (car_frames[car] == 0) car_first_mfas[car] = mfas;
     line_startup_mf = startup_mf(car, car_frames[car], slots);
-    f = mfas % slots;
-    if (int'(oh[3][6:0]) != f)
-      fail_check($sformatf("carrier %0d: index %0d in frame %0d", car, oh[3][6:0], f));
-    if (oh[0][7:0] != oh[1][7:0] || oh[0][7:0] != oh[2][7:0] || oh[0][7:2] != 0
-        || oh[0][1:0] == JC_UNUSED) begin
-      fail_check($sformatf("carrier %0d: JC bytes %h %h %h", car, oh[0][7:0], oh[1][7:0], oh[2][7:0]
-                 ));
-    end
 
-    // A new multiframe takes the bank announced in the last one
-    if (f == 0) begin
+    // A new multiframe takes the bank announced in the last one. Where the frame format changes,
+    // that is only at a multiframe start of both formats (MFAS mod 16 = 0), and the carrier slots
+    // that the last ODU2 multiframe had no frame for start the first ODU3 multiframe with JC 00.
+    if (mfas % slots == 0) begin
       int last_bank;
+      int last_slots;
       last_bank = car_bank[car];
-      car_bank[car] = car_announce[car];
+      last_slots = slots;
+      if (last_bank >= 0 && car_announce[car] != last_bank && mfas % 16 != 0
+          && (carrier_frames(car, last_bank) == 16 || carrier_frames(car, car_announce[car]) == 16))
+      begin
+        fail_check($sformatf("carrier %0d: bank %0d announced for the multiframe at MFAS %0d", car,
+                             car_announce[car], mfas));
+      end else begin
+        car_bank[car] = car_announce[car];
+      end
+      slots = carrier_frames(car, car_bank[car]);
       car_jc_prev[car] = car_jc_cur[car];
+      if (last_bank >= 0 && last_bank != car_bank[car] && last_slots == 4 && slots == 16) begin
+        for (int s = 4; s < 16; s++) car_jc_prev[car][s] = 0;
+        car_widen_mfas[car] = mfas;
+      end
       // A context that another carrier still carries in its own bank keeps its positions there
       for (int c = 0; c < CONTEXTS; c++) begin
         bit here;
@@ -516,12 +547,23 @@ module tb_amp;
             && !sub_of(car_word_bank[car][0], c, car))) begin
           continue;
         end
-        if (!joined) sub_mf_words[c].push_back(sub_data_words[c]);
+        if (!joined) begin
+          sub_mf_words[c].push_back(sub_data_words[c]);
+          sub_mf_frames[c].push_back(last_slots);
+        end
         sub_pos[c] = 0;
         sub_data_words[c] = 0;
       end
     end else if (car_announce[car] != int'(oh[3][7]) && car_announce[car] >= 0) begin
       fail_check($sformatf("carrier %0d: announce changed inside a multiframe", car));
+    end
+    f = mfas % slots;
+    if (int'(oh[3][6:0]) != f)
+      fail_check($sformatf("carrier %0d: index %0d in frame %0d", car, oh[3][6:0], f));
+    if (oh[0][7:0] != oh[1][7:0] || oh[0][7:0] != oh[2][7:0] || oh[0][7:2] != 0
+        || oh[0][1:0] == JC_UNUSED) begin
+      fail_check($sformatf("carrier %0d: JC bytes %h %h %h", car, oh[0][7:0], oh[1][7:0], oh[2][7:0]
+                 ));
     end
     car_announce[car] = int'(oh[3][7]);
     car_jc_cur[car][f] = int'(oh[0][1:0]);
@@ -1462,6 +1504,112 @@ module tb_amp;
     if (line_first_seq[LEAVER] < 0) fail_check($sformatf("ctx %0d never carried data", LEAVER));
   endtask
 
+  // AN ODU2 CARRIER THAT BECOMES AN ODU3
+  // Both carriers keep their ODU1 on carrier slots 0 to 2, move the one on slot 3 to slot 9 and
+  // gain a new ODU1 on slot 6. Carrier 40 runs four frames ahead of carrier 20, so one ODU4 switch
+  // meets them at two phases of the ODU3 multiframe. The buffer model flushes nothing, so the
+  // kept and moved ODU1 run on through the change and must lose no word.
+  localparam int KIND_CARRIER[2] = '{20, 40};
+  localparam real KIND_ODU3_RATE = 0.4;  // carrier words per cycle once an ODU3
+  localparam real KIND_ODU2_RATE = KIND_ODU3_RATE * 3662.65 / 14712.68;
+
+  task automatic setup_kind_phase();
+    foreach (KIND_CARRIER[i]) begin
+      int car;
+      car = KIND_CARRIER[i];
+      set_carrier(0, car, ODU2);
+      for (int s = 0; s < 4; s++) set_sub(0, car + 1 + s, car, ODU1, 16'(1) << s);
+    end
+    desc[1] = desc[0];
+    load_both_banks();
+    repeat (200) @(posedge clk);
+    for (int i = 1; i >= 0; i--) begin
+      int car;
+      car = KIND_CARRIER[i];
+      carrier_rate[car] = KIND_ODU2_RATE;
+      for (int s = 0; s < 4; s++) start_client(car + 1 + s, car, 475.99, 60.0 - 40.0 * real'(s));
+      if (i == 1) run_frames(car, 4);
+    end
+  endtask
+
+  // The ODU4 switches in the last ODU2 multiframe before the one that starts at MFAS mod 16 =
+  // phase - 4 of carrier 20, so a carrier that took the bank one multiframe after it announced it
+  // would flip at phase on carrier 20 and at phase + 4 on carrier 40
+  task automatic kind_phase(input int phase);
+    int idle;
+    int subs[$];
+    int flip_seq[CONTEXTS];  // next word on the line when both carriers have flipped
+    idle = 1 - int'(gmx_tx_bank);
+    foreach (KIND_CARRIER[i]) begin
+      int car;
+      car = KIND_CARRIER[i];
+      set_carrier(idle, car, ODU3);
+      desc[idle][car+4].slots = 16'h0200;
+      set_sub(idle, car + 5, car, ODU1, 16'h0040);
+      for (int c = car; c <= car + 5; c++) write_ctx(idle, c);
+      rate_after[car] = KIND_ODU3_RATE;
+      rate_bank[car]  = idle;
+      for (int c = car + 1; c <= car + 5; c++) subs.push_back(c);
+    end
+    repeat (200) @(posedge clk);
+    do @(negedge clk); while (!(car_last_mfas[20] % 16 == (phase + 10) % 16 && car_k[20] >= 10));
+    gmx_tx_bank <= 1'(idle);
+    @(posedge clk);
+    foreach (KIND_CARRIER[i]) begin
+      int c;
+      c = KIND_CARRIER[i] + 5;
+      client_rate[c] = KIND_ODU3_RATE * 473.98 / real'(ODU_WORDS * 16) * (1.0 + 30e-6);
+      client_on[c] = 1'b1;
+    end
+    $display("RESULT switch to bank %0d at cycle %0d, MFAS %0d and %0d in progress", idle, cycle,
+             (car_last_mfas[20] + 1) % 256, (car_last_mfas[40] + 1) % 256);
+    wait (car_bank[20] == idle && car_bank[40] == idle);
+    foreach (KIND_CARRIER[i]) begin
+      int car;
+      car = KIND_CARRIER[i];
+      $display("RESULT carrier %0d: ODU3 from MFAS %0d", car, car_widen_mfas[car]);
+      if (car_widen_mfas[car] < 0 || car_widen_mfas[car] % 16 != 0) begin
+        fail_check($sformatf("carrier %0d: no ODU3 multiframe start at the change", car));
+      end
+    end
+    foreach (subs[i]) flip_seq[subs[i]] = next_seq[0][subs[i]];
+    run_frames(20, 16 * 4);
+
+    foreach (subs[i]) begin
+      int c;
+      c = subs[i];
+      $display("RESULT ctx %0d: line at %0d from %0d at the flip, egress %0d and %0d, tap %0d", c,
+               next_seq[0][c], flip_seq[c], next_seq[1][c], next_seq[2][c], next_seq[3][c]);
+      for (int p = 0; p < POINTS; p++) begin
+        if (next_seq[p][c] < flip_seq[c] + 2 * ODU_WORDS) begin
+          fail_check($sformatf("ctx %0d: point %0d carried no two frames after the flip", c, p));
+        end
+      end
+    end
+
+    // A new ODU1 waits as ODU-AIS, then runs from a frame start at the line and at both ports
+    foreach (KIND_CARRIER[i]) begin
+      int c;
+      c = KIND_CARRIER[i] + 5;
+      $display("RESULT ctx %0d: %0d words dropped, first on the line %0d, on egress %0d and %0d", c,
+               client_dropped[c], line_first_seq[c], egress_first_seq[1][c],
+               egress_first_seq[2][c]);
+      if (line_first_seq[c] < 0) fail_check($sformatf("ctx %0d never carried data", c));
+      for (int p = 1; p <= PORTS; p++) begin
+        if (egress_first_seq[p][c] != line_first_seq[c]) begin
+          fail_check($sformatf("ctx %0d: egress %0d starts at %0d, the line at %0d", c, p - 1,
+                               egress_first_seq[p][c], line_first_seq[c]));
+        end
+      end
+      for (int p = 0; p <= PORTS; p++) begin
+        if (ones_seen[p][c] != 0) begin
+          fail_check($sformatf("ctx %0d: %0d all-ones words at point %0d after its start", c,
+                               ones_seen[p][c], p));
+        end
+      end
+    end
+  endtask
+
   // RESULTS
   task automatic report_and_finish();
     int total;
@@ -1531,10 +1679,10 @@ module tb_amp;
       int low;
       int high;
       if (!desc[0][c].sub || touched[c]) continue;
-      high = (desc[0][desc[0][c].parent].kind == ODU2) ? 477 : ((desc[0][c].kind == ODU2) ? 1905 : 475);
-      low = high - 2;
       // The first multiframes carry AIS until the fill target is reached
       for (int i = 3; i < sub_mf_words[c].size(); i++) begin
+        high = (sub_mf_frames[c][i] == 4) ? 477 : ((desc[0][c].kind == ODU2) ? 1905 : 475);
+        low  = high - 2;
         if (sub_mf_words[c][i] < low || sub_mf_words[c][i] > high) begin
           fail_check($sformatf("ctx %0d: %0d words in multiframe %0d", c, sub_mf_words[c][i], i));
         end
@@ -1550,6 +1698,7 @@ module tb_amp;
       car_announce[c] = 0;
       line_first_seq[c] = -1;
       startup_seq[c] = -1;
+      car_widen_mfas[c] = -1;
       burst_run[c] = 31;
       for (int p = 0; p < POINTS; p++) egress_first_seq[p][c] = -1;
       for (int p = 0; p < POINTS; p++) renew_first[p][c] = -1;
@@ -1598,6 +1747,9 @@ module tb_amp;
       end
       "drain": begin
         setup_drain();
+      end
+      "kind_phase": begin
+        setup_kind_phase();
       end
       "reslot", "reslot_jc", "loss", "lck", "tap", "new_carrier", "new_carrier_jc", "miss", "start",
           "fault_odu0", "fault_disabled", "fault_sub", "fault_odu2e", "fault_range", "fault_fit",
@@ -1671,6 +1823,12 @@ module tb_amp;
       "readd": begin
         run_frames(0, 16 * 6);
         readd();
+      end
+      "kind_phase": begin
+        int phase;
+        if (!$value$plusargs("phase=%d", phase)) phase = 4;
+        run_frames(20, 4 * 6);
+        kind_phase(phase);
       end
       "tap": begin
         tap_ctx = 7;

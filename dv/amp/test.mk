@@ -104,3 +104,11 @@ TESTS += $(addprefix test-amp-,$(AMP_LEAVE))
 .PHONY: $(addprefix test-amp-,$(AMP_LEAVE))
 $(addprefix test-amp-,$(AMP_LEAVE)): test-amp-%: sim-amp
 	@scripts/vsim amp-$* $(AMP_SIM) -- +test=$(subst -,_,$*)
+
+TESTS += test-amp-kind-phase test-amp-kind-phase-12
+
+.PHONY: test-amp-kind-phase test-amp-kind-phase-12
+test-amp-kind-phase: sim-amp
+	@scripts/vsim amp-kind-phase $(AMP_SIM) -- +test=kind_phase +phase=4
+test-amp-kind-phase-12: sim-amp
+	@scripts/vsim amp-kind-phase-12 $(AMP_SIM) -- +test=kind_phase +phase=12
