@@ -86,6 +86,7 @@ module am_amp_dmx
     logic lag;  // bank is not the ODU4 bank of the word
     logic jc_lag;  // jc_bank is not the ODU4 bank of the word
     logic flip;  // multiframe start that takes another bank
+    logic widen;  // flip from the ODU2 to the ODU3 frame format
     logic deliver;
     logic mf_start;
     logic jc_valid;
@@ -145,7 +146,9 @@ module am_amp_dmx
   logic [1:0] jc_vote;
   logic jc_differ;
   car_t x1_car;
-  logic kind_bank;
+  logic [1:0] kind_odu3;
+  logic [1:0] odu3;  // frame format of the carrier in each bank
+  logic take;
 
   assign st   = car_q[x1_entry_q];
   assign prev = prev_q[x1_entry_q];
@@ -157,8 +160,13 @@ module am_amp_dmx
     x1_car = '0;
     x1_car.ctx = x1_q.ctx;
     x1_car.entry = x1_entry_q;
-    kind_bank = tbl_ctx[st.bank][x1_q.ctx].enable ? st.bank : !st.bank;
-    x1_car.odu3 = (tbl_ctx[kind_bank][x1_q.ctx].kind == ODU3);
+    for (int unsigned b = 0; b < 2; b++) begin
+      kind_odu3[b] = (tbl_ctx[b][x1_q.ctx].kind == ODU3);
+    end
+    odu3[0] = tbl_ctx[0][x1_q.ctx].enable ? kind_odu3[0] : kind_odu3[1];
+    odu3[1] = tbl_ctx[1][x1_q.ctx].enable ? kind_odu3[1] : kind_odu3[0];
+    x1_car.odu3 = odu3[st.bank];
+    take = 1'b0;
     mask = x1_car.odu3 ? 4'hF : 4'h3;
     k = x1_q.sof ? '0 : ((st.k == LAST_WORD) ? '0 : st.k + 1'b1);
     st_new = st;
@@ -247,11 +255,16 @@ module am_amp_dmx
         st_new.hunt_good = '0;
       end
       x1_car.mf_start = (st_new.f == '0);
-      if (x1_car.mf_start && st.accepted) begin
+
+      // A change of frame format takes force only at MFAS mod 16 = 0, as in the mux
+      take = x1_car.mf_start && st.accepted && ((st_new.mfas[AMP_SLOT_W-1:0] == '0)
+          || !(odu3[st.bank] || odu3[st.accepted_bank]));
+      if (take) begin
         st_new.bank   = st.accepted_bank;
         st_new.locked = 1'b1;
       end
-      x1_car.flip = x1_car.mf_start && (st_new.bank != st.bank);
+      x1_car.flip  = x1_car.mf_start && (st_new.bank != st.bank);
+      x1_car.widen = x1_car.flip && !x1_car.odu3 && odu3[st_new.bank];
     end
 
     if (k == ROW2_WORD) begin
@@ -574,11 +587,16 @@ module am_amp_dmx
     logic state_wr_en;
     logic mf_here;
     logic join_here;
+    logic jc_default;
 
     assign state_wr_en = x4_write && (x4_sub_q == CTX);
     assign mf_here = x4_mf_event && tbl_ctx[x4_q.bank][c].sub
         && (tbl_ctx[x4_q.bank][c].parent == x4_q.ctx) && !(x4_q.lag && tbl_leave[x4_q.bank][c]);
     assign join_here = mf_here && x4_q.flip && !x4_q.lag && tbl_leave[x4_q.bank][c];
+
+    // No JC is sent for carrier slots 4 to 15 before the first ODU3 multiframe, and the mux
+    // takes JC 00 there. A JC lost in any other multiframe still holds the sub-tributary back.
+    assign jc_default = x4_q.widen && (tbl_ctx[x4_q.bank][c].first_slot[AMP_SLOT_W-1:2] != '0);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -613,7 +631,7 @@ module am_amp_dmx
       end else if (x4_jc_write && (x4_jc_sub_q == CTX)) begin
         jc_next_q[c] <= {1'b1, x4_q.jc};
       end else if (mf_here) begin
-        jc_cur_q[c]  <= jc_next_q[c];
+        jc_cur_q[c]  <= jc_default ? {1'b1, JC_NOMINAL} : jc_next_q[c];
         jc_next_q[c] <= '0;
       end
     end

@@ -64,6 +64,7 @@ module am_amp_mux
     logic lag;  // bank is not the ODU4 bank
     logic jc_lag;  // announce is not the ODU4 bank
     logic flip;  // multiframe start that takes another bank
+    logic widen;  // flip from the ODU2 to the ODU3 frame format
     logic consume;
     logic [AMP_SLOT_W-1:0] slot;
     logic word0;
@@ -150,7 +151,10 @@ module am_amp_mux
   car_t a_car;
   logic [AMP_SLOT_W-1:0] a_mask;
   logic [AMP_SLOT_W-1:0] a_payload_word;  // low bits of the payload word index
-  logic a_kind_bank;
+  logic [1:0] a_kind_odu3;
+  logic [1:0] a_odu3;  // frame format of the carrier in each bank
+  logic a_take;
+  logic a_announce_ok;
 
   // A carrier added in the idle bank is not enabled in the bank still in force, so its kind
   // is taken from the other bank. Its multiframe then has the right length from the first frame.
@@ -158,18 +162,33 @@ module am_amp_mux
     a_car.carrier = 1'b1;
     a_car.ctx = entry_ctx[a_entry_q];
     a_car.entry = a_entry_q;
-    a_kind_bank = tbl_ctx[bank_q[a_entry_q]][a_car.ctx].enable ? bank_q[a_entry_q]
-        : !bank_q[a_entry_q];
-    a_car.odu3 = (tbl_ctx[a_kind_bank][a_car.ctx].kind == ODU3);
+    for (int unsigned b = 0; b < 2; b++) begin
+      a_kind_odu3[b] = (tbl_ctx[b][a_car.ctx].kind == ODU3);
+    end
+    a_odu3[0] = tbl_ctx[0][a_car.ctx].enable ? a_kind_odu3[0] : a_kind_odu3[1];
+    a_odu3[1] = tbl_ctx[1][a_car.ctx].enable ? a_kind_odu3[1] : a_kind_odu3[0];
+    a_car.odu3 = a_odu3[bank_q[a_entry_q]];
     a_mask = a_car.odu3 ? 4'hF : 4'h3;
     a_car.k = k_q[a_entry_q];
     a_car.mfas = mfas_q[a_entry_q];
     a_car.f = a_car.mfas[AMP_SLOT_W-1:0] & a_mask;
     a_car.word0 = (a_car.k == '0);
     a_car.mf_start = a_car.word0 && (a_car.f == '0);
-    a_car.bank = a_car.mf_start ? announce_q[a_entry_q] : bank_q[a_entry_q];
-    a_car.flip = a_car.mf_start && (announce_q[a_entry_q] != bank_q[a_entry_q]);
-    a_car.announce = a_car.mf_start ? gmx_tx_bank : announce_q[a_entry_q];
+
+    // A change of frame format takes force only at MFAS mod 16 = 0, which starts a multiframe in
+    // both formats. An ODU2 multiframe start in between keeps both banks as they are.
+    a_take = a_car.mf_start && ((a_car.mfas[AMP_SLOT_W-1:0] == '0)
+        || !(a_odu3[bank_q[a_entry_q]] || a_odu3[announce_q[a_entry_q]]));
+    a_car.bank = a_take ? announce_q[a_entry_q] : bank_q[a_entry_q];
+    a_car.flip = a_take && (announce_q[a_entry_q] != bank_q[a_entry_q]);
+    a_car.widen = a_car.flip && !a_car.odu3 && a_odu3[announce_q[a_entry_q]];
+
+    // An ODU2 announces an ODU3 bank only in its multiframe that ends at MFAS mod 16 = 15. Every
+    // announced bank then takes force at the next multiframe start, so the JC sent with it
+    // belongs to the multiframe that it governs.
+    a_announce_ok = a_odu3[a_car.bank] || !a_odu3[gmx_tx_bank]
+        || (a_car.mfas[AMP_SLOT_W-1:AMP_SLOT_W-2] == 2'b11);
+    a_car.announce = (a_car.mf_start && a_announce_ok) ? gmx_tx_bank : announce_q[a_entry_q];
     a_car.lag = (a_car.bank != gmx_tx_bank);
     a_car.jc_lag = (a_car.announce != gmx_tx_bank);
     a_car.consume = (a_car.k != ROW4_WORD);
@@ -496,11 +515,16 @@ module am_amp_mux
     logic state_wr_en;
     logic mf_here;
     logic join_here;
+    logic jc_default;
 
     assign state_wr_en = d_write && (d_sub_q == CTX);
     assign mf_here = d_mf_event && tbl_ctx[d_q.bank][c].sub
         && (tbl_ctx[d_q.bank][c].parent == d_q.ctx) && !(d_q.lag && tbl_leave[d_q.bank][c]);
     assign join_here = mf_here && d_q.flip && !d_q.lag && tbl_leave[d_q.bank][c];
+
+    // The last ODU2 multiframe has no frame for carrier slots 4 to 15, so a sub-tributary that
+    // starts there takes JC 00 for the first ODU3 multiframe, as each demux does
+    assign jc_default = d_q.widen && (tbl_ctx[d_q.bank][c].first_slot[AMP_SLOT_W-1:2] != '0);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -532,7 +556,7 @@ module am_amp_mux
       if (!rst_n) begin
         jc_cur_q[c] <= JC_NOMINAL;
       end else if (mf_here) begin
-        jc_cur_q[c] <= jc_next_q[c];
+        jc_cur_q[c] <= jc_default ? JC_NOMINAL : jc_next_q[c];
       end
     end
 
