@@ -111,3 +111,11 @@ TESTS += $(addprefix test-amp-,$(AMP_RESTART))
 .PHONY: $(addprefix test-amp-,$(AMP_RESTART))
 $(addprefix test-amp-,$(AMP_RESTART)): test-amp-%: sim-amp
 	@scripts/vsim amp-$* $(AMP_SIM) -- +test=$(subst -,_,$*)
+
+TESTS += test-amp-kind-phase test-amp-kind-phase-12
+
+.PHONY: test-amp-kind-phase test-amp-kind-phase-12
+test-amp-kind-phase: sim-amp
+	@scripts/vsim amp-kind-phase $(AMP_SIM) -- +test=kind_phase +phase=4
+test-amp-kind-phase-12: sim-amp
+	@scripts/vsim amp-kind-phase-12 $(AMP_SIM) -- +test=kind_phase +phase=12
