@@ -374,6 +374,9 @@ below, or for an ODUflex its bit rate in Gbit/s times 364.905, and both ends
 of a link hold the same value. The mapper uses it as the base of its Cm and
 as the rate of ODU-AIS, and the pacer uses it as the rate of a context until
 its first Cm and as the floor below which a received Cm is not a rate.
+An AMP carrier whose CM_NOMINAL or SLOT_COUNT changes at a switch sends a Cm
+near its new nominal from the first multiframe of the new bank (see the
+specification, AMP second stage, Carrier rate).
 
 =========  =========  ==========
 Client     Words      CM_NOMINAL

@@ -250,9 +250,21 @@ Carrier rate:
   count left just before each rise, in place of a buffer fill, with the same
   target of 10n words. The count rests at the target while the context is not
   a carrier or is sent as ODU-AIS.
+* A switch that changes the CM_NOMINAL or SLOT_COUNT of a context that is a
+  carrier in the new bank restarts its count at the ODU4 flip, in the first
+  cycle of the new bank. A carrier in data then starts from 10n words of the
+  new entry plus the new CM_NOMINAL, as in its first multiframe in data, and
+  any other carrier rests at the new target. Either way the Cm loop sees the
+  new target at that multiframe start.
+* In the announce multiframe before such a flip, the Cm for the first
+  multiframe of the new bank is formed from the new entry with no fill error,
+  as for ODU-AIS, so only the fraction carry moves it from the new
+  CM_NOMINAL. Any other change of the entry, and a carrier whose entry is the
+  same in both banks, keeps the count across the flip.
 * The carrier's Cm therefore stays within one word of its nominal value in
-  every multiframe once settled (14712 or 14713 for an ODU3, 3662 or 3663 for
-  an ODU2), and the carrier is never sent as ODU-AIS for ingress silence.
+  every multiframe once settled, and from the first multiframe of the new bank
+  after a change of rate (14712 or 14713 for an ODU3, 3662 or 3663 for an
+  ODU2). The carrier is never sent as ODU-AIS for ingress silence.
 
 Maintenance signals on a carrier:
 
