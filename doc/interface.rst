@@ -125,25 +125,35 @@ tables).
 never because one context is full. A context whose buffer overflows loses its
 own words, is recentered at its next frame start and counts the event.
 
+A sub-tributary is carried unchanged across a table switch when its own
+entry, its carrier's entry and its carrier's ODU4 slots are the same in both
+banks, CM_NOMINAL aside (the specification, AMP second stage, Carrier
+tables, gives the fields). It keeps running through the switch. Every other
+sub-tributary restarts at the switch, including one that is re-slotted inside
+its carrier and every sub-tributary of a carrier that moves or changes kind,
+slot count or first slot. A carrier whose only change is CM_NOMINAL keeps its
+sub-tributaries running.
+
 The words of a sub-tributary that its carrier does not carry yet are also
 accepted and dropped, with no event and no count. A sub-tributary added at a
-table switch, or moved there from another carrier or from a direct context,
-drops its words until its carrier shows the new bank in TX_BANK
-of CARRIER_STATUS, one or two carrier multiframes after TX_BANK of TABLE_CTRL
-flips, and for at most C + 2 cycles (82 in the full build) after that. Its
-client can therefore start at the SWITCH write. On the line the sub-tributary
-is sent as ODU-AIS until its buffer holds its target fill, and from its next
-frame start on it carries every word in order.
+table switch, moved there from another carrier or from a direct context, or
+restarted there under the same carrier, drops its words until its carrier
+shows the new bank in TX_BANK of CARRIER_STATUS, one or two carrier
+multiframes after TX_BANK of TABLE_CTRL flips, and for at most C + 2 cycles
+(82 in the full build) after that. Its client can therefore start at the
+SWITCH write. On the line the sub-tributary is sent as ODU-AIS until its
+buffer holds its target fill, and from its next frame start on it carries
+every word in order.
 
 A context that leaves its carrier at a table switch (made direct, moved to
-another carrier or removed) is no longer carried by the old carrier from the
-ODU4 flip on, although that carrier shows the old bank in TX_BANK for one or
-two more carrier multiframes. Nothing is read from the context's new ring for
-the old carrier. Its positions in the old carrier carry all-zero words, except
-data positions decided just before the flip, which carry all-ones words. On
-receive, the old carrier's demux emits none of its words from the port's ODU4
-flip on. A context made direct also gets no Cm and no copy failure from the
-demux after that flip.
+another carrier, removed or restarted) is no longer carried by the old carrier
+from the ODU4 flip on, although that carrier shows the old bank in TX_BANK for
+one or two more carrier multiframes. Nothing is read from the context's new
+ring for the old carrier. Its positions in the old carrier carry all-zero
+words, except data positions decided just before the flip, which carry
+all-ones words. On receive, the old carrier's demux emits none of its words
+from the port's ODU4 flip on. A context made direct also gets no Cm and no
+copy failure from the demux after that flip.
 
 The egress buffer never holds back the words demapped from either port. A
 word whose bank queue in the egress buffer is full is dropped, and its context
@@ -222,8 +232,9 @@ These rules give the following behaviour at the egress port:
 * A change of the selected port of a context, or a change of its context
   entry or of any of its slots at a bank switch, recenters that context only.
   A sub-tributary is also recentered when its carrier changes at the switch
-  (moved to other ODU4 slots, its entry changed, or made or unmade a
-  carrier), although the sub-tributary's own entry is unchanged.
+  (moved to other ODU4 slots, its entry changed other than CM_NOMINAL, or
+  made or unmade a carrier), although the sub-tributary's own entry is
+  unchanged.
 * The Cm of the copy that is not selected is ignored.
 
 Management

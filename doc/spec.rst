@@ -289,49 +289,70 @@ Carrier tables:
   announced bank takes the ODU4 transmit bank in force. A carrier therefore
   follows an ODU4 table switch one or two carrier multiframes after it, and
   every frame of the multiframe before its flip announces the new bank.
-* The ingress buffer gives a new sub-tributary its ring at the ODU4 flip, one
-  or two carrier multiframes before its carrier takes the bank that holds it.
-  Nothing reads that ring in between, so the words that its client sends are
-  taken and dropped in front of the buffer, with no count and no event, until
-  the carrier's bank in force holds the sub-tributary under the same parent.
-  For each ODU4 bank, the carrier sweep of am_amp flags every sub-tributary
-  entry that is not faulty and that its carrier does not carry yet, and
-  am_top drops the ingress words of a context flagged in the transmit bank
-  in force. A sub-tributary whose parent has no carrier state entry is
-  flagged as well.
-* The flag of the bank in force clears at most the context count plus 2 cycles
-  (82 in the full build) after the carrier takes the bank. The sub-tributary
-  still waits as ODU-AIS then, so the words dropped in those cycles all come
-  before its first data frame.
-* A re-slotted sub-tributary, or one whose carrier moves or changes its own
-  entry, has the same parent in both banks and is never flagged. One that
-  moves to another carrier is flagged until the new carrier takes the bank.
 * Sub-tributary entries are read in the carrier's own bank. Adding, removing
   or re-slotting a sub-tributary leaves the carrier's own entry as it is, so
   the carrier and its other sub-tributaries continue without a gap.
-* A sub-tributary leaves its carrier at a switch when it is a sub-tributary of
-  that carrier in the old bank, not faulty, and is not one of the same
-  carrier in the new bank (made direct, moved to another carrier, removed or
-  made faulty). The ingress buffer gives it its new ring, or takes its ring
-  away, at the ODU4 flip, while its old carrier keeps the old bank one or two
-  carrier multiframes longer. The mux therefore carries a sub-tributary only
-  while it is a sub-tributary of the carrier in both the carrier's bank in
-  force and the ODU4 transmit bank in force. In between, the leaving
-  sub-tributary's carrier slots carry all-zero words, the JC bytes of its
-  FIRST_SLOT are zero, the carrier's multiframe start leaves its state alone
-  and no word of its ring is read. From the cycle after the mapper's flip no
-  read is made for it, and a data position decided before the flip but taken
-  after it carries an all-ones word, as for a miss.
-* The carrier sweep flags, for each bank, every sub-tributary entry that is
-  not faulty and that is not a sub-tributary of the same parent in the other
-  bank. Like the other flags, these follow a table write within the context
-  count plus 2 cycles, long before the ODU4 flip.
-* The same flag in the new bank marks a sub-tributary that joins its carrier
-  (added, moved from another carrier or from a direct context, or no longer
-  faulty). At the carrier multiframe start where the carrier takes the new
-  bank, the mux puts it back to waiting as ODU-AIS, whatever mode it had in
-  its earlier life, and each demux hunts its LO frame afresh when its carrier
-  takes that bank on the port.
+* A sub-tributary is sound in a bank when it is enabled, has SUB set and is
+  not faulty there. It is carried unchanged across a switch when it is sound
+  in both banks under the same PARENT and neither its own entry nor its
+  parent's differs between them. The fields compared are those on which both
+  tributary buffers flush a context at the flip: ENABLE, KIND, SUB, PARENT,
+  SLOT_COUNT and FIRST_SLOT of the sub-tributary and of its parent, and the
+  parent's ODU4 slots and carrier role. The sub-tributary's CARRIER_SLOTS is
+  compared as well, although it can change alone only in an entry that
+  breaks the slot rule below. CM_NOMINAL is not compared, so a carrier whose
+  only change is CM_NOMINAL keeps its sub-tributaries running.
+* For each bank, the carrier sweep of am_amp sets a change flag on every sound
+  sub-tributary that is not carried unchanged. A sub-tributary therefore has
+  the change flag in a bank exactly when it is sound there and either the
+  tributary buffers flush it at the flip or it is not a sound sub-tributary of
+  the same parent in the other bank. The flags follow a table write within a
+  bounded number of cycles, long before the flip, because an ODU4 switch is
+  announced for a whole multiframe.
+* A sub-tributary with the change flag in the old bank leaves its carrier at
+  the ODU4 flip. It has been made direct, moved to another carrier, removed or
+  made faulty, or it keeps its parent and is flushed (re-slotted, or under a
+  carrier that moves or changes). The ingress buffer gives it its new ring, or
+  takes its ring away, at the ODU4 flip, while its old carrier keeps the old
+  bank one or two carrier multiframes longer. While a carrier's bank in force
+  is not the ODU4 transmit bank in force, the mux therefore carries only the
+  sub-tributaries that are carried unchanged. A leaving sub-tributary's
+  carrier slots carry all-zero words, the JC bytes of its FIRST_SLOT are zero,
+  the carrier's multiframe start leaves its state alone and no word of its
+  ring is read. From the cycle after the mapper's flip no read is made for it,
+  and a data position decided before the flip but taken after it carries an
+  all-ones word, as for a miss.
+* The ingress buffer gives a new or flushed sub-tributary its ring at the
+  ODU4 flip, one or two carrier multiframes before its carrier takes the bank
+  that holds it. Nothing reads that ring in between, so the words that its
+  client sends are taken and dropped in front of the buffer, with no count
+  and no event, until its carrier carries it. A carrier carries a
+  sub-tributary of a bank once its own bank in force is that bank, and before
+  that only when the sub-tributary is carried unchanged. For each ODU4 bank,
+  the carrier sweep also sets a drop flag on every sub-tributary entry that is
+  not faulty and that its carrier does not carry yet, and am_top drops the
+  ingress words of a context with the drop flag in the transmit bank in
+  force. A sub-tributary whose parent has no carrier state entry has the drop
+  flag as well.
+* The drop flag of the bank in force clears at most the context count plus 2
+  cycles (82 in the full build) after the carrier takes the bank. The
+  sub-tributary still waits as ODU-AIS then, so the words dropped in those
+  cycles all come before its first data frame.
+* A sub-tributary with the change flag in the new bank joins its carrier. It
+  has been added, moved from another carrier or from a direct context, or is
+  no longer faulty, or it keeps its parent and is flushed. At the carrier
+  multiframe start where the carrier takes the new bank, the mux puts it back
+  to waiting as ODU-AIS, whatever mode it had in its earlier life, and each
+  demux hunts its LO frame afresh when its carrier takes that bank on the
+  port. During the lag its slots in the old frame format carry zeros, so no
+  word of its new stream is placed there and lost.
+* Moving a carrier to other ODU4 slots, or a change of its ENABLE, KIND, SUB,
+  PARENT, SLOT_COUNT or FIRST_SLOT or of its carrier role, moves every
+  sub-tributary whose PARENT it is, although their entries are unchanged.
+  Their buffer pages are taken from the carrier's slots, so each one is
+  flushed in both tributary buffers at the flip, its pacer restarts as for a
+  re-slotted direct context, and it leaves and joins the carrier as above. A
+  change of the carrier's CM_NOMINAL alone flushes none of them.
 * A context that is a carrier in either bank takes one of 20 carrier state
   entries. One bank holds at most 10 carriers, so 20 always suffice while
   software follows the management rules.
@@ -343,11 +364,6 @@ Carrier tables:
   the new ODU4 bank, because a carrier that locks sooner can still accept the
   old bank from an announcement sent before the far end's carrier followed
   the switch.
-* Moving a carrier to other ODU4 slots, or any change of its own entry or of
-  its carrier role, moves every sub-tributary whose PARENT it is, although
-  their entries are unchanged. Their buffer pages are taken from the carrier's
-  slots, so each one is flushed in both tributary buffers at the flip and its
-  pacer restarts, as for a re-slotted direct context.
 * Software must not give two sub-tributaries of one carrier the same carrier
   slot, and CARRIER_SLOTS must hold exactly the slots that FIRST_SLOT and KIND
   give. The block does not check either rule.
@@ -428,7 +444,8 @@ Receive demux (one per port):
   others. A JC of a frame before those two is never taken.
 * A word is emitted for a sub-tributary only when it is a sub-tributary of
   this carrier in that port's bank for the carrier, that bank is in force, and
-  it is a sub-tributary of this carrier in the ODU4 bank of the word as well.
+  either that bank is also the ODU4 bank of the word or the sub-tributary is
+  carried unchanged (see Carrier tables).
   The last condition drops the words of a sub-tributary that leaves the
   carrier (see Carrier tables) from the port's ODU4 flip until the carrier
   takes the new bank there. Such a sub-tributary also takes no JC from a
@@ -892,11 +909,15 @@ Table walk and flip:
   twice (links, then ring wrap-around), then the contexts, carriers and
   sub-tributaries, 80 entries each. The walk therefore ends about 400 cycles
   after the last table write, and a new write restarts it.
-* The walk marks a context as moved when its entry, its carrier role or any of
-  its slots differs from the bank in force. It then marks every sub-tributary
-  whose carrier is marked, in its own last pass. At the flip, moved contexts are
-  flushed and take their new rings. The buffer reports the moved contexts and
-  the bank it has applied, and the pacer uses both.
+* The walk marks a context as moved when its ENABLE, KIND, SUB, PARENT,
+  SLOT_COUNT or FIRST_SLOT, its carrier role or any of its ODU4 slots differs
+  from the bank in force. CARRIER_SLOTS and CM_NOMINAL are not compared. It
+  then marks every sub-tributary whose carrier is marked, in its own last
+  pass. At the flip, moved contexts are flushed and take their new rings. The
+  AMP unit sets its change flag on every sound sub-tributary that the walk
+  marks, so each one restarts on its carrier as well (see the carrier tables
+  of the AMP second stage). The buffer reports the moved contexts and the
+  bank it has applied, and the pacer uses both.
 * One cycle after a flush or a recenter drops the words of a context, the
   buffer raises its bit of ``tbuf_dst_restart`` for one cycle. The LO overhead
   engine drops that context's frame position on it.
@@ -1180,9 +1201,9 @@ leaves am_pace from flops.
   loop is the same as before while egress flows.
 * A context restarts at a flip when its table entry changes (enable, slot
   count, first slot or nominal Cm) or when the egress buffer reports it as
-  moved, which covers a change of any of its slots or of its carrier. It also
-  restarts when its selected port changes. The egress buffer flushes it in
-  each case.
+  moved, which covers a change of any of its slots or of its carrier's entry
+  other than CM_NOMINAL. It also restarts when its selected port changes. The
+  egress buffer flushes it in each case.
 * The Cm reports of a port come as a burst of one per cycle, and the rate
   engine takes one every 35 cycles. Each context therefore holds its latest Cm
   and its arrival time until the engine takes them, and no report is lost. The
