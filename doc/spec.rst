@@ -356,11 +356,20 @@ Carrier tables:
 * A context that is a carrier in either bank takes one of 20 carrier state
   entries. One bank holds at most 10 carriers, so 20 always suffice while
   software follows the management rules.
-* Before it rewrites the old bank, software must wait until every carrier that
-  is locked on a port (CARRIER_STATUS) shows the new bank in force there. A
-  carrier that is not locked on a port delivers nothing there and does not
-  hold up the rewrite, although it keeps showing the bank it had. The check
-  must be made at least 2 carrier multiframes (100 us) after both ports show
+* Before it rewrites the old bank, software must wait until every carrier
+  shows the new bank in TX_BANK of CARRIER_STATUS, and also on each port where
+  the carrier is locked. Until then the mux, or the demux of that port, tells
+  the sub-tributaries that are carried unchanged from the others by comparing
+  both banks. A rewrite before then, even with identical entries, stops the
+  mux and the demux from carrying a rewritten sub-tributary for up to one
+  carrier sweep, and once both banks agree a sub-tributary of a changed
+  carrier can lose its restart.
+* A carrier that is not locked on a port delivers nothing there and does not
+  hold up the rewrite, although it keeps showing the bank it had. Until the
+  far end's carrier takes the new bank it keeps its old format at its new
+  rate, and 2 of its multiframes take about 98 us for a carrier that keeps its
+  kind, 390 us for an ODU3 made an ODU2 and 24 us for an ODU2 made an ODU3.
+  The check of the ports must be made at least that long after both ports show
   the new ODU4 bank, because a carrier that locks sooner can still accept the
   old bank from an announcement sent before the far end's carrier followed
   the switch.
@@ -557,6 +566,7 @@ chips' software outside the block:
    at both ends) and confirm that the write is complete.
 2. Each chip sets SWITCH, in either order.
 3. Each chip waits until its own change has taken effect at both of its ports
+   and at every AMP carrier (see the carrier tables of the AMP second stage)
    and the far end has confirmed the same, then copies the live table into its
    idle bank and confirms the copy.
 4. The next change starts only after both copies are confirmed.
