@@ -616,9 +616,15 @@ carrier banks below found the same faults with tests of its own.
        unchanged. Until it takes the new bank, its frames keep the ODU3 format
        at the ODU2 rate, so each ODU1 is read four times too slowly and
        overflows again and again.
-     - minor
-     - None yet. The README lists it.
-     - none
+     - major
+     - A sub-tributary that is not carried unchanged leaves its carrier at
+       the ODU4 flip, its ingress words are dropped, and it joins as ODU-AIS
+       when the carrier takes the new bank. A carrier whose CM_NOMINAL or
+       SLOT_COUNT changes restarts its virtual fill at the flip.
+     - test-amp-carrier-kind, test-amp-carrier-kind-up,
+       test-amp-carrier-slots, test-amp-reslot-restart,
+       test-gmx-carrier-change, test-top-carrier-change,
+       test-top-carrier-change-up, test-top-amp-restart
 
 Review of the AMP carrier banks
 -------------------------------
@@ -675,7 +681,108 @@ formed before the flip that needs them.
      - As L4.
      - test-amp-readd
    * - A4
-     - A carrier whose kind changes, as in L5.
+     - A carrier whose kind changes, as in L5. At the top level an ODU3 made
+       an ODU2 on 8 of its 31 slots, with its ODU1 kept on the same carrier
+       slot, cost the ODU1 6 ingress overflows and 1,327 to 1,666 words at
+       egress around the flip, and then an all-ones word in about 1 of every
+       25 of its words for good. The carrier kept the count of its old entry,
+       so its Cm stayed at 3,816, the most that 8 slots allow, against a
+       nominal 3,662.
+     - major
+     - As L5.
+     - test-amp-carrier-kind, test-amp-carrier-kind-up,
+       test-amp-carrier-slots, test-amp-reslot-restart,
+       test-gmx-carrier-change, test-top-carrier-change,
+       test-top-carrier-change-up, test-top-amp-restart
+
+Review of the carrier change rule
+---------------------------------
+
+The rule that restarts every sub-tributary that is not carried unchanged, and
+the restart of a carrier's count when its rate changes, were reviewed by
+reading the specification, the interface and the RTL of am_amp, am_tbuf,
+am_gmx, am_top and am_pace. No test or simulation was run for the review.
+The cases found sound include a carrier that changes kind or moves, a
+sub-tributary re-slotted inside its carrier, a carrier whose only change is
+CM_NOMINAL, and one port in frame loss across the flip.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - C1
+     - An ODU2 carrier becomes an ODU3 and keeps a sub-tributary at a
+       FIRST_SLOT below 4. It takes the new bank at a frame with MFAS mod 16
+       equal to 4, 8 or 12, so the first ODU3 multiframe is partial. In that
+       frame the mux indexes word 0 with the ODU2 mask and the other words
+       with the ODU3 index, while the demux uses index 0 for the whole frame.
+       The frame fails the demux's index check, the sub-tributary gets no JC
+       for the first full ODU3 multiframe, and each port loses about 474
+       words of its first data frame. A sub-tributary of the new bank at
+       FIRST_SLOT 4 or above gets no JC for the partial multiframe.
+     - major
+     - None yet.
+     - test-amp-kind-phase
+   * - C2
+     - Two chips face each other and follow the order of a change. B switches
+       first, then A. B's ports show A's new bank about one frame after A's
+       flip, so A may copy its live table into its old bank while its own
+       mux carriers keep that bank in force for up to two carrier
+       multiframes. The same is allowed in loopback when no port has the
+       carrier locked. The copy rewrites the identical entry of an untouched
+       ODU1 under an unchanged carrier, A's mux leaves its positions at zero
+       for up to a carrier sweep, and B's demux takes about 2 all-zero words
+       as its data, so its LO frame slips and it takes BIP-8 errors. Under a
+       carrier that changed kind, a sub-tributary then compares as carried
+       unchanged and is carried from its flushed ring in its old mode, with
+       all-ones words and no restart.
+     - major
+     - A management rule. Before it rewrites the old bank, software waits
+       until every carrier shows the new bank in TX_BANK of CARRIER_STATUS
+       as well as on each port where it is locked.
+     - none. The rule is in the specification and the interface, and no
+       test covers it.
+   * - C3
+     - An ODU3 carrier becomes an ODU2 and is not locked on a port when the
+       rewrite is checked. During the lag it keeps the ODU3 format at the
+       ODU2 rate, so a carrier multiframe takes 195 us. The far end announces
+       the old bank for up to 195 us after its ODU4 flip and flips up to
+       390 us after it, but the wait was 2 carrier multiframes (100 us). A
+       port that locks at 150 us accepts the old bank and demaps the carrier
+       with the rewritten one.
      - minor
-     - None yet, as L5.
+     - A management rule. The wait is 2 carrier multiframes of the old format
+       at the carrier's new rate, about 390 us for an ODU3 made an ODU2.
+     - none. The rule is in the specification and the interface, and no
+       test covers it.
+   * - C4
+     - The banks differ only in the PARENT field of a direct carrier, which
+       the carrier does not use. Both tributary buffers flush every
+       sub-tributary of the carrier and the pacer restarts them, but the rule
+       as first written compared only the parent's ENABLE, KIND, SUB,
+       SLOT_COUNT and FIRST_SLOT, so none of them was flagged. The mux kept
+       them in data on empty rings, with all-ones words and the old egress
+       frame phase.
+     - minor
+     - The change flag compares every field that the buffers compare, the
+       parent's PARENT included, so the flagged sub-tributaries are exactly
+       the flushed ones.
+     - none yet
+   * - C5
+     - A port on which the carrier lost lock across a change of its kind
+       recovers after the mux has taken the new bank. Its demux still has
+       the old bank in force and checks the index with the old mask. For an
+       ODU2 made an ODU3 it flips at MFAS mod 16 = 4 with index 0, so in that
+       frame each carrier slot takes the words of the slot 4 higher. For an
+       ODU3 made an ODU2 it flips with a JC from three ODU2 multiframes
+       earlier. The restart of the sub-tributaries hides both, because that
+       copy is in signal fail until its LO frame locks, and the words reach
+       egress only while a forced or lockout command selects that port.
+     - minor
+     - None yet.
      - none
