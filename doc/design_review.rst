@@ -726,7 +726,12 @@ CM_NOMINAL, and one port in frame loss across the flip.
        words of its first data frame. A sub-tributary of the new bank at
        FIRST_SLOT 4 or above gets no JC for the partial multiframe.
      - major
-     - None yet.
+     - A carrier whose kind differs between its bank in force and the
+       announced bank takes the new bank only at a carrier multiframe start
+       with MFAS mod 16 = 0, at the mux and at each demux. At such a flip a
+       sub-tributary of the new bank whose JC the old format could not carry
+       (FIRST_SLOT 4 or above in an ODU2 made an ODU3) takes JC 00 for the
+       first multiframe at both ends.
      - test-amp-kind-phase
    * - C2
      - Two chips face each other and follow the order of a change. B switches
@@ -784,5 +789,7 @@ CM_NOMINAL, and one port in frame loss across the flip.
        copy is in signal fail until its LO frame locks, and the words reach
        egress only while a forced or lockout command selects that port.
      - minor
-     - None yet.
-     - none
+     - Partly. The aligned flip of C1 removes the slot offset of an ODU2 made
+       an ODU3. The stale JC of an ODU3 made an ODU2 remains, hidden by the
+       restart as above.
+     - partly by the aligned flip, and no test covers it

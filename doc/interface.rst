@@ -822,6 +822,13 @@ context that is not a sub-tributary. FULL is set while a carrier has found no
 free state entry. Such a carrier is not carried, and the ingress words of its
 sub-tributaries are dropped with no count.
 
+A carrier whose kind changes at a switch takes the new bank only at a carrier
+frame with MFAS mod 16 = 0, on transmit and on each port. An ODU2 carrier that
+becomes an ODU3 can therefore show the old bank in TX_BANK for up to 20 ODU2
+frames after TX_BANK of TABLE_CTRL flips. At that flip a sub-tributary at
+FIRST_SLOT 4 or above takes JC 00 for its first ODU3 multiframe, because the
+ODU2 format has no frame in which its JC could be sent.
+
 IRQ_STATUS bit 18 is set when a carrier enters or leaves failure on either
 port, when a received JC has three copies that differ, and when FULL rises.
 

@@ -376,6 +376,16 @@ Carrier tables:
 * Software must not give two sub-tributaries of one carrier the same carrier
   slot, and CARRIER_SLOTS must hold exactly the slots that FIRST_SLOT and KIND
   give. The block does not check either rule.
+* A carrier whose KIND differs between its bank in force and the announced
+  bank takes the new bank only at a carrier multiframe start where MFAS mod
+  16 = 0, at the mux and at each demux, so the first multiframe in the new
+  format is whole. An ODU2 that becomes an ODU3 therefore announces the new
+  bank for 4 to 16 of its frames, and it flips up to 20 ODU2 frames after the
+  ODU4 flip.
+* At a flip that changes the carrier's kind, a sub-tributary of the new bank
+  whose JC could not be sent in the old format takes JC 00 for the first
+  multiframe of the new bank, at the mux and at each demux. These are the
+  sub-tributaries at FIRST_SLOT 4 or above when an ODU2 becomes an ODU3.
 
 Faulty sub-tributary entries:
 
@@ -427,7 +437,8 @@ Receive demux (one per port):
   multiframe, has bits 6:0 of its multiframe byte equal to f, and carries no
   AIS, OCI or LCK in its PM STAT. The announced bank is accepted after 3
   consecutive good frames agree on bit 7, and it takes force at the next
-  carrier multiframe start.
+  carrier multiframe start (for a change of kind, the next one at MFAS mod
+  16 = 0).
 * A carrier failure or loss of multiframe withdraws the accepted bank. The
   demux then delivers no words of that carrier until 3 good frames have
   accepted a bank and that bank is in force.
