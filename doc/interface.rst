@@ -125,25 +125,35 @@ tables).
 never because one context is full. A context whose buffer overflows loses its
 own words, is recentered at its next frame start and counts the event.
 
+A sub-tributary is carried unchanged across a table switch when its own
+entry, its carrier's entry and its carrier's ODU4 slots are the same in both
+banks, CM_NOMINAL aside (the specification, AMP second stage, Carrier
+tables, gives the fields). It keeps running through the switch. Every other
+sub-tributary restarts at the switch, including one that is re-slotted inside
+its carrier and every sub-tributary of a carrier that moves or changes kind,
+slot count or first slot. A carrier whose only change is CM_NOMINAL keeps its
+sub-tributaries running.
+
 The words of a sub-tributary that its carrier does not carry yet are also
 accepted and dropped, with no event and no count. A sub-tributary added at a
-table switch, or moved there from another carrier or from a direct context,
-drops its words until its carrier shows the new bank in TX_BANK
-of CARRIER_STATUS, one or two carrier multiframes after TX_BANK of TABLE_CTRL
-flips, and for at most C + 2 cycles (82 in the full build) after that. Its
-client can therefore start at the SWITCH write. On the line the sub-tributary
-is sent as ODU-AIS until its buffer holds its target fill, and from its next
-frame start on it carries every word in order.
+table switch, moved there from another carrier or from a direct context, or
+restarted there under the same carrier, drops its words until its carrier
+shows the new bank in TX_BANK of CARRIER_STATUS, one or two carrier
+multiframes after TX_BANK of TABLE_CTRL flips, and for at most C + 2 cycles
+(82 in the full build) after that. Its client can therefore start at the
+SWITCH write. On the line the sub-tributary is sent as ODU-AIS until its
+buffer holds its target fill, and from its next frame start on it carries
+every word in order.
 
 A context that leaves its carrier at a table switch (made direct, moved to
-another carrier or removed) is no longer carried by the old carrier from the
-ODU4 flip on, although that carrier shows the old bank in TX_BANK for one or
-two more carrier multiframes. Nothing is read from the context's new ring for
-the old carrier. Its positions in the old carrier carry all-zero words, except
-data positions decided just before the flip, which carry all-ones words. On
-receive, the old carrier's demux emits none of its words from the port's ODU4
-flip on. A context made direct also gets no Cm and no copy failure from the
-demux after that flip.
+another carrier, removed or restarted) is no longer carried by the old carrier
+from the ODU4 flip on, although that carrier shows the old bank in TX_BANK for
+one or two more carrier multiframes. Nothing is read from the context's new
+ring for the old carrier. Its positions in the old carrier carry all-zero
+words, except data positions decided just before the flip, which carry
+all-ones words. On receive, the old carrier's demux emits none of its words
+from the port's ODU4 flip on. A context made direct also gets no Cm and no
+copy failure from the demux after that flip.
 
 The egress buffer never holds back the words demapped from either port. A
 word whose bank queue in the egress buffer is full is dropped, and its context
@@ -222,8 +232,9 @@ These rules give the following behaviour at the egress port:
 * A change of the selected port of a context, or a change of its context
   entry or of any of its slots at a bank switch, recenters that context only.
   A sub-tributary is also recentered when its carrier changes at the switch
-  (moved to other ODU4 slots, its entry changed, or made or unmade a
-  carrier), although the sub-tributary's own entry is unchanged.
+  (moved to other ODU4 slots, its entry changed other than CM_NOMINAL, or
+  made or unmade a carrier), although the sub-tributary's own entry is
+  unchanged.
 * The Cm of the copy that is not selected is ignored.
 
 Management
@@ -330,15 +341,20 @@ Bit    Name            Access  Description
 
 The transmit side flips to the other bank at its next multiframe boundary after
 SWITCH. Each receive port follows the bank announced in band, whatever
-TABLE_CTRL holds. Software must not rewrite a bank that a receive port still
-uses.
+TABLE_CTRL holds. Software must not rewrite a bank that a receive port or an
+AMP carrier still uses.
 
 P0_BANK and P1_BANK change when the first word of the new multiframe leaves the
 demapper of the port, about one frame after the received boundary. The old bank
 can be rewritten once both ports show the new bank, whether or not they are
-locked. A port in server failure shows the transmit bank and is not locked,
-and after it recovers it shows that bank until it has locked. An unlocked port
-delivers no word, so a port that stays down never stops a rewrite.
+locked, and every AMP carrier shows the new bank in TX_BANK of CARRIER_STATUS
+and in Pn_BANK on each port where Pn_LOCKED is set. The carriers must be
+checked at least 2 carrier multiframes of the old format, at the carrier's new
+rate, after both ports show the new bank, which is up to about 390 us for an
+ODU3 made an ODU2. A port in server failure shows the transmit bank and is not
+locked, and after it recovers it shows that bank until it has locked. An
+unlocked port delivers no word, so a port that stays down never stops a
+rewrite.
 
 A receive port takes a bank that the far end announces even while this chip is
 still writing it, and no register stops that. The order in which two chips
@@ -374,6 +390,9 @@ below, or for an ODUflex its bit rate in Gbit/s times 364.905, and both ends
 of a link hold the same value. The mapper uses it as the base of its Cm and
 as the rate of ODU-AIS, and the pacer uses it as the rate of a context until
 its first Cm and as the floor below which a received Cm is not a rate.
+An AMP carrier whose CM_NOMINAL or SLOT_COUNT changes at a switch sends a Cm
+near its new nominal from the first multiframe of the new bank (see the
+specification, AMP second stage, Carrier rate).
 
 =========  =========  ==========
 Client     Words      CM_NOMINAL
@@ -794,15 +813,21 @@ Bit    Name          Description
 =====  ============  ========================================================
 
 A carrier whose Pn_LOCKED is clear delivers nothing on that port and keeps
-showing the bank it last had there, so it does not hold up a rewrite of the
-old bank. The wait before that rewrite is given in the specification (AMP
-second stage).
+showing the bank it last had there, so its Pn_BANK does not hold up a rewrite
+of the old bank. Its TX_BANK always does (see TABLE_CTRL).
 
 SUB_JC holds in bits 1:0 the JC in force on transmit for sub-tributary c, and
 in bits 3:2 and 5:4 the JC in force on receive ports 0 and 1. It reads 0 for a
 context that is not a sub-tributary. FULL is set while a carrier has found no
 free state entry. Such a carrier is not carried, and the ingress words of its
 sub-tributaries are dropped with no count.
+
+A carrier whose kind changes at a switch takes the new bank only at a carrier
+frame with MFAS mod 16 = 0, on transmit and on each port. An ODU2 carrier that
+becomes an ODU3 can therefore show the old bank in TX_BANK for up to 20 ODU2
+frames after TX_BANK of TABLE_CTRL flips. At that flip a sub-tributary at
+FIRST_SLOT 4 or above takes JC 00 for its first ODU3 multiframe, because the
+ODU2 format has no frame in which its JC could be sent.
 
 IRQ_STATUS bit 18 is set when a carrier enters or leaves failure on either
 port, when a received JC has three copies that differ, and when FULL rises.
