@@ -306,9 +306,12 @@ Carrier tables:
   sub-tributary that is not carried unchanged. A sub-tributary therefore has
   the change flag in a bank exactly when it is sound there and either the
   tributary buffers flush it at the flip or it is not a sound sub-tributary of
-  the same parent in the other bank. The flags follow a table write within a
-  bounded number of cycles, long before the flip, because an ODU4 switch is
-  announced for a whole multiframe.
+  the same parent in the other bank. A parent's change reaches its
+  sub-tributaries on the sweep after its own, and the slot table is compared
+  by a sweep of its own, one slot per cycle. The flags therefore follow a
+  context write within 2C + 2 cycles (162 in the full build) and a slot write
+  within 2S + C + 2 cycles (242), with C contexts and S slots, long before the
+  flip, because an ODU4 switch is announced for a whole multiframe.
 * A sub-tributary with the change flag in the old bank leaves its carrier at
   the ODU4 flip. It has been made direct, moved to another carrier, removed or
   made faulty, or it keeps its parent and is flushed (re-slotted, or under a
@@ -379,9 +382,9 @@ Carrier tables:
 * A carrier whose KIND differs between its bank in force and the announced
   bank takes the new bank only at a carrier multiframe start where MFAS mod
   16 = 0, at the mux and at each demux, so the first multiframe in the new
-  format is whole. An ODU2 that becomes an ODU3 therefore announces the new
-  bank for 4 to 16 of its frames, and it flips up to 20 ODU2 frames after the
-  ODU4 flip.
+  format is whole. An ODU2 that becomes an ODU3 announces the new bank only
+  from its multiframe start at MFAS mod 16 = 12, so it still announces for
+  one whole multiframe, and it flips 4 to 20 ODU2 frames after the ODU4 flip.
 * At a flip that changes the carrier's kind, a sub-tributary of the new bank
   whose JC could not be sent in the old format takes JC 00 for the first
   multiframe of the new bank, at the mux and at each demux. These are the
@@ -418,7 +421,8 @@ stays with the faulty context:
 * The AMP unit checks each entry against its parent on its carrier sweep,
   which visits one context per cycle. A write to the idle bank therefore
   takes effect in the AMP unit at most the context count plus 2 cycles later
-  (82 in the full build). A carrier takes a bank into force only at a carrier
+  (82 in the full build), and in the change flags within the delays given
+  under Carrier tables. A carrier takes a bank into force only at a carrier
   multiframe start after the ODU4 switch, which is always later than that. A
   new carrier takes its state entry only after that many cycles have passed
   without a context write, so that tables loaded into the bank in force at
