@@ -309,9 +309,10 @@ Carrier tables:
   the same parent in the other bank. A parent's change reaches its
   sub-tributaries on the sweep after its own, and the slot table is compared
   by a sweep of its own, one slot per cycle. The flags therefore follow a
-  context write within 2C + 2 cycles (162 in the full build) and a slot write
-  within 2S + C + 2 cycles (242), with C contexts and S slots, long before the
-  flip, because an ODU4 switch is announced for a whole multiframe.
+  context write within twice the context count plus 2 cycles (162 in the full
+  build) and a slot write within twice the ODU4 slot count plus the context
+  count plus 2 cycles (242), long before the flip, because an ODU4 switch is
+  announced for a whole multiframe.
 * A sub-tributary with the change flag in the old bank leaves its carrier at
   the ODU4 flip. It has been made direct, moved to another carrier, removed or
   made faulty, or it keeps its parent and is flushed (re-slotted, or under a
