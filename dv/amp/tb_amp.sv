@@ -419,9 +419,6 @@ module tb_amp;
   bit request_carrier[$];
   bit request_bank[$];  // mapper bank in the cycle the unit sees the request
   bit direct_on[CONTEXTS];  // read as a direct context
-  int request_words[CONTEXTS];
-  real rate_after[CONTEXTS];  // carrier rate from the flip to rate_bank, 0 when none
-  int rate_bank[CONTEXTS];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -451,17 +448,6 @@ module tb_amp;
       if (pick >= 0) begin
         carrier_pending[pick]--;
         rr = pick + 1;
-
-        // A carrier that changes its frame format runs at its new rate from the first word of
-        // the frame where it takes the new bank, an ODU3 multiframe start after the line model
-        // has seen the announcement
-        if (rate_after[pick] > 0.0 && request_words[pick] % ODU_WORDS == 0
-            && (car_first_mfas[pick] + request_words[pick] / ODU_WORDS) % 16 == 0
-            && car_announce[pick] == rate_bank[pick] && car_bank[pick] != rate_bank[pick]) begin
-          carrier_rate[pick] = rate_after[pick];
-          rate_after[pick] = 0.0;
-        end
-        request_words[pick]++;
         gmx_amp_rd_valid <= 1'b1;
         gmx_amp_rd.ctx <= CTX_W'(pick);
         gmx_amp_rd.carrier <= !(pick == direct_ctx || direct_on[pick])
@@ -496,6 +482,7 @@ module tb_amp;
   int sub_mf_words[CONTEXTS][$];
   int sub_mf_frames[CONTEXTS][$];  // frames of the carrier multiframe of each count
   int car_widen_mfas[CONTEXTS];  // MFAS where the carrier last became an ODU3, or -1
+  int join_mf[CONTEXTS];  // multiframe counts before the last join
   int jc_count[CONTEXTS][4];
   longint carrier_words = 0;
 
@@ -513,15 +500,6 @@ module tb_amp;
     first = 5;
     while ((car_first_mfas[car] + first) % slots != 0) first++;
     return index >= first && index < first + slots;
-  endfunction
-
-  // Carrier slots in a bank of the carrier, -1 for the mapper's bank. A carrier not enabled there
-  // is new, and takes its size from the other bank.
-  function automatic int carrier_size(input int car, input int bank);
-    int b;
-    b = (bank < 0) ? int'(gmx_tx_bank) : bank;
-    if (!desc[b][car].enable) b = 1 - b;
-    return (desc[b][car].kind == ODU3) ? 16 : 4;
   endfunction
 
   function automatic int first_slot(input logic [15:0] slots);
@@ -601,6 +579,8 @@ module tb_amp;
         if (!joined) begin
           sub_mf_words[c].push_back(sub_data_words[c]);
           sub_mf_frames[c].push_back(last_slots);
+        end else begin
+          join_mf[c] = sub_mf_words[c].size();
         end
         sub_pos[c] = 0;
         sub_data_words[c] = 0;
@@ -1380,6 +1360,10 @@ module tb_amp;
       fail_check($sformatf("ctx %0d: fill %0d beyond its own pages", c, restart_fill_max[c]));
     end
     if (renew_first[0][c] < 0) fail_check($sformatf("ctx %0d: no data after the restart", c));
+    if (sub_mf_words[c].size() <= join_mf[c] + 3) begin
+      fail_check($sformatf("ctx %0d: no whole multiframe judged after the restart", c));
+    end
+    check_mf_range(c, join_mf[c]);
     for (int p = 1; p <= PORTS; p++) begin
       if (renew_first[p][c] != renew_first[0][c]) begin
         fail_check($sformatf("ctx %0d: egress %0d restarts at %0d, the line at %0d", c, p - 1,
@@ -1394,7 +1378,7 @@ module tb_amp;
   task automatic flip_after(input int car, input int idle, input int phase = -1);
     int slots;
     repeat (300) @(posedge clk);
-    slots = carrier_size(car, car_bank[car]);
+    slots = carrier_frames(car, car_bank[car]);
     if (phase >= 0) slots = 16;
     do @(negedge clk);
     while (!(car_last_mfas[car] % slots == (phase >= 0 ? phase : slots) - 1 && car_k[car] < 2));
@@ -1459,9 +1443,10 @@ module tb_amp;
     for (int s = 0; s < 4; s++) check_restart(KIND_ODU3 + 1 + s);
   endtask
 
-  // The ODU2 becomes an ODU3 on ODU4 slots 31 to 61. It takes the new bank at an MFAS of 0
-  // modulo 16, or of 4 with mid set, where its first ODU3 multiframe starts at carrier frame 4
-  // and has no JC frame for the sub-tributaries on carrier slots 0 to 3.
+  // The ODU2 becomes an ODU3 on ODU4 slots 31 to 61. The switch lands in the ODU2 multiframe at
+  // MFAS 8 modulo 16, or at 12 with mid set, where a carrier that took the bank one multiframe
+  // after it announced it would flip at 4. Either way the carrier must wait for an MFAS of 0
+  // modulo 16.
   task automatic carrier_kind_up(input bit mid);
     int idle;
     idle = 1 - int'(gmx_tx_bank);
@@ -1476,6 +1461,9 @@ module tb_amp;
     wait (car_bank[KIND_ODU2] == idle);
     $display("RESULT carrier %0d takes the new bank at cycle %0d, MFAS %0d", KIND_ODU2, cycle,
              car_last_mfas[KIND_ODU2]);
+    if (car_widen_mfas[KIND_ODU2] < 0 || car_widen_mfas[KIND_ODU2] % 16 != 0) begin
+      fail_check($sformatf("carrier %0d: no ODU3 multiframe start at the change", KIND_ODU2));
+    end
     run_frames(KIND_ODU2, 16 * 6);
     for (int s = 0; s < 4; s++) check_restart(KIND_ODU2 + 1 + s);
   endtask
@@ -1769,8 +1757,9 @@ module tb_amp;
   // AN ODU2 CARRIER THAT BECOMES AN ODU3
   // Both carriers keep their ODU1 on carrier slots 0 to 2, move the one on slot 3 to slot 9 and
   // gain a new ODU1 on slot 6. Carrier 40 runs four frames ahead of carrier 20, so one ODU4 switch
-  // meets them at two phases of the ODU3 multiframe. The buffer model flushes nothing, so the
-  // kept and moved ODU1 run on through the change and must lose no word.
+  // meets them at two phases of the ODU3 multiframe. A carrier that changes its kind is not
+  // carried unchanged, so the kept and moved ODU1 are flushed at the flip and restart like the
+  // new one once their carrier takes the new bank.
   localparam int KIND_CARRIER[2] = '{20, 40};
   localparam real KIND_ODU3_RATE = 0.4;  // carrier words per cycle once an ODU3
   localparam real KIND_ODU2_RATE = KIND_ODU3_RATE * 3662.65 / 14712.68;
@@ -1809,16 +1798,18 @@ module tb_amp;
       desc[idle][car+4].slots = 16'h0200;
       set_sub(idle, car + 5, car, ODU1, 16'h0040);
       for (int c = car; c <= car + 5; c++) write_ctx(idle, c);
-      rate_after[car] = KIND_ODU3_RATE;
-      rate_bank[car]  = idle;
+      for (int c = car + 1; c <= car + 4; c++) expect_restart(c);
       for (int c = car + 1; c <= car + 5; c++) subs.push_back(c);
     end
     repeat (200) @(posedge clk);
     do @(negedge clk); while (!(car_last_mfas[20] % 16 == (phase + 10) % 16 && car_k[20] >= 10));
     gmx_tx_bank <= 1'(idle);
     @(posedge clk);
+
+    // The mapper reads each carrier at its ODU3 rate from the ODU4 flip
     foreach (KIND_CARRIER[i]) begin
       int c;
+      carrier_rate[KIND_CARRIER[i]] = KIND_ODU3_RATE;
       c = KIND_CARRIER[i] + 5;
       client_rate[c] = KIND_ODU3_RATE * 473.98 / real'(ODU_WORDS * 16) * (1.0 + 30e-6);
       client_on[c] = 1'b1;
@@ -1847,6 +1838,11 @@ module tb_amp;
           fail_check($sformatf("ctx %0d: point %0d carried no two frames after the flip", c, p));
         end
       end
+    end
+
+    // A restarted ODU1 runs again from a frame start, without a gap or fill word
+    foreach (KIND_CARRIER[i]) begin
+      for (int c = KIND_CARRIER[i] + 1; c <= KIND_CARRIER[i] + 4; c++) check_restart(c);
     end
 
     // A new ODU1 waits as ODU-AIS, then runs from a frame start at the line and at both ports
@@ -1935,20 +1931,23 @@ module tb_amp;
     end
   endtask
 
-  // Words of each sub-tributary per multiframe stay within the AMP range
+  // Words of each sub-tributary per multiframe stay within the AMP range. The first multiframes
+  // carry AIS until the fill target is reached.
+  task automatic check_mf_range(input int c, input int first);
+    int low;
+    int high;
+    for (int i = first + 3; i < sub_mf_words[c].size(); i++) begin
+      high = (sub_mf_frames[c][i] == 4) ? 477 : ((desc[0][c].kind == ODU2) ? 1905 : 475);
+      low  = high - 2;
+      if (sub_mf_words[c][i] < low || sub_mf_words[c][i] > high) begin
+        fail_check($sformatf("ctx %0d: %0d words in multiframe %0d", c, sub_mf_words[c][i], i));
+      end
+    end
+  endtask
+
   task automatic check_mf_words();
     for (int c = 0; c < CONTEXTS; c++) begin
-      int low;
-      int high;
-      if (!desc[0][c].sub || touched[c]) continue;
-      // The first multiframes carry AIS until the fill target is reached
-      for (int i = 3; i < sub_mf_words[c].size(); i++) begin
-        high = (sub_mf_frames[c][i] == 4) ? 477 : ((desc[0][c].kind == ODU2) ? 1905 : 475);
-        low  = high - 2;
-        if (sub_mf_words[c][i] < low || sub_mf_words[c][i] > high) begin
-          fail_check($sformatf("ctx %0d: %0d words in multiframe %0d", c, sub_mf_words[c][i], i));
-        end
-      end
+      if (desc[0][c].sub && !touched[c]) check_mf_range(c, 0);
     end
   endtask
 
