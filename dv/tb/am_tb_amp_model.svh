@@ -191,8 +191,9 @@ endclass
 // taken only once the FAS of the next frame is seen, so a slip never feeds
 // shifted words downstream. Each word keeps the ODU4 bank of the line
 // multiframe that carried it, because a sub-tributary of the carrier's bank
-// that is not one of this carrier in that ODU4 bank is leaving, and its
-// positions then carry no data.
+// that is not carried unchanged into that ODU4 bank is leaving, and its
+// positions then carry no data. One that is not carried unchanged restarts
+// when the carrier takes the new bank.
 class am_tb_amp_demux;
   int port;
   int unsigned carrier;
@@ -230,6 +231,9 @@ class am_tb_amp_demux;
   int unsigned position[CONTEXTS];
   int unsigned data_count[CONTEXTS];
   bit leaving_seen[CONTEXTS];  // in this carrier multiframe
+  bit partial_mf;  // the first multiframe of a new kind began at a frame other than 0
+  bit taken_valid;
+  bit taken_bank;  // bank last put in force, kept through a loss of lock
   bit [7:0] last_bip;
   bit last_bip_valid;
 
@@ -255,6 +259,19 @@ class am_tb_amp_demux;
   longint unsigned leaving_other;
   longint unsigned leaving_jc;  // JC frames not taken
   longint unsigned leaving_jc_nonzero;
+
+  // SWITCHES SEEN ON THE LINE
+  // The flags are taken when the first word of a new ODU4 bank arrives,
+  // because software copies the live table into the old bank once the
+  // chip's own receivers show the new carrier bank, which can be before this
+  // model has taken the last frames of the old one.
+  bit flip_seen;
+  bit flip_bank;
+  bit moved[CONTEXTS];  // not carried unchanged across the last ODU4 flip
+  longint unsigned flips;
+  longint unsigned takes;
+  longint unsigned restarts;
+  longint unsigned kind_frames;  // first frames of a new kind off its multiframe start
 
   // LEVELS OF THE CARRIER
   longint unsigned level_frames;
@@ -295,6 +312,15 @@ class am_tb_amp_demux;
     leaving_other = 0;
     leaving_jc = 0;
     leaving_jc_nonzero = 0;
+    flip_seen = 0;
+    flip_bank = 0;
+    flips = 0;
+    takes = 0;
+    restarts = 0;
+    kind_frames = 0;
+    taken_valid = 0;
+    taken_bank = 0;
+    foreach (moved[c]) moved[c] = 0;
     foreach (words_min[c]) begin
       words_min[c] = 1 << 30;
       words_max[c] = -1;
@@ -326,6 +352,7 @@ class am_tb_amp_demux;
     announced_valid = 0;
     bank_valid = 0;
     last_bip_valid = 0;
+    partial_mf = 0;
     for (int c = 0; c < CONTEXTS; c++) begin
       jc_force_valid[c] = 0;
       jc_next_valid[c] = 0;
@@ -348,6 +375,79 @@ class am_tb_amp_demux;
     am_ctx_cfg_t entry;
     entry = tables.contexts[b][c];
     return entry.enable && entry.sub && int'(entry.parent) == int'(carrier);
+  endfunction
+
+  // A sound sub-tributary of this carrier: enabled, not faulty, and fitting
+  // the carrier's kind
+  function bit sound_sub(bit b, int c);
+    am_ctx_cfg_t entry;
+    am_ctx_cfg_t parent;
+    entry = tables.contexts[b][c];
+    if (!is_sub(b, c)) return 0;
+    parent = tables.contexts[b][carrier];
+    if (!parent.enable || parent.sub) return 0;
+    if (parent.kind == ODU2) return entry.kind == ODU1 && entry.first_slot < 4;
+    if (parent.kind != ODU3) return 0;
+    if (entry.kind == ODU1) return entry.first_slot < 16;
+    return entry.kind == ODU2 && entry.first_slot % 4 == 0 && entry.first_slot < 16;
+  endfunction
+
+  // Carried unchanged across a switch: sound in both banks with the same own
+  // entry, under a carrier whose own entry and ODU4 slots are the same in
+  // both banks. CM_NOMINAL takes no part.
+  function bit carried_unchanged(int c);
+    am_ctx_cfg_t mine[2];
+    am_ctx_cfg_t parent[2];
+    if (!sound_sub(0, c) || !sound_sub(1, c)) return 0;
+    for (int b = 0; b < 2; b++) begin
+      mine[b] = tables.contexts[b][c];
+      mine[b].cm_nominal = '0;
+      parent[b] = tables.contexts[b][carrier];
+    end
+    if (mine[0] != mine[1]) return 0;
+    if (parent[0].enable != parent[1].enable || parent[0].kind != parent[1].kind ||
+        parent[0].sub != parent[1].sub || parent[0].slot_count != parent[1].slot_count ||
+        parent[0].first_slot != parent[1].first_slot) begin
+      return 0;
+    end
+    for (int s = 0; s < int'(SLOTS); s++) begin
+      bit here[2];
+      for (int b = 0; b < 2; b++) begin
+        here[b] = tables.slot[b][s].valid && int'(tables.slot[b][s].ctx) == int'(carrier);
+      end
+      if (here[0] != here[1]) return 0;
+    end
+    return 1;
+  endfunction
+
+  function void note_flip(bit odu4_bank);
+    if (flip_seen && odu4_bank == flip_bank) return;
+    if (flip_seen) flips++;
+    flip_seen = 1;
+    flip_bank = odu4_bank;
+    for (int c = 0; c < CONTEXTS; c++) moved[c] = !carried_unchanged(c);
+  endfunction
+
+  // A sub-tributary of bank b that the carrier does not carry into the ODU4
+  // bank of a word
+  function bit away(bit b, bit odu4_bank, int c);
+    if (b == odu4_bank) return 0;
+    return !is_sub(odu4_bank, c) || moved[c];
+  endfunction
+
+  // The carrier put bank b in force. Every sub-tributary of that bank that
+  // was not carried unchanged starts afresh, as a new one does.
+  function void take_bank(bit b);
+    if (taken_valid && taken_bank == b) return;
+    if (taken_valid) takes++;
+    taken_valid = 1;
+    taken_bank = b;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (!is_sub(b, c) || !moved[c]) continue;
+      restarts++;
+      scoreboard.sub_restart(port, c);
+    end
+    scoreboard.carrier_took_bank(port, carrier, b);
   endfunction
 
   // A carrier whose own entry changes between ODU2 and ODU3 keeps the old
@@ -375,6 +475,7 @@ class am_tb_amp_demux;
   endfunction
 
   function void push(logic [WORD_BITS-1:0] data, longint signed tx_cycle, bit odu4_bank);
+    note_flip(odu4_bank);
     if (!locked) begin
       if (!is_fas(data)) return;
       locked = 1;
@@ -430,8 +531,8 @@ class am_tb_amp_demux;
     first_bank = word_bank[frame_byte_of(w*WORD_BYTES)/WORD_BYTES];
     last_bank  = word_bank[frame_byte_of(w*WORD_BYTES+WORD_BYTES-1)/WORD_BYTES];
     if (first_bank == bank && last_bank == bank) return 0;
-    first_away = !is_sub(first_bank, c);
-    last_away  = !is_sub(last_bank, c);
+    first_away = away(bank, first_bank, c);
+    last_away  = away(bank, last_bank, c);
     if (first_away && last_away) return 1;
     return (first_away || last_away) && (data == '0 || data == '1);
   endfunction
@@ -520,7 +621,9 @@ class am_tb_amp_demux;
     for (int c = 0; c < CONTEXTS; c++) begin
       int unsigned expected;
       am_ctx_cfg_t entry;
-      if (!bank_valid || !is_sub(bank, c) || !jc_force_valid[c] || leaving_seen[c]) continue;
+      if (!bank_valid || !is_sub(bank, c) || !jc_force_valid[c] || leaving_seen[c] || partial_mf) begin
+        continue;
+      end
       entry = tables.contexts[bank][c];
       expected = am_tb_amp_geometry::nominal_words(entry.kind, kind);
       if (jc_force[c] == 2'b01) expected++;
@@ -589,16 +692,6 @@ class am_tb_amp_demux;
     end
 
     // MULTIFRAME
-    if (mf_byte[6:0] != 7'(f)) begin
-      mf_errors++;
-      scoreboard.error($sformatf(
-                       "line%0d carrier %0d: multiframe byte %02h in the frame with MFAS %02h",
-                       port,
-                       carrier,
-                       mf_byte,
-                       mfas
-                       ));
-    end
     if (have_last && mfas != 8'(last_mfas + 1)) begin
       mf_errors++;
       restart();
@@ -607,10 +700,16 @@ class am_tb_amp_demux;
     have_last = 1;
     last_mfas = mfas;
     if (f == 0) begin
+      int unsigned old_total;
       if (mf_started) close_multiframe();
       bank_valid = announced_valid;
       bank = announced_bank;
-      if (bank_valid) adopt_kind(bank);
+      partial_mf = 0;
+      old_total = slot_total;
+      if (bank_valid) begin
+        adopt_kind(bank);
+        take_bank(bank);
+      end
       for (int c = 0; c < CONTEXTS; c++) begin
         jc_force_valid[c] = jc_next_valid[c];
         jc_force[c] = jc_next[c];
@@ -621,6 +720,26 @@ class am_tb_amp_demux;
       end
       announced_valid = 0;
       mf_started = 1;
+
+      // An ODU2 that becomes an ODU3 takes the bank at one of its own
+      // multiframe starts, which need not be one of the ODU3. The
+      // specification does not fix the index of that frame, so either is
+      // taken, and the word count of the short multiframe is not checked.
+      if (slot_total != old_total && mfas % slot_total != 0) begin
+        kind_frames++;
+        partial_mf = 1;
+        if (mf_byte[6:0] == 7'(mfas % slot_total)) f = mfas % slot_total;
+      end
+    end
+    if (mf_byte[6:0] != 7'(f)) begin
+      mf_errors++;
+      scoreboard.error($sformatf(
+                       "line%0d carrier %0d: multiframe byte %02h in the frame with MFAS %02h",
+                       port,
+                       carrier,
+                       mf_byte,
+                       mfas
+                       ));
     end
     if (announced_valid && announced_bank != mf_byte[7]) begin
       bank_errors++;
@@ -633,7 +752,7 @@ class am_tb_amp_demux;
 
     // JC, PLACED BY THE ANNOUNCED BANK
     // A leaving sub-tributary takes no JC from a frame whose row 4 went out
-    // under an ODU4 bank that no longer holds it in this carrier.
+    // under an ODU4 bank that does not carry it unchanged in this carrier.
     jc = (jc_byte[0][1:0] & jc_byte[1][1:0]) | (jc_byte[0][1:0] & jc_byte[2][1:0]) |
         (jc_byte[1][1:0] & jc_byte[2][1:0]);
     if (jc == 2'b10) jc = 2'b00;
@@ -662,7 +781,7 @@ class am_tb_amp_demux;
           starting = c;
         end
       end
-      if (starting >= 0 && !is_sub(word_bank[ODU_ROW_WORD[3]], starting)) begin
+      if (starting >= 0 && away(announced_bank, word_bank[ODU_ROW_WORD[3]], starting)) begin
         leaving_jc++;
         if (jc_byte[0] != 0 || jc_byte[1] != 0 || jc_byte[2] != 0) leaving_jc_nonzero++;
       end else if (starting >= 0) begin
@@ -744,6 +863,8 @@ class am_tb_amp_demux;
     $display(
         "RESULT %s_leaving zero_words %0d all_ones_words %0d other_words %0d jc_frames %0d jc_nonzero %0d",
         name, leaving_zero, leaving_ones, leaving_other, leaving_jc, leaving_jc_nonzero);
+    $display("RESULT %s_switches odu4_flips %0d bank_takes %0d restarts %0d kind_frames %0d", name,
+             flips, takes, restarts, kind_frames);
     if (looh != null) begin
       $display("RESULT %s_level_frames %0d bip_frames %0d level_errors %0d", name, level_frames,
                level_bip_frames, level_errors);

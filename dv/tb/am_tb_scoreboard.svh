@@ -162,6 +162,16 @@ class am_tb_scoreboard;
     if (started[sink][ctx]) resync[sink][ctx] = 1;
   endfunction
 
+  // A carrier model on a line put a sub-tributary back to waiting as ODU-AIS,
+  // so the sub-tributary's LO frame is hunted afresh there
+  virtual function void sub_restart(int sink, int unsigned ctx);
+    resync_context(sink, ctx);
+  endfunction
+
+  // A carrier model on a line put a new carrier bank in force
+  virtual function void carrier_took_bank(int sink, int unsigned carrier, bit bank);
+  endfunction
+
   // The selector of the context moved. Its egress buffer is flushed and
   // refilled from the new port's next word, so egress may still carry old
   // words in order, then resumes once at a word no more than ahead words
@@ -444,7 +454,7 @@ class am_tb_scoreboard;
   endfunction
 
   // Cm in force for one multiframe and the data positions it gave
-  function void cm_event(int port, int unsigned ctx, int cm, int data_positions);
+  virtual function void cm_event(int port, int unsigned ctx, int cm, int data_positions);
     cm_sum[port][ctx] += cm;
     cm_data[port][ctx] += data_positions;
     cm_count[port][ctx]++;
