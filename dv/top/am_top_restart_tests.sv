@@ -10,16 +10,19 @@ package am_top_restart_tests;
   localparam int unsigned IRQ_INGRESS_OVERFLOW = 8;
   localparam int unsigned RESTART_SETTLE_FRAMES = 200;
   localparam int unsigned RESTART_RUN_FRAMES = 150;  // after both returned contexts delivered
-  localparam int unsigned FLUSH_EGRESS_JUMPS = 2;  // one gap from each tributary buffer
   localparam int unsigned NOTE_LIMIT = 6;
   localparam int DIRECT = -1;  // path of a word that the line monitor demapped itself
   localparam int ALL_ONES = -1;  // egress record of an all-ones word
   localparam int FOREIGN = -2;  // egress record of a word that is not the context's own
+  localparam int ALL_ZEROS = -3;  // egress record of an all-zero word
+  localparam int unsigned JC_SETTLE_FRAMES = 50;  // a carrier multiframe and a margin
 
   // WORDS OF ONE WATCHED CONTEXT
   // A returning context (restart) is judged from its first data word on the
-  // path of its new parent. A flushed one is judged from the table write, and
-  // its flush shows as a single forward jump.
+  // path of its new parent. One that restarts in place (a re-slot or a
+  // change of its carrier) is judged on each line from the first data word
+  // after its carrier has taken the new bank there, and its words before
+  // that are only counted.
   class am_restart_track;
     int unsigned ctx;
     string name;
@@ -27,6 +30,9 @@ package am_top_restart_tests;
     int parent;
     bit armed;
     longint unsigned armed_at;
+    bit in_place;
+    bit take_bank;  // the carrier bank that restarts it in place
+    int unsigned flip_seq;  // words its client had written when the ODU4 flip was seen
 
     // LINES
     bit started[PORTS];
@@ -40,11 +46,21 @@ package am_top_restart_tests;
     int unsigned ones[PORTS];
     int unsigned ones_before[PORTS];
     int unsigned foreign[PORTS];
+    int unsigned zeros[PORTS];
     int unsigned other_path[PORTS];
     int unsigned blind[PORTS];
     longint unsigned first_cycle[PORTS];
+    longint unsigned last_cycle[PORTS];
     longint unsigned first_ones_cycle[PORTS];
     longint unsigned last_ones_cycle[PORTS];
+
+    // LINES BEFORE AN IN-PLACE RESTART
+    bit waiting[PORTS];
+    int unsigned old_words[PORTS];
+    int unsigned old_ones[PORTS];
+    int unsigned old_other[PORTS];
+    int unsigned old_last[PORTS];
+    longint unsigned take_cycle[PORTS];
 
     // EGRESS, FROM THE ARMING ON
     int egress_seqs[$];
@@ -60,6 +76,9 @@ package am_top_restart_tests;
       this.parent = parent;
       armed = 0;
       armed_at = 0;
+      in_place = 0;
+      take_bank = 0;
+      flip_seq = 0;
       notes = 0;
       for (int p = 0; p < PORTS; p++) begin
         started[p] = 0;
@@ -73,12 +92,35 @@ package am_top_restart_tests;
         ones[p] = 0;
         ones_before[p] = 0;
         foreign[p] = 0;
+        zeros[p] = 0;
         other_path[p] = 0;
         blind[p] = 0;
         first_cycle[p] = 0;
+        last_cycle[p] = 0;
         first_ones_cycle[p] = 0;
         last_ones_cycle[p] = 0;
+        waiting[p] = 0;
+        old_words[p] = 0;
+        old_ones[p] = 0;
+        old_other[p] = 0;
+        old_last[p] = 0;
+        take_cycle[p] = 0;
       end
+    endfunction
+
+    // Restart in place once the carrier puts the bank in force on each line
+    function void restart_on(bit b);
+      in_place = 1;
+      take_bank = b;
+      for (int p = 0; p < PORTS; p++) waiting[p] = 1;
+    endfunction
+
+    function void carrier_took(int port, bit b, longint unsigned now);
+      if (!armed || !in_place || !waiting[port] || b != take_bank) return;
+      waiting[port] = 0;
+      take_cycle[port] = now;
+      note($sformatf("line%0d carrier %0d took bank %0d at cycle %0d after %0d old words (last seq %0d)",
+                     port, parent, b, now, old_words[port], old_last[port]));
     endfunction
 
     function void note(string message);
@@ -109,6 +151,16 @@ package am_top_restart_tests;
         end
         return;
       end
+      if (waiting[port]) begin
+        if (is_ones) old_ones[port]++;
+        else if (!mine) old_other[port]++;
+        else begin
+          old_words[port]++;
+          old_last[port] = seq;
+        end
+        return;
+      end
+      if (started[port]) last_cycle[port] = now;
       if (!started[port]) begin
         if (is_ones) begin
           ones_before[port]++;
@@ -116,6 +168,7 @@ package am_top_restart_tests;
         end
         if (!mine) begin
           foreign[port]++;
+          if (data == '0) zeros[port]++;
           return;
         end
         started[port] = 1;
@@ -123,7 +176,8 @@ package am_top_restart_tests;
         next[port] = seq + 1;
         words[port] = 1;
         first_cycle[port] = now;
-        if (restart) begin
+        last_cycle[port] = now;
+        if (restart || in_place) begin
           note($sformatf("line%0d first data word is seq %0d (word %0d of its frame) at cycle %0d",
                          port, seq, seq % ODU_WORDS, now));
         end
@@ -137,6 +191,12 @@ package am_top_restart_tests;
           note($sformatf("line%0d all-ones word where seq %0d was due, cycle %0d", port, next[port],
                          now));
         end
+        return;
+      end
+      if (data == '0) begin
+        zeros[port]++;
+        note($sformatf("line%0d all-zero word where seq %0d was due, cycle %0d", port, next[port],
+                       now));
         return;
       end
       if (!mine) begin
@@ -162,6 +222,7 @@ package am_top_restart_tests;
       int unsigned seq;
       if (!armed) return;
       if (am_tb_scoreboard::is_ais(data)) egress_seqs.push_back(ALL_ONES);
+      else if (data == '0) egress_seqs.push_back(ALL_ZEROS);
       else if (own(data, seq)) egress_seqs.push_back(int'(seq));
       else egress_seqs.push_back(FOREIGN);
       egress_flags.push_back(flag);
@@ -177,16 +238,21 @@ package am_top_restart_tests;
 
   // SCOREBOARD THAT KNOWS THE PATH OF EACH LINE WORD
   // A context set quiet reaches neither the base rules nor a track, and its
-  // words are only counted.
+  // words are only counted. The Cm of one watched carrier is kept per line
+  // multiframe with the ODU4 bank of that multiframe.
   class am_restart_scoreboard extends am_tb_amp_scoreboard;
     am_restart_track track[CONTEXTS];
     int via_carrier[PORTS];
     bit quiet[CONTEXTS];
     longint unsigned quiet_words[SINKS][CONTEXTS];
     longint unsigned quiet_ones[SINKS][CONTEXTS];
+    int cm_carrier;
+    int cm_values[PORTS][$];
+    bit cm_banks[PORTS][$];
 
     function new(am_tb_env env);
       super.new(env);
+      cm_carrier = -1;
       foreach (track[c]) begin
         track[c] = null;
         quiet[c] = 0;
@@ -230,6 +296,22 @@ package am_top_restart_tests;
         track[ctx].lost_place(sink);
       end
       super.blind_multiframe(sink, ctx);
+    endfunction
+
+    virtual function void carrier_took_bank(int sink, int unsigned carrier, bit bank);
+      foreach (track[c]) begin
+        if (track[c] != null && track[c].parent == int'(carrier)) begin
+          track[c].carrier_took(sink, bank, env.cycle_count);
+        end
+      end
+    endfunction
+
+    // The monitor reports a multiframe's Cm before it takes the next bank
+    virtual function void cm_event(int port, int unsigned ctx, int cm, int data_positions);
+      super.cm_event(port, ctx, cm, data_positions);
+      if (int'(ctx) != cm_carrier) return;
+      cm_values[port].push_back(cm);
+      cm_banks[port].push_back(env.monitor[port].bank);
     endfunction
   endclass
 
@@ -368,6 +450,11 @@ package am_top_restart_tests;
       if (start_sub != null) start(start_sub.entry);
       switch_to(!bank);
       note($sformatf("%s: TX_BANK %0d at cycle %0d", name, bank, env.cycle_count));
+      foreach (flushed[i]) begin
+        if (flushed[i].in_place && flushed[i].take_bank == bank && flushed[i].flip_seq == 0) begin
+          flushed[i].flip_seq = env.ingress.accepted[flushed[i].ctx];
+        end
+      end
       for (int p = 0; p < PORTS; p++) wait_port_bank(p);
       wait_carriers(bank, 2'b11);
       note($sformatf("%s: every carrier in bank %0d at cycle %0d", name, bank, env.cycle_count));
@@ -395,11 +482,17 @@ package am_top_restart_tests;
     endtask
 
     function void line_figures(am_restart_track t, int p);
+      if (t.in_place) begin
+        $display(
+            "RESULT %s ctx%0d line%0d before_restart words %0d last_seq %0d all_ones %0d other %0d, carrier took bank %0d at cycle %0d, written at the flip %0d",
+            t.name, t.ctx, p, t.old_words[p], t.old_last[p], t.old_ones[p], t.old_other[p],
+            t.take_bank, t.take_cycle[p], t.flip_seq);
+      end
       $display(
-          "RESULT %s ctx%0d line%0d first_seq %0d (word %0d) first_cycle %0d words %0d jumps %0d lost %0d repeats %0d all_ones %0d all_ones_before %0d foreign %0d other_path %0d lost_places %0d",
-          t.name, t.ctx, p, t.first[p], t.first[p] % ODU_WORDS, t.first_cycle[p], t.words[p],
-          t.jumps[p], t.lost[p], t.repeats[p], t.ones[p], t.ones_before[p], t.foreign[p],
-          t.other_path[p], t.blind[p]);
+          "RESULT %s ctx%0d line%0d first_seq %0d (word %0d) first_cycle %0d data_cycles %0d words %0d jumps %0d lost %0d repeats %0d all_ones %0d all_zeros %0d all_ones_before %0d foreign %0d other_path %0d lost_places %0d",
+          t.name, t.ctx, p, t.first[p], t.first[p] % ODU_WORDS, t.first_cycle[p],
+          t.last_cycle[p] - t.first_cycle[p], t.words[p], t.jumps[p], t.lost[p], t.repeats[p],
+          t.ones[p], t.zeros[p], t.ones_before[p], t.foreign[p], t.other_path[p], t.blind[p]);
       if (t.ones[p] != 0) begin
         $display("RESULT %s ctx%0d line%0d all_ones from cycle %0d to %0d (armed at %0d)", t.name,
                  t.ctx, p, t.first_ones_cycle[p], t.last_ones_cycle[p], t.armed_at);
@@ -413,12 +506,13 @@ package am_top_restart_tests;
         bit ok;
         line_figures(t, p);
         ok = t.started[p] && t.first[p] % ODU_WORDS == 0 && t.words[p] >= ODU_WORDS &&
-            t.jumps[p] == 0 && t.repeats[p] == 0 && t.ones[p] == 0 && t.foreign[p] == 0 &&
-            t.blind[p] == 0;
+            t.jumps[p] == 0 && t.repeats[p] == 0 && t.ones[p] == 0 && t.zeros[p] == 0 &&
+            t.foreign[p] == 0 && t.blind[p] == 0 && !t.waiting[p];
         verdict($sformatf("%s_line%0d", t.name, p), ok, $sformatf(
-                "ctx %0d from seq %0d (word %0d of its frame): %0d words, %0d gaps (%0d lost), %0d repeats, %0d all-ones words, %0d foreign, %0d lost places",
+                "ctx %0d from seq %0d (word %0d of its frame): %0d words, %0d gaps (%0d lost), %0d repeats, %0d all-ones words, %0d all-zero words, %0d foreign, %0d lost places%s",
                 t.ctx, t.first[p], t.first[p] % ODU_WORDS, t.words[p], t.jumps[p], t.lost[p],
-                t.repeats[p], t.ones[p], t.foreign[p], t.blind[p]));
+                t.repeats[p], t.ones[p], t.zeros[p], t.foreign[p], t.blind[p],
+                t.waiting[p] ? ", its carrier never took the new bank" : ""));
       end
     endfunction
 
@@ -431,6 +525,7 @@ package am_top_restart_tests;
       int unsigned gaps;
       int unsigned behind;
       int unsigned ones;
+      int unsigned zeros;
       int unsigned foreign;
       int unsigned flags;
       int unsigned before_data;
@@ -453,6 +548,7 @@ package am_top_restart_tests;
       gaps = 0;
       behind = 0;
       ones = 0;
+      zeros = 0;
       foreign = 0;
       flags = 0;
       if (start >= 0) begin
@@ -464,6 +560,12 @@ package am_top_restart_tests;
             ones++;
             if (ones <= 2) t.note($sformatf("egress all-ones word where seq %0d was due, cycle %0d",
                                             expected, t.egress_cycles[i]));
+            continue;
+          end
+          if (seq == ALL_ZEROS) begin
+            zeros++;
+            if (zeros <= 2) t.note($sformatf("egress all-zero word where seq %0d was due, cycle %0d",
+                                             expected, t.egress_cycles[i]));
             continue;
           end
           if (seq == FOREIGN) begin
@@ -482,81 +584,47 @@ package am_top_restart_tests;
         end
       end
       $display(
-          "RESULT %s ctx%0d egress before data %0d all_ones %0d, first_seq %0d at_cycle %0d words %0d gaps %0d behind %0d all_ones %0d foreign %0d misplaced_flags %0d",
+          "RESULT %s ctx%0d egress before data %0d all_ones %0d, first_seq %0d at_cycle %0d words %0d gaps %0d behind %0d all_ones %0d all_zeros %0d foreign %0d misplaced_flags %0d",
           t.name, t.ctx, before_data, before_ones, (start >= 0) ? t.egress_seqs[start] : -1,
-          (start >= 0) ? t.egress_cycles[start] : 0, words, gaps, behind, ones, foreign, flags);
+          (start >= 0) ? t.egress_cycles[start] : 0, words, gaps, behind, ones, zeros, foreign,
+          flags);
       ok = start >= 0 && t.egress_seqs[start] == int'(t.first[0]) && words >= ODU_WORDS &&
-          gaps == 0 && behind == 0 && ones == 0 && foreign == 0 && flags == 0;
+          gaps == 0 && behind == 0 && ones == 0 && zeros == 0 && foreign == 0 && flags == 0;
       verdict({t.name, "_egress"}, ok, $sformatf(
-              "ctx %0d egress from seq %0d (line 0 from %0d): %0d words, %0d gaps, %0d steps back, %0d all-ones words, %0d foreign, %0d misplaced frame-start flags",
+              "ctx %0d egress from seq %0d (line 0 from %0d): %0d words, %0d gaps, %0d steps back, %0d all-ones words, %0d all-zero words, %0d foreign, %0d misplaced frame-start flags",
               t.ctx, (start >= 0) ? t.egress_seqs[start] : -1, t.first[0], words, gaps, behind,
-              ones, foreign, flags));
+              ones, zeros, foreign, flags));
     endfunction
 
-    // A flushed context loses its buffered words once on each line. Fill
-    // words (all-ones) at data positions that find its ring empty are counted.
-    function void judge_flush_lines(am_restart_track t);
+    // Nothing that the client wrote up to the ODU4 flip may come back after
+    // an in-place restart, because its ring is flushed at the flip and its
+    // words are dropped from there until the carrier takes the new bank
+    function void judge_flushed(am_restart_track t);
       for (int p = 0; p < PORTS; p++) begin
-        bit ok;
-        line_figures(t, p);
-        ok = t.started[p] && t.jumps[p] == 1 && t.words_after_jump[p] >= ODU_WORDS &&
-            t.repeats[p] == 0 && t.foreign[p] == 0 && t.other_path[p] == 0;
-        verdict($sformatf("%s_line%0d", t.name, p), ok, $sformatf(
-                "ctx %0d: %0d gaps (%0d words lost, one flush expected), %0d words since the last, %0d repeats, %0d foreign, %0d on another path, %0d all-ones words",
-                t.ctx, t.jumps[p], t.lost[p], t.words_after_jump[p], t.repeats[p], t.foreign[p],
-                t.other_path[p], t.ones[p]));
+        verdict($sformatf("%s_line%0d_flushed", t.name, p), t.started[p] && t.first[p] >= t.flip_seq,
+                $sformatf("ctx %0d restarts from seq %0d, %0d words written when the flip was seen",
+                          t.ctx, t.first[p], t.flip_seq));
       end
     endfunction
 
-    // On egress the flush of each buffer can leave one gap
-    function void judge_flush_egress(am_restart_track t);
-      int last;
-      int unsigned words;
-      int unsigned jumps;
-      int unsigned behind;
-      int unsigned ones;
-      int unsigned foreign;
-      int unsigned flags;
-      int unsigned after_jump;
-      last = -1;
-      words = 0;
-      jumps = 0;
-      behind = 0;
-      ones = 0;
-      foreign = 0;
-      flags = 0;
-      after_jump = 0;
-      foreach (t.egress_seqs[i]) begin
-        int seq;
-        seq = t.egress_seqs[i];
-        if (seq == ALL_ONES) begin
-          ones++;
-          continue;
-        end
-        if (seq == FOREIGN) begin
-          foreign++;
-          continue;
-        end
-        if (last >= 0 && seq > last + 1) begin
-          jumps++;
-          after_jump = 0;
-        end
-        if (last >= 0 && seq <= last) behind++;
-        if (t.egress_flags[i] != (seq % ODU_WORDS == 0)) flags++;
-        last = seq;
-        words++;
-        after_jump++;
+    // Justification is judged from a carrier multiframe after the first data
+    // word on line 0, because the model takes the fill as written minus
+    // carried words, which holds only once data flows again
+    task watch_jc(am_restart_track t);
+      int frames;
+      frames = 0;
+      while (!t.started[0] && frames < int'(DELIVERY_LIMIT_FRAMES)) begin
+        env.wait_frames(1);
+        frames++;
       end
-      $display(
-          "RESULT %s ctx%0d egress words %0d jumps %0d behind %0d all_ones %0d foreign %0d misplaced_flags %0d words_since_last_jump %0d",
-          t.name, t.ctx, words, jumps, behind, ones, foreign, flags, after_jump);
-      verdict({t.name, "_egress"}, jumps <= FLUSH_EGRESS_JUMPS && after_jump >= ODU_WORDS &&
-              behind == 0 && foreign == 0, $sformatf(
-              "ctx %0d: %0d gaps (at most %0d), %0d words since the last, %0d steps back, %0d foreign",
-              t.ctx, jumps, FLUSH_EGRESS_JUMPS, after_jump, behind, foreign));
-    endfunction
+      if (!t.started[0]) return;
+      env.wait_frames(JC_SETTLE_FRAMES);
+      jc.clear(t.ctx);
+      jc.checking[t.ctx] = 1;
+      t.note($sformatf("JC judged from cycle %0d", env.cycle_count));
+    endtask
 
-    // JC against the fill rule, from the end of the switch that flushed it
+    // JC against the fill rule
     function void judge_jc(am_restart_track t);
       int c;
       c = t.ctx;
@@ -585,6 +653,62 @@ package am_top_restart_tests;
                           env.scoreboard.cm_count[p][c], nominal));
       end
     endtask
+
+    // Cm of a carrier in every line multiframe from the first one of the new
+    // bank on, against the nominal of its new kind
+    function void judge_changed_cm(am_amp_carrier carrier, bit new_bank, int unsigned least);
+      real nominal;
+      int low;
+      int high;
+      nominal = real'(am_tb_line_code::cm_nominal(carrier.kind)) / 65536.0;
+      low = int'($floor(nominal));
+      high = int'($ceil(nominal));
+      for (int p = 0; p < PORTS; p++) begin
+        int unsigned earlier;
+        int unsigned judged;
+        int unsigned outside;
+        int before_min;
+        int before_max;
+        int judged_min;
+        int judged_max;
+        bit flipped;
+        earlier = 0;
+        judged = 0;
+        outside = 0;
+        before_min = 1 << 30;
+        before_max = -1;
+        judged_min = 1 << 30;
+        judged_max = -1;
+        flipped = 0;
+        for (int i = 0; i < sb.cm_values[p].size(); i++) begin
+          int cm;
+          cm = sb.cm_values[p][i];
+          if (sb.cm_banks[p][i] == new_bank) flipped = 1;
+          if (!flipped) begin
+            earlier++;
+            if (cm < before_min) before_min = cm;
+            if (cm > before_max) before_max = cm;
+            continue;
+          end
+          judged++;
+          if (cm < judged_min) judged_min = cm;
+          if (cm > judged_max) judged_max = cm;
+          if (cm < low || cm > high) begin
+            outside++;
+            if (outside <= 3) note($sformatf("carrier %0d line%0d: Cm %0d in multiframe %0d of the new bank",
+                                             carrier.ctx, p, cm, judged));
+          end
+        end
+        $display(
+            "RESULT carrier%0d_line%0d_cm old_bank multiframes %0d min %0d max %0d, new_bank multiframes %0d min %0d max %0d outside %0d (nominal %0.2f)",
+            carrier.ctx, p, earlier, before_min, before_max, judged, judged_min, judged_max,
+            outside, nominal);
+        verdict($sformatf("carrier%0d_line%0d_new_cm", carrier.ctx, p),
+                judged >= least && outside == 0, $sformatf(
+                "%0d of %0d multiframes of the new bank outside Cm %0d to %0d (at least %0d judged)",
+                outside, judged, low, high, least));
+      end
+    endfunction
 
     task run();
       am_amp_carrier odu3;
@@ -630,8 +754,8 @@ package am_top_restart_tests;
       // FIRST SWITCH
       removed_track = sb.follow(removed.entry.ctx, "returned_after_removal", 1, odu3.ctx);
       detour_track = sb.follow(detour.entry.ctx, "returned_after_direct", 1, odu2.ctx);
-      reslot_track = sb.follow(reslotted.entry.ctx, "flushed_by_reslot", 0, odu3.ctx);
-      riding_track = sb.follow(riding.entry.ctx, "flushed_by_carrier_kind", 0, changing.ctx);
+      reslot_track = sb.follow(reslotted.entry.ctx, "restarted_by_reslot", 0, odu3.ctx);
+      riding_track = sb.follow(riding.entry.ctx, "restarted_by_carrier_kind", 0, changing.ctx);
       flushed.push_back(reslot_track);
       flushed.push_back(riding_track);
       returning.push_back(removed_track);
@@ -639,8 +763,10 @@ package am_top_restart_tests;
       foreach (returning[i]) touch_context(returning[i].ctx);
       foreach (flushed[i]) begin
         touch_context(flushed[i].ctx);
+        flushed[i].restart_on(!bank);
         arm(flushed[i]);
       end
+      sb.cm_carrier = changing.ctx;
       remove_sub(removed);
       reslot_sub(reslotted);
       direct_entry = make_direct(detour);
@@ -660,11 +786,13 @@ package am_top_restart_tests;
       counter_base[changing.ctx] = carrier_after;
       env.reg_read(REG_IRQ_STATUS, value);
       $display("RESULT irq_ingress_overflow_after_first_switch %0b", value[IRQ_INGRESS_OVERFLOW]);
-
-      // Justification is judged again once each carrier holds the new bank
+      verdict("irq_ingress_overflow_first_switch", !value[IRQ_INGRESS_OVERFLOW],
+              $sformatf("IRQ_STATUS %08h after the first switch", value));
       foreach (flushed[i]) begin
-        jc.clear(flushed[i].ctx);
-        jc.checking[flushed[i].ctx] = 1;
+        automatic am_restart_track t = flushed[i];
+        fork
+          watch_jc(t);
+        join_none
       end
 
       // SECOND SWITCH
@@ -695,15 +823,19 @@ package am_top_restart_tests;
         judge_counters(returning[i], 1);
       end
       foreach (flushed[i]) begin
-        judge_flush_lines(flushed[i]);
-        judge_flush_egress(flushed[i]);
+        judge_restart_lines(flushed[i]);
+        judge_restart_egress(flushed[i]);
+        judge_flushed(flushed[i]);
         judge_counters(flushed[i], 1);
         judge_jc(flushed[i]);
       end
       env.reg_read(REG_IRQ_STATUS, value);
       $display("RESULT irq_ingress_overflow_at_end %0b", value[IRQ_INGRESS_OVERFLOW]);
+      verdict("irq_ingress_overflow_end", !value[IRQ_INGRESS_OVERFLOW],
+              $sformatf("IRQ_STATUS %08h at the end", value));
       judge_carrier_cm(odu3);
       judge_carrier_cm(odu2);
+      judge_changed_cm(changing, reslot_track.take_bank, 3);
       check_justification();
       $display("RESULT checks %0d failed %0d", checks, failures);
       finish_amp();
