@@ -135,6 +135,7 @@ module tb_top;
     else if (am_top_drain_tests::owns()) am_top_drain_tests::run(env);
     else if (am_top_move_tests::owns()) am_top_move_tests::run(env);
     else if (am_top_restart_tests::owns()) am_top_restart_tests::run(env);
+    else if (am_top_carrier_change_tests::owns()) am_top_carrier_change_tests::run(env);
     else am_top_line_tests::run(env);
     $finish;
   end

@@ -13,6 +13,7 @@ TOP_TESTS += dv/top/am_top_probe_tests.sv
 TOP_TESTS += dv/top/am_top_sub_start_tests.sv dv/top/am_top_drain_tests.sv
 TOP_TESTS += dv/top/am_top_move_tests.sv
 TOP_TESTS += dv/top/am_top_restart_tests.sv
+TOP_TESTS += dv/top/am_top_carrier_change_tests.sv
 TOP_BENCH := $(TOP_RTL) $(TOP_TB) $(TOP_TESTS) dv/tb/tb_top.sv
 
 # The one-chip build serves most tests, so it is built from the profile of short runs of a
@@ -390,9 +391,24 @@ TESTS += test-top-amp-move
 .PHONY: test-top-amp-move
 test-top-amp-move: sim-top
 	@SEED=263 scripts/vsim top-amp-move $(TOP_SIM) -- +TEST=sub_move
-# Sub-tributaries flushed by a re-slot and by a change of their carrier's kind, and two that
+# Sub-tributaries restarted by a re-slot and by a change of their carrier's kind, and two that
 # return as sub-tributaries, with AIS_IDLE_CYCLES at its largest value
 TESTS += test-top-amp-restart
 .PHONY: test-top-amp-restart
 test-top-amp-restart: sim-top
 	@SEED=269 scripts/vsim top-amp-restart $(TOP_SIM) -- +TEST=sub_restart
+
+# A carrier that becomes an ODU2 on 8 of its 31 slots, and one that becomes an ODU3, each with an
+# ODU1 whose entry is unchanged
+CARRIER_CHANGE_TESTS := test-top-carrier-change test-top-carrier-change-up
+
+TESTS += $(CARRIER_CHANGE_TESTS)
+
+test-top-carrier-change:
+	@SEED=271 scripts/vsim top-carrier-change $(TOP_SIM) -- +TEST=carrier_change
+
+test-top-carrier-change-up:
+	@SEED=277 scripts/vsim top-carrier-change-up $(TOP_SIM) -- +TEST=carrier_change_up
+
+.PHONY: $(CARRIER_CHANGE_TESTS)
+$(CARRIER_CHANGE_TESTS): sim-top
