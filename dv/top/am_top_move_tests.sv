@@ -15,12 +15,18 @@ package am_top_move_tests;
   // WORDS OF ONE TOUCHED CONTEXT
   // Line words are told apart by the path that carried them: the carrier whose
   // demux model handed them over, or the line monitor for a direct context.
+  // A context that restarts in place keeps its path, and its new role on a
+  // line begins once its carrier has put the new bank in force there.
   class am_move_track;
     int unsigned ctx;
     string name;
     bit split;  // old and new roles travel on different paths
     int old_parent;
     int new_parent;
+    bit in_place;
+    bit take_bank;
+    bit waiting[PORTS];
+    int unsigned held[PORTS];  // words before the restart
 
     // NEW ROLE ON EACH LINE
     bit new_started[PORTS];
@@ -42,6 +48,7 @@ package am_top_move_tests;
 
     // EGRESS, FROM THE TABLE WRITE ON
     int egress_seqs[$];
+    bit egress_flags[$];
     longint unsigned egress_cycles[$];
 
     int unsigned notes;
@@ -52,8 +59,12 @@ package am_top_move_tests;
       this.old_parent = old_parent;
       this.new_parent = new_parent;
       split = old_parent != new_parent;
+      in_place = 0;
+      take_bank = 0;
       notes = 0;
       for (int p = 0; p < PORTS; p++) begin
+        waiting[p] = 0;
+        held[p] = 0;
         new_started[p] = 0;
         new_first[p] = 0;
         new_next[p] = 0;
@@ -74,6 +85,19 @@ package am_top_move_tests;
       if (notes <= NOTE_LIMIT) $display("NOTE %0t: %s ctx %0d: %s", $time, name, ctx, message);
     endfunction
 
+    function void restart_on(bit b);
+      in_place = 1;
+      take_bank = b;
+      for (int p = 0; p < PORTS; p++) waiting[p] = 1;
+    endfunction
+
+    function void carrier_took(int port, int carrier, bit b);
+      if (!in_place || !waiting[port] || carrier != new_parent || b != take_bank) return;
+      waiting[port] = 0;
+      note($sformatf("line%0d carrier %0d took bank %0d after %0d words", port, carrier, b,
+                     held[port]));
+    endfunction
+
     function bit own(logic [WORD_BITS-1:0] data, output int unsigned seq);
       logic [LANE_BITS-1:0] id_lane;
       id_lane = data[WORD_BITS-1-LANE_BITS-:LANE_BITS];
@@ -90,8 +114,12 @@ package am_top_move_tests;
       bit mine;
       ones = am_tb_scoreboard::is_ais(data);
       mine = own(data, seq);
-      if (!split) return 1;
-      if (path == old_parent) begin
+      if (!split && !in_place) return 1;
+      if (in_place && waiting[port]) begin
+        held[port]++;
+        return 1;
+      end
+      if (split && path == old_parent) begin
         if (ones) old_ones[port]++;
         else if (!mine) old_foreign[port]++;
         else if (port == 0) old_seqs0.push_back(seq);
@@ -136,11 +164,12 @@ package am_top_move_tests;
       return 1;
     endfunction
 
-    function void egress_word(logic [WORD_BITS-1:0] data, longint unsigned now);
+    function void egress_word(logic [WORD_BITS-1:0] data, bit flag, longint unsigned now);
       int unsigned seq;
       if (am_tb_scoreboard::is_ais(data)) egress_seqs.push_back(ALL_ONES);
       else if (own(data, seq)) egress_seqs.push_back(int'(seq));
       else egress_seqs.push_back(FOREIGN);
+      egress_flags.push_back(flag);
       egress_cycles.push_back(now);
     endfunction
 
@@ -187,10 +216,14 @@ package am_top_move_tests;
         return;
       end
       if (ctx < CONTEXTS && track[ctx] != null) begin
-        if (sink == EGRESS) track[ctx].egress_word(data, now);
+        if (sink == EGRESS) track[ctx].egress_word(data, sof, now);
         else if (!track[ctx].line_word(sink, via_carrier[sink], data)) return;
       end
       super.check_word(sink, ctx, data, sof_known, sof, now);
+    endfunction
+
+    virtual function void carrier_took_bank(int sink, int unsigned carrier, bit bank);
+      foreach (track[c]) if (track[c] != null) track[c].carrier_took(sink, int'(carrier), bank);
     endfunction
   endclass
 
@@ -201,8 +234,9 @@ package am_top_move_tests;
   // client keeps sending through the switch. On the selected port a moved
   // context may lose the words around the flip, and from the first word that
   // its new role carries it must deliver every word in order, with no
-  // all-ones word and no word of its old role. The re-slot and the untouched
-  // contexts are the controls.
+  // all-ones word and no word of its old role. The re-slot restarts in place
+  // under the same rules, from a frame start, and the untouched contexts are
+  // the controls.
   class am_sub_move_test extends am_probe_test;
     am_move_scoreboard sb;
     am_move_track moved[$];
@@ -294,6 +328,7 @@ package am_top_move_tests;
       int unsigned ones;
       int unsigned foreign;
       int unsigned old_words;
+      int unsigned flags;
       int unsigned before_data;
       int unsigned before_ones;
       int unsigned before_foreign;
@@ -321,6 +356,7 @@ package am_top_move_tests;
       ones = 0;
       foreign = 0;
       old_words = 0;
+      flags = 0;
       if (start >= 0) begin
         expected = t.egress_seqs[start];
         for (int i = start; i < t.egress_seqs.size(); i++) begin
@@ -334,6 +370,11 @@ package am_top_move_tests;
           if (seq == FOREIGN) begin
             foreign++;
             continue;
+          end
+          if (t.egress_flags[i] != (seq % ODU_WORDS == 0)) begin
+            flags++;
+            if (flags <= 2) t.note($sformatf("egress seq %0d (word %0d) with frame-start flag %0b",
+                                             seq, seq % ODU_WORDS, t.egress_flags[i]));
           end
           if (t.carried_by_old_role(seq)) begin
             old_words++;
@@ -352,16 +393,18 @@ package am_top_move_tests;
         end
       end
       $display(
-          "RESULT %s ctx%0d egress before_new_role data %0d all_ones %0d foreign %0d first_seq %0d at_cycle %0d words %0d gaps %0d lost %0d behind %0d all_ones %0d old_role %0d foreign %0d",
+          "RESULT %s ctx%0d egress before_new_role data %0d all_ones %0d foreign %0d first_seq %0d at_cycle %0d words %0d gaps %0d lost %0d behind %0d all_ones %0d old_role %0d foreign %0d misplaced_flags %0d",
           t.name, t.ctx, before_data, before_ones, before_foreign,
           (start >= 0) ? t.egress_seqs[start] : -1, (start >= 0) ? t.egress_cycles[start] : 0,
-          words, gaps, lost, behind, ones, old_words, foreign);
+          words, gaps, lost, behind, ones, old_words, foreign, flags);
+
+      // Only the restart in place is held to its frame-start flags
       ok = start >= 0 && words >= ODU_WORDS && gaps == 0 && behind == 0 && ones == 0 &&
-          foreign == 0 && old_words == 0;
+          foreign == 0 && old_words == 0 && (!t.in_place || flags == 0);
       detail = $sformatf(
-          "ctx %0d egress from seq %0d: %0d words, %0d gaps (%0d words lost), %0d steps back, %0d all-ones words, %0d words of the old role, %0d foreign words",
+          "ctx %0d egress from seq %0d: %0d words, %0d gaps (%0d words lost), %0d steps back, %0d all-ones words, %0d words of the old role, %0d foreign words, %0d misplaced frame-start flags",
           t.ctx, (start >= 0) ? t.egress_seqs[start] : -1, words, gaps, lost, behind, ones,
-          old_words, foreign);
+          old_words, foreign, flags);
       verdict({t.name, "_egress"}, ok, detail);
     endfunction
 
@@ -377,35 +420,21 @@ package am_top_move_tests;
             t.name, t.ctx, p, t.new_first[p], t.new_words[p], t.new_gaps[p], t.new_lost[p],
             t.new_repeats[p], t.new_ones[p], t.new_foreign[p], old_words, t.old_ones[p],
             t.old_foreign[p], overlap, t.other_role[p]);
+        if (t.in_place) begin
+          $display("RESULT %s ctx%0d line%0d words_before_restart %0d carrier_took_bank %0b", t.name,
+                   t.ctx, p, t.held[p], !t.waiting[p]);
+        end
         ok = t.new_started[p] && t.new_words[p] >= ODU_WORDS && t.new_gaps[p] == 0 &&
             t.new_repeats[p] == 0 && t.new_ones[p] == 0 && t.new_foreign[p] == 0 &&
             t.old_foreign[p] == 0 && overlap == 0 && t.other_role[p] == 0;
+
+        // A restart in place begins at a frame start, as a new sub-tributary does
+        if (t.in_place) ok &= !t.waiting[p] && t.new_first[p] % ODU_WORDS == 0;
         verdict($sformatf("%s_line%0d", t.name, p), ok, $sformatf(
                 "ctx %0d new role from seq %0d: %0d words, %0d gaps (%0d lost), %0d repeats, %0d all-ones words, %0d foreign; old role carried %0d words at or past that seq",
                 t.ctx, t.new_first[p], t.new_words[p], t.new_gaps[p], t.new_lost[p],
                 t.new_repeats[p], t.new_ones[p], t.new_foreign[p], overlap));
       end
-    endfunction
-
-    // The re-slot keeps its parent, so only the rules of a touched context
-    // apply: its own words, never repeated
-    function void judge_reslot(am_move_track t);
-      int unsigned jumps;
-      int unsigned ones;
-      int last;
-      jumps = 0;
-      ones = 0;
-      last = -1;
-      foreach (t.egress_seqs[i]) begin
-        if (t.egress_seqs[i] == ALL_ONES) ones++;
-        if (t.egress_seqs[i] < 0) continue;
-        if (last >= 0 && t.egress_seqs[i] != last + 1) jumps++;
-        last = t.egress_seqs[i];
-      end
-      $display("RESULT %s ctx%0d egress words %0d jumps %0d all_ones %0d data_errors %0d", t.name,
-               t.ctx, t.egress_seqs.size(), jumps, ones, env.scoreboard.ctx_errors[t.ctx]);
-      verdict(t.name, env.scoreboard.ctx_errors[t.ctx] == 0, $sformatf(
-              "ctx %0d: %0d data or order errors", t.ctx, env.scoreboard.ctx_errors[t.ctx]));
     endfunction
 
     function void judge_untouched();
@@ -474,6 +503,7 @@ package am_top_move_tests;
       moved.push_back(sb.follow(big_subs[1].entry.ctx, "odu3_to_odu2", big.ctx, compact.ctx));
       reslot(big_subs[2], release_slots, release_carriers);
       reslotted = sb.follow(big_subs[2].entry.ctx, "reslot_in_odu3", big.ctx, big.ctx);
+      reslotted.restart_on(!bank);
       foreach (release_slots[i]) release_carriers[i].used[release_slots[i]] = 0;
       foreach (moved[i]) touch_context(moved[i].ctx);
       touch_context(reslotted.ctx);
@@ -491,7 +521,8 @@ package am_top_move_tests;
         judge_lines(moved[i]);
         judge_egress(moved[i]);
       end
-      judge_reslot(reslotted);
+      judge_lines(reslotted);
+      judge_egress(reslotted);
       judge_untouched();
       $display("RESULT checks %0d failed %0d", checks, failures);
       finish_amp();
