@@ -272,6 +272,7 @@ class am_tb_amp_demux;
   longint unsigned takes;
   longint unsigned restarts;
   longint unsigned kind_frames;  // first frames of a new kind off its multiframe start
+  longint unsigned deferred_frames;  // multiframe starts that left the new kind for later
 
   // LEVELS OF THE CARRIER
   longint unsigned level_frames;
@@ -318,6 +319,7 @@ class am_tb_amp_demux;
     takes = 0;
     restarts = 0;
     kind_frames = 0;
+    deferred_frames = 0;
     taken_valid = 0;
     taken_bank = 0;
     foreach (moved[c]) moved[c] = 0;
@@ -448,6 +450,20 @@ class am_tb_amp_demux;
       scoreboard.sub_restart(port, c);
     end
     scoreboard.carrier_took_bank(port, carrier, b);
+  endfunction
+
+  // An ODU2 that becomes an ODU3 reaches one of its own multiframe starts
+  // that is not one of the ODU3. The specification does not say whether it
+  // takes the bank there, so the frame decides: it defers when its
+  // multiframe byte keeps the ODU2 index.
+  function bit defers(bit b, bit [7:0] mfas, bit [7:0] mf_byte);
+    am_odu_kind_e entry_kind;
+    int unsigned total;
+    entry_kind = am_odu_kind_e'(tables.contexts[b][carrier].kind);
+    if (entry_kind == kind || (entry_kind != ODU2 && entry_kind != ODU3)) return 0;
+    total = am_tb_amp_geometry::slots_of(entry_kind);
+    if (mfas % total == 0) return 0;
+    return mf_byte[6:0] != 7'(mfas % total);
   endfunction
 
   // A carrier whose own entry changes between ODU2 and ODU3 keeps the old
@@ -702,10 +718,14 @@ class am_tb_amp_demux;
     if (f == 0) begin
       int unsigned old_total;
       if (mf_started) close_multiframe();
-      bank_valid = announced_valid;
-      bank = announced_bank;
       partial_mf = 0;
       old_total = slot_total;
+      if (announced_valid && defers(announced_bank, mfas, mf_byte)) begin
+        deferred_frames++;
+      end else begin
+        bank_valid = announced_valid;
+        bank = announced_bank;
+      end
       if (bank_valid) begin
         adopt_kind(bank);
         take_bank(bank);
@@ -721,10 +741,8 @@ class am_tb_amp_demux;
       announced_valid = 0;
       mf_started = 1;
 
-      // An ODU2 that becomes an ODU3 takes the bank at one of its own
-      // multiframe starts, which need not be one of the ODU3. The
-      // specification does not fix the index of that frame, so either is
-      // taken, and the word count of the short multiframe is not checked.
+      // A take of the ODU3 kind off its multiframe start leaves a short first
+      // multiframe, whose word count is not checked
       if (slot_total != old_total && mfas % slot_total != 0) begin
         kind_frames++;
         partial_mf = 1;
@@ -863,8 +881,9 @@ class am_tb_amp_demux;
     $display(
         "RESULT %s_leaving zero_words %0d all_ones_words %0d other_words %0d jc_frames %0d jc_nonzero %0d",
         name, leaving_zero, leaving_ones, leaving_other, leaving_jc, leaving_jc_nonzero);
-    $display("RESULT %s_switches odu4_flips %0d bank_takes %0d restarts %0d kind_frames %0d", name,
-             flips, takes, restarts, kind_frames);
+    $display(
+        "RESULT %s_switches odu4_flips %0d bank_takes %0d restarts %0d kind_frames %0d deferred_frames %0d",
+        name, flips, takes, restarts, kind_frames, deferred_frames);
     if (looh != null) begin
       $display("RESULT %s_level_frames %0d bip_frames %0d level_errors %0d", name, level_frames,
                level_bip_frames, level_errors);
