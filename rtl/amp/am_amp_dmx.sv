@@ -147,7 +147,7 @@ module am_amp_dmx
   logic jc_differ;
   car_t x1_car;
   logic [1:0] kind_odu3;
-  logic [1:0] odu3;  // frame format of the carrier in each bank
+  logic [1:0] bank_odu3;  // frame format of the carrier in each bank
   logic take;
 
   assign st   = car_q[x1_entry_q];
@@ -163,9 +163,9 @@ module am_amp_dmx
     for (int unsigned b = 0; b < 2; b++) begin
       kind_odu3[b] = (tbl_ctx[b][x1_q.ctx].kind == ODU3);
     end
-    odu3[0] = tbl_ctx[0][x1_q.ctx].enable ? kind_odu3[0] : kind_odu3[1];
-    odu3[1] = tbl_ctx[1][x1_q.ctx].enable ? kind_odu3[1] : kind_odu3[0];
-    x1_car.odu3 = odu3[st.bank];
+    bank_odu3[0] = tbl_ctx[0][x1_q.ctx].enable ? kind_odu3[0] : kind_odu3[1];
+    bank_odu3[1] = tbl_ctx[1][x1_q.ctx].enable ? kind_odu3[1] : kind_odu3[0];
+    x1_car.odu3 = bank_odu3[st.bank];
     take = 1'b0;
     mask = x1_car.odu3 ? 4'hF : 4'h3;
     k = x1_q.sof ? '0 : ((st.k == LAST_WORD) ? '0 : st.k + 1'b1);
@@ -258,13 +258,13 @@ module am_amp_dmx
 
       // A change of frame format takes force only at MFAS mod 16 = 0, as in the mux
       take = x1_car.mf_start && st.accepted && ((st_new.mfas[AMP_SLOT_W-1:0] == '0)
-          || !(odu3[st.bank] || odu3[st.accepted_bank]));
+          || !(bank_odu3[st.bank] || bank_odu3[st.accepted_bank]));
       if (take) begin
         st_new.bank   = st.accepted_bank;
         st_new.locked = 1'b1;
       end
       x1_car.flip  = x1_car.mf_start && (st_new.bank != st.bank);
-      x1_car.widen = x1_car.flip && !x1_car.odu3 && odu3[st_new.bank];
+      x1_car.widen = x1_car.flip && !x1_car.odu3 && bank_odu3[st_new.bank];
     end
 
     if (k == ROW2_WORD) begin
