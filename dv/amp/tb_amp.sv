@@ -151,13 +151,16 @@ module tb_amp;
   int odu4_slot[2][SLOTS];
 
   // A sub-tributary carried unchanged across a switch: sound under car in both banks, with the
-  // same own entry, and its carrier's entry (CM_NOMINAL aside) and ODU4 slots alike as well
+  // same own entry, and its carrier's entry (CM_NOMINAL aside) and ODU4 slots alike as well.
+  // The carrier's PARENT is compared although a direct context does not use it, because both
+  // tributary buffers flush on it.
   function automatic bit unchanged_sub(input int c, input int car);
     if (!sub_of(0, c, car) || !sub_of(1, c, car)) return 1'b0;
     if (desc[0][c].kind != desc[1][c].kind || desc[0][c].slots != desc[1][c].slots) return 1'b0;
     if (desc[0][car].enable != desc[1][car].enable || desc[0][car].sub != desc[1][car].sub
-        || desc[0][car].kind != desc[1][car].kind || desc[0][car].first != desc[1][car].first
-        || desc[0][car].count != desc[1][car].count) begin
+        || desc[0][car].kind != desc[1][car].kind || desc[0][car].parent != desc[1][car].parent
+        || desc[0][car].first != desc[1][car].first || desc[0][car].count != desc[1][car].count)
+    begin
       return 1'b0;
     end
     for (int s = 0; s < SLOTS; s++) begin
@@ -1483,6 +1486,26 @@ module tb_amp;
     for (int s = 0; s < 4; s++) check_restart(KIND_ODU3 + 1 + s);
   endtask
 
+  // Only the PARENT field of the ODU3 changes, to the direct ODU0. The ODU3 stays direct with SUB
+  // clear, so the field means nothing for it, but the buffers flush its ODU1 on it.
+  task automatic parent_field();
+    int idle;
+    idle = 1 - int'(gmx_tx_bank);
+    desc[idle][KIND_ODU3].parent = direct_ctx;
+    write_ctx(idle, KIND_ODU3);
+    for (int s = 0; s < 4; s++) begin
+      expect_restart(KIND_ODU3 + 1 + s);
+      if (unchanged_sub(KIND_ODU3 + 1 + s, KIND_ODU3)) begin
+        fail_check($sformatf("ctx %0d: the line model carries it unchanged", KIND_ODU3 + 1 + s));
+      end
+    end
+    flip_after(KIND_ODU3, idle);
+    wait (car_bank[KIND_ODU3] == idle);
+    $display("RESULT carrier %0d takes the new bank at cycle %0d", KIND_ODU3, cycle);
+    run_frames(KIND_ODU3, 16 * 6);
+    for (int s = 0; s < 4; s++) check_restart(KIND_ODU3 + 1 + s);
+  endtask
+
   // ctx 6 moves from carrier slot 5 to 15 of the ODU3, and ctx 21 and 22 of the ODU2 swap
   // carrier slots 0 and 1, all three while they carry data
   task automatic reslot_restart();
@@ -2012,7 +2035,8 @@ module tb_amp;
       "drain": begin
         setup_drain();
       end
-      "carrier_kind", "carrier_kind_up", "carrier_kind_up_mid", "carrier_slots": begin
+      "carrier_kind", "carrier_kind_up", "carrier_kind_up_mid", "carrier_slots", "parent_field":
+      begin
         setup_carrier_change();
       end
       "kind_phase": begin
@@ -2106,6 +2130,10 @@ module tb_amp;
       "reslot_restart": begin
         run_frames(0, 16 * 6);
         reslot_restart();
+      end
+      "parent_field": begin
+        run_frames(KIND_ODU3, 16 * 6);
+        parent_field();
       end
       "kind_phase": begin
         int phase;

@@ -105,7 +105,7 @@ TESTS += $(addprefix test-amp-,$(AMP_LEAVE))
 $(addprefix test-amp-,$(AMP_LEAVE)): test-amp-%: sim-amp
 	@scripts/vsim amp-$* $(AMP_SIM) -- +test=$(subst -,_,$*)
 
-AMP_RESTART := carrier-kind carrier-kind-up carrier-kind-up-mid carrier-slots reslot-restart
+AMP_RESTART := carrier-kind carrier-kind-up carrier-kind-up-mid carrier-slots reslot-restart parent-field
 TESTS += $(addprefix test-amp-,$(AMP_RESTART))
 
 .PHONY: $(addprefix test-amp-,$(AMP_RESTART))
