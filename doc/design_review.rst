@@ -777,7 +777,7 @@ CM_NOMINAL, and one port in frame loss across the flip.
      - The change flag compares every field that the buffers compare, the
        parent's PARENT included, so the flagged sub-tributaries are exactly
        the flushed ones.
-     - none yet
+     - test-amp-parent-field
    * - C5
      - A port on which the carrier lost lock across a change of its kind
        recovers after the mux has taken the new bank. Its demux still has
