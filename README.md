@@ -9,8 +9,9 @@ ODU, each tributary is selected from either line, and each leaves at its own
 rate. The block runs on one 450 MHz clock and targets ASAP7.
 
 This is not release 1.0, because `make pnr` is not complete, the pacing
-target is missed at full load and a carrier that changes its kind at a table
-switch loses words of its sub-tributaries (see Known issues).
+target is missed at full load, and two facing chips that change their tables
+out of the specified order can put one context's words into another context's
+ring (see Known issues).
 
 ```
                  +------------------------------------------------------------------+
@@ -50,8 +51,12 @@ Every unit is built, connected in `am_top` and tested in its own testbench.
   delineation per port (`am_gdm`).
 - The AMP second stage for ODU1 in ODU2 or ODU3 and ODU2 in ODU3, with JC
   majority vote in the demux. A sub-tributary that joins or leaves a carrier
-  at a table switch is carried only once the carrier's own bank agrees with
-  the ODU4 bank, on transmit and on each receive port (`am_amp`).
+  at a table switch, or that is not carried unchanged (re-slotted, or under a
+  carrier that moves or changes its entry), restarts once the carrier's own
+  bank agrees with the ODU4 bank, on transmit and on each receive port. A
+  carrier that changes between ODU2 and ODU3 takes the new bank only at an
+  ODU3 multiframe start, and the mapper restarts a carrier's rate count when
+  its slot count or nominal Cm changes (`am_amp`, `am_gmx`).
 - The shared tributary buffer per direction, with rings of 20n words, a capped
   pool, per-bank staging queues and overflow recentering counted on the
   context that overflowed (`am_tbuf`).
@@ -227,20 +232,23 @@ the end of the session. None of the three has a result on this RTL.
   `test-pace-full-seed2`) or stay busy for two cycles at the same 12% of
   cycles (2.405 in `test-pace-pairs`, and 2.413 in the model's own
   schedule). Seed 1 of `test-pace-full` passes with 1.970.
-- A carrier whose KIND changes between ODU2 and ODU3 at a switch, with its
-  sub-tributary entries unchanged, keeps its old frame format until it takes
-  the new bank, while the mapper already reads it at the new rate. Its
-  sub-tributaries overflow or carry all-ones words for up to two carrier
-  multiframes. In `test-top-amp-restart` an ODU1 under an ODU3 carrier that
-  becomes an ODU2 counts 6 ingress overflows and loses 1,970 words in 7 gaps
-  on each line.
-- A sub-tributary in data that is flushed at a switch (re-slotted in its
-  carrier, or its carrier moved) stays in data with an empty ring, so a few
-  of its data positions carry all-ones words and egress flags frame starts at
-  its old phase until its LO framer finds the new one (2 to 4 all-ones words
-  and up to 10 misplaced start flags in `test-top-amp-restart` and
-  `test-top-amp-move`). The specification gives no restart rule for this
-  case, and the tests count these words without judging them.
+- Software must not rewrite the old bank until every carrier shows the new
+  bank in TX_BANK of CARRIER_STATUS and on each port where it is locked
+  (specification, Contexts and tables). The block does not enforce this. A
+  rewrite during the lag, even an identical one, clears a sub-tributary's
+  placement for up to one sweep, which can put about 2 zero words into an
+  untouched sub-tributary at the far end, and it can cancel the restart of the
+  sub-tributaries of a changed carrier (design review C2 and C3, found by
+  reading, no test).
+- A port that loses its carrier's lock across a carrier kind change and locks
+  again after the mux has flipped takes the bank with JCs from before the flip
+  (design review C5). The LO restart of the flagged sub-tributaries on that
+  port hides it unless that port is selected while in SF. Found by reading,
+  and no test covers it.
+- At a flip that restarts a carrier's virtual fill, up to three carrier reads
+  of old-bank positions issued just before the flip still come off the new
+  count. This matters only for a carrier that owns ODU4 slots 77 to 79, and
+  no test covers it.
 - The interface gives the stall of one transmit port that costs nothing (up
   to 27 cycles from reset) and the stall that overruns (31 cycles) from a
   cycle model of the pull logic of am_ltx and am_gmx. No test checks either
