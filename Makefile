@@ -20,8 +20,10 @@ include $(sort $(wildcard dv/*/test.mk))
 # time on a plain -O1 build of the model (3,200 to 3,800 cycles per CPU second), where
 # test-top-protection took 384 CPU seconds, test-top-isolation-odu0 323 to 367 s, test-top-facing
 # 361 s (two chips) and test-top-egress-stall 126 s. The profile build of sim-top runs the one-chip
-# tests in 10 to 40% less time and takes about 2.5 times as long to build as the plain one. The
-# sim-top-facing build took about 690 s, and about 30% less since its functions are split.
+# tests in about half the time of the plain one (test-top-pace-drain 29 against 61 CPU seconds,
+# test-top-looh-bip 40 against 85) and takes about 2.8 times as long to build (757 against 269 CPU
+# seconds, 190 of them in its training runs). The sim-top-facing build took about 690 s, and about
+# 30% less since its functions are split.
 LONG_TESTS := test-top-facing test-top-facing-s2 test-top-facing-s3 test-top-isolation-odu0
 LONG_TESTS += test-top-protection test-top-isolation-mix test-top-egress-stall test-top-oh-errors
 LONG_TESTS += test-top-short-fail
