@@ -44,14 +44,14 @@ ports only. The unit syntheses take about two hours, and the OpenSTA session
 needs 10 GB. No synthesis log shows a latch, a combinational loop or a
 dropped initial value.
 
-The figures below are from ``make synth`` on the RTL of 54aada4, at the WC
+The figures below are from ``make synth`` on the RTL of 4aadf65, at the WC
 corner before placement, and every unit netlist was synthesized from that
-RTL. The block meets by +235.3 ps (TNS 0) over 2,638,751 cells, 355,336 flops
+RTL. The block meets by +209.8 ps (TNS 0) over 2,664,795 cells, 358,623 flops
 and 50 macros, and its worst path runs from the table bank flag of am_gmx
 (``gmx_tx_bank``) to the lag registers of am_pace. The worst hold slack is
 -1.7 ps, but it is taken with an ideal clock before any hold repair, so it is
 not a sign-off figure. The RTL column is the last change to the unit's file
-list at or before 54aada4. "Inside" is the worst path that starts and ends in
+list at or before 4aadf65. "Inside" is the worst path that starts and ends in
 the instance, and "into it" the worst path that ends in it from another unit
 or a port.
 
@@ -69,23 +69,23 @@ or a port.
    * - am_top own logic
      - am_top
      - 2,042.8
-     - 1,634.6
+     - 1,634.4
      - 5,122
      - 2,666
      - 0
-     - 3885879
+     - 4f4d493
    * - u_amp
      - am_amp
-     - 855.1
-     - 779.4
-     - 364,688
-     - 46,899
+     - 909.5
+     - 615.2
+     - 389,578
+     - 50,105
      - 0
-     - 084799a
+     - 4f4d493
    * - u_csr
      - am_csr
      - 622.3
-     - 923.5
+     - 899.4
      - 71,202
      - 9,764
      - 2
@@ -109,7 +109,7 @@ or a port.
    * - u_gdm0
      - am_gdm
      - 1,084.8
-     - 919.6
+     - 896.5
      - 92,023
      - 17,103
      - 2
@@ -117,19 +117,19 @@ or a port.
    * - u_gdm1
      - am_gdm_port1
      - 1,084.8
-     - 919.6
+     - 896.5
      - 92,023
      - 17,103
      - 2
      - 9904f79
    * - u_gmx
      - am_gmx
-     - 900.4
-     - 1,041.0
-     - 180,387
-     - 24,746
+     - 858.4
+     - 959.1
+     - 181,541
+     - 24,827
      - 0
-     - d20bec3
+     - 550faf4
    * - u_looh
      - am_looh
      - 782.8
@@ -189,7 +189,7 @@ or a port.
    * - u_pace
      - am_pace
      - 537.6
-     - 235.3
+     - 209.8
      - 215,431
      - 27,436
      - 0
@@ -205,7 +205,7 @@ or a port.
    * - u_tbuf_egr
      - am_tbuf_egress
      - 354.1
-     - 929.8
+     - 907.9
      - 369,457
      - 39,949
      - 8
@@ -213,12 +213,11 @@ or a port.
    * - u_tbuf_ing
      - am_tbuf
      - 693.8
-     - 288.4
+     - 264.7
      - 310,551
      - 39,162
      - 8
      - dc30703
-
 The pacer and the egress buffer meet through registered busy flags, a
 registered read and a registered refusal. The unit outputs that still follow
 a unit input in the same cycle are listed in the interface (Paths between
