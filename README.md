@@ -119,6 +119,7 @@ unless the row names an older commit.
 | Pacing: after 200 frames, within ±2 words of an ideal clock at the true rate | Judged at every egress word. Unit bench: ODU0 at +100 and -100 ppm 0.616 words, an ODU3 among 49 ODU0 1.859, all 80 slots with 12% of cycles busy per buffer bank 1.970, and an ODU3, a 20-slot ODUflex, an ODU2, an ODU2e, an ODU1 and ten ODU0 on 79 slots 1.906. Missed by an 80-slot ODUflex alone (2.718), by a 40-slot ODUflex whose rate steps inside the window (2.197), by the ODU3 of the full-load case with another draw of busy banks (2.260) or with busy banks in two-cycle runs (2.405), and at the top level at full load by an ODU3 (see the known issues) | `make test-pace-ppm`, `test-pace-odu3`, `test-pace-full`, `test-pace-highrate`, `test-pace-flex`, `test-pace-transient`, `test-pace-full-seed2`, `test-pace-pairs`, `test-top-pace-load` |
 | Failed context at egress | After a 4,000-cycle LOS on the selected port, and after a lost JC, every buffered word leaves before the ODU-AIS and the first word after it was received after the return. No context turns to ODU-AIS with a word buffered (unit bench, 19 pacer cases), also when the read of its last word is refused | `make test-top-pace-drain`, `test-pace-drain`, `test-pace-refused` |
 | A sub-tributary that leaves or joins its carrier at a table switch | Unit bench: an ODU1 of an ODU3 made direct, and two ODU1 that trade an ODU3 and an ODU2 carrier: 0 reads of the new rings by the old carriers, 0 old-role words on either egress port after the flip, each new role from a frame start with no all-ones word and every start flag in place, and no Cm report or copy failure of the made-direct context from the demux, also with its old carrier lost on port 1. An ODU1 removed and added back returns at a frame start. Top level: two ODU1 made direct and two that trade carriers, with their clients sending through the switch, carry every word of the new role in order on both lines and egress (0 all-ones, 0 old-role words), 9 untouched contexts clean. Two ODU1 that return as sub-tributaries with AIS_IDLE_CYCLES at 65,535 start from word 0 of a frame with no all-ones word | `make test-amp-move-direct`, `test-amp-move-carrier`, `test-amp-made-direct`, `test-amp-moved`, `test-amp-readd`, `test-top-amp-move`, `test-top-amp-restart` |
+| A carrier that changes its own entry at a table switch | An ODU3 carrier on 31 slots made an ODU2 on 8 of them, and an ODU2 made an ODU3, each with an unchanged ODU1 under it: 0 ingress overflows, the ODU1 restarts from word 0 of a frame and carries every later word in order on both lines and at egress over 159,000 cycles (0 lost, 0 all-ones, 0 all-zero words), the carrier's Cm 3,662 to 3,663 (ODU2) or 14,712 to 14,713 (ODU3) in every multiframe of the new bank, and the direct ODU0 beside it loses nothing. Unit bench: the same for kind changes at every ODU3 multiframe phase, a carrier moved to other slots, a carrier whose PARENT field alone changes and an ODU1 re-slotted in its carrier, and a carrier whose only change is CM_NOMINAL keeps its ODU1 running | `make test-top-carrier-change`, `test-top-carrier-change-up`, `test-top-amp-restart`, `test-amp-carrier-kind`, `test-amp-carrier-kind-up`, `test-amp-kind-phase`, `test-amp-kind-phase-12`, `test-amp-carrier-slots`, `test-amp-parent-field`, `test-amp-reslot-restart`, `test-gmx-carrier-change` |
 | A sub-tributary whose client starts with the table switch | ODU1 in ODU2, ODU1 in ODU3 and ODU2 in ODU3, each client started at the TABLE_CTRL write at +50 ppm: 0 ingress overflows, the line starts at a frame start and carries every later word in order with no all-ones word. Two sub-tributary clients that stop under running carriers: every written word reaches the line before the first all-ones word | `make test-top-amp-start`, `test-amp-switch-start`, `test-amp-drain` |
 | Frame alignment at every bit offset | All 256 offsets acquired and descrambled | `make test-lrx` |
 | JC errors at the demapper | 24 single-bit errors corrected and counted as corrected with no word lost. 276 two-bit errors counted, each costing its context one multiframe on that port and nothing else. 4 JC lost to frames flagged OOF cost their contexts one multiframe and count nothing. 24 single-bit errors on words with the FEC flag counted as JC errors, each costing its multiframe, and 8 clean JC with the flag taken (unit level) | `make test-gdm-jcfix`, `test-gdm-jcdouble`, `test-gdm-jcoof`, `test-gdm-jcfec` |
@@ -135,7 +136,7 @@ unless the row names an older commit.
 | Coverage: 90% of lines and branches | Lines 97.7% (2,721 of 2,785) and branches 97.7% (1,830 of 1,874) over the unit benches, every unit at 90% or more, every cover point hit, on bd4488e. Exclusions and reasons are in `dv/coverage/exclusions.txt` | `make coverage` (in `.ci/run`) |
 | Formal: buffer isolation and table-switch atomicity at four tributaries and an 8-byte word | At 4 contexts and a 64-bit word, pointer isolation and staging queues of at most 4 entries proved unbounded, order and no loss or duplication to depth 9, pool page isolation to depth 10. Table switch proved unbounded (abc pdr) at 4 contexts and 4 slots | `make formal`, `make formal-gmx_switch` |
 | Mutants: 30 one-line faults, each caught by a test or proved equivalent, at most two waived | 44 rows: 35 killed (M45 now by `test-pace-full`, because `test-pace-transient` misses the pacing target on the clean tree), 8 proved equivalent (M16, M20, M28 and M43 on an older tree, on files unchanged since), 1 waived (M21) | `make mutants`, `make mutants-equiv` |
-| Timing at 450 MHz, whole block | +235.3 ps (TNS 0) at WC before placement over 2,638,751 cells, 355,336 flops and 50 macros, every unit netlist from the RTL of 54aada4. Worst path from the table bank flag of am_gmx to the lag registers of am_pace | `make synth` |
+| Timing at 450 MHz, whole block | +209.8 ps (TNS 0) at WC before placement over 2,664,795 cells, 358,623 flops and 50 macros, every unit netlist from the RTL of 4aadf65. Worst path from the table bank flag of am_gmx to the lag registers of am_pace | `make synth` |
 | Layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 12 of 31 builds met (amp-tbl-c8, amp-own-c8 and amp-mux-own-c8 on the RTL of 54aada4, pace-c8 on the am_pace RTL before its last change, the other 8 on older RTL), 2 missed in their first run and 17 have not run to the end (see Layout on ASAP7) | `make pnr` |
 | Gate level: one top-level test on the netlist, and reset from X | On the netlist of the RTL of 54aada4 at 8 contexts (`make gls-netlist`): `test-top-odu0-p0` passes with 0 scoreboard errors over 481,403 cycles. Reset from X passes in Icarus, with all 15 control output bits known in the last reset cycle and from the 16th to the 512th cycle after release and no data output bit unknown | `make gls-top`, `make gls-x` |
 | CI run time: half an hour, and within 100 minutes on two cores | `.ci/run` from a fresh clone of bd4488e with CI=true and an empty HOME on eight cores: exit 0 in 1,807 s, 216 passed, 0 failed, 7 listed known failures, coverage targets met, pool 13,450 CPU seconds. Two cores were not measured; at half the pool that is about 112 minutes, over the 100-minute limit, and the top-level tests run up to twice their former CPU time (see Known issues) | `.ci/run` |
