@@ -233,6 +233,11 @@ the end of the session. None of the three has a result on this RTL.
   `test-pace-full-seed2`) or stay busy for two cycles at the same 12% of
   cycles (2.405 in `test-pace-pairs`, and 2.413 in the model's own
   schedule). Seed 1 of `test-pace-full` passes with 1.970.
+- A sub-tributary that restarts at a table switch, or returns from a direct
+  role, counts one egress underflow at its restart (`test-top-carrier-change`,
+  `-up` and `test-top-amp-restart`). The count stays on that context, but the
+  specification does not say whether a restart should count one, and the
+  tests print the counter without judging it.
 - Software must not rewrite the old bank until every carrier shows the new
   bank in TX_BANK of CARRIER_STATUS and on each port where it is locked
   (specification, Contexts and tables). The block does not enforce this. A
