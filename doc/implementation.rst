@@ -55,6 +55,11 @@ list at or before 4aadf65. "Inside" is the worst path that starts and ends in
 the instance, and "into it" the worst path that ends in it from another unit
 or a port.
 
+Timed alone against the port budget of the SDC (``make syn-amp``, RTL of
+4aadf65), am_amp meets by +113.8 ps on its unregistered read path from the
+mapper to the ingress buffer (``gmx_amp_rd`` to ``amp_tbuf_rd_ctx``), and by
++909.5 ps between its own registers.
+
 .. list-table::
    :header-rows: 1
 

@@ -223,11 +223,6 @@ the end of the session. None of the three has a result on this RTL.
   read window and the projected-credit scheduler. `make synth` and `make gls`
   ran on it, and amp-tbl-c8, amp-own-c8 and amp-mux-own-c8 met. amp-queue-c8,
   amp-dmx-c8 and pace-c8 have no result on it (see Layout on ASAP7).
-- Through am_amp, the mapper's read passes to the ingress buffer without a
-  register (`gmx_amp_rd` to `amp_tbuf_rd_ctx` and `amp_tbuf_rd_valid`). Timed
-  alone against the port budget of the SDC, this path misses by 32.3 ps on
-  the RTL of 54aada4. In the linked block it meets with the block's worst
-  slack of +235.3 ps or more.
 - At unit level the ODU3 of the full-load case misses the pacing target when
   the busy banks are drawn from another seed (2.260 words in
   `test-pace-full-seed2`) or stay busy for two cycles at the same 12% of
