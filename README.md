@@ -137,7 +137,7 @@ unless the row names an older commit.
 | Formal: buffer isolation and table-switch atomicity at four tributaries and an 8-byte word | At 4 contexts and a 64-bit word, pointer isolation and staging queues of at most 4 entries proved unbounded, order and no loss or duplication to depth 9, pool page isolation to depth 10. Table switch proved unbounded (abc pdr) at 4 contexts and 4 slots | `make formal`, `make formal-gmx_switch` |
 | Mutants: 30 one-line faults, each caught by a test or proved equivalent, at most two waived | 44 rows: 35 killed (M45 now by `test-pace-full`, because `test-pace-transient` misses the pacing target on the clean tree), 8 proved equivalent (M16, M20, M28 and M43 on an older tree, on files unchanged since), 1 waived (M21) | `make mutants`, `make mutants-equiv` |
 | Timing at 450 MHz, whole block | +209.8 ps (TNS 0) at WC before placement over 2,664,795 cells, 358,623 flops and 50 macros, every unit netlist from the RTL of 4aadf65. Worst path from the table bank flag of am_gmx to the lag registers of am_pace | `make synth` |
-| Layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 12 of 31 builds met (amp-tbl-c8, amp-own-c8 and amp-mux-own-c8 on the RTL of 54aada4, pace-c8 on the am_pace RTL before its last change, the other 8 on older RTL), 2 missed in their first run and 17 have not run to the end (see Layout on ASAP7) | `make pnr` |
+| Layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 14 of 31 builds met (amp-tbl-c8, amp-mux-own-c8, amp-dmx-c8 and gmx-c8 on the RTL of 4aadf65, amp-own-c8 and pace-c8 on files unchanged since 54aada4, the other 8 on older RTL), 3 missed in their first run (amp-queue-c8, tbuf-small-egress, looh-engine-c8) and 14 have not been laid out (see Layout on ASAP7) | `make pnr` |
 | Gate level: one top-level test on the netlist, and reset from X | On the netlist of the RTL of 54aada4 at 8 contexts (`make gls-netlist`): `test-top-odu0-p0` passes with 0 scoreboard errors over 481,403 cycles. Reset from X passes in Icarus, with all 15 control output bits known in the last reset cycle and from the 16th to the 512th cycle after release and no data output bit unknown | `make gls-top`, `make gls-x` |
 | CI run time: half an hour, and within 100 minutes on two cores | `.ci/run` from a fresh clone of bd4488e with CI=true and an empty HOME on eight cores: exit 0 in 1,807 s, 216 passed, 0 failed, 7 listed known failures, coverage targets met, pool 13,450 CPU seconds. Two cores were not measured; at half the pool that is about 112 minutes, over the 100-minute limit, and the top-level tests run up to twice their former CPU time (see Known issues) | `.ci/run` |
 
@@ -170,10 +170,13 @@ uncertainty than the SDC gives, and signed off with the SDC's own 50 ps.
 | ltx-scr | scrambler of am_ltx | 1,466 | 0 | 43.9% | 1,044.4 / 87.9 | 1,269.4 / 38.6 | 0 | 0 | 15 min | 2.4 GB | 9506e51 | `make pnr-ltx-scr` |
 | gdm-delay-c8 | payload delay line of am_gdm | 9,642 | 2 | 41.2% | 474.7 / 31.0 | 1,007.4 / 19.2 | 0 | 0 | 23 min | 5.6 GB | aba39b0 | `make pnr-gdm-delay-c8` |
 | looh-engine-c8 (missed) | overhead engine of am_looh with its state RAMs | not routed | 13 | 41% after CTS | | | | global route overflow 656 | 73 min | 1.5 GB | aba39b0 | `make pnr-looh-engine-c8` |
-| amp-tbl-c8 | table copy of am_amp | 7,081 | 0 | 47.0% | 605.4 / 26.1 | 1,090.8 / 26.5 | 0 | 0 | 10 min | 3.8 GB | 54aada4 | `make pnr-amp-tbl-c8` |
+| amp-tbl-c8 | table copy of am_amp | 17,012 | 0 | 44.3% | 609.7 / 39.0 | 1,052.9 / 29.6 | 0 | 0 | 21 min | 7.4 GB | 4aadf65 | `make pnr-amp-tbl-c8` |
 | amp-own-c8 | am_amp logic around its table, mux and demuxes | 3,212 | 0 | 42.7% | 856.0 / 20.2 | 1,228.5 / 23.8 | 0 | 0 | 6 min | 3.4 GB | 54aada4 | `make pnr-amp-own-c8` |
-| amp-mux-own-c8 | AMP mux logic around its queues and word assembly | 9,881 | 0 | 43.8% | 269.8 / 37.8 | 579.0 / 26.5 | 0 | 0 | 15 min | 3.6 GB | 54aada4 | `make pnr-amp-mux-own-c8` |
-| pace-c8 | am_pace at 8 contexts | 38,582 | 0 | 42.2% | 174.3 / 36.6 | 909.4 / 14.3 | 0 | 0 | 80 min | not kept | 1c92255 | `make pnr-pace-c8` |
+| amp-mux-own-c8 | AMP mux logic around its queues and word assembly | 9,984 | 0 | 43.7% | 241.6 / 36.9 | 563.0 / 23.1 | 0 | 0 | 10 min | 4.8 GB | 4aadf65 | `make pnr-amp-mux-own-c8` |
+| pace-c8 | am_pace at 8 contexts | 38,755 | 0 | 42.2% | 200.7 / 35.3 | 915.6 / 18.0 | 0 | 0 | 39 min | 12.7 GB | 54aada4 | `make pnr-pace-c8` |
+| gmx-c8 | am_gmx at 8 contexts | 39,328 | 0 | 42.8% | 283.6 / 57.1 | 921.8 / 19.5 | 0 | 0 | 30 min | 12.9 GB | 4aadf65 | `make pnr-gmx-c8` |
+| amp-queue-c8 (missed) | carrier word queues of the AMP mux | 40,186 | 0 | 41.2% | **-157.9** (TNS -579.8) / 47.4 | 342.3 / 20.2 | 0 | 0 | 46 min | 14.4 GB | 54aada4 | `make pnr-amp-queue-c8` |
+| amp-dmx-c8 | one AMP demux | 42,472 | 0 | 43.3% | 314.3 / 33.0 | 608.7 / 23.2 | 0 | 0 | 39 min | 14.3 GB | 4aadf65 | `make pnr-amp-dmx-c8` |
 | tbuf-bank-c8 | one of 8 ingress banks, with its RAM macro | 10,975 | 1 | 41.8% | 69.1 / 40.9 | 454.0 / 21.0 | 0 | 0 | 28 min | 5.0 GB | aba39b0 | `make pnr-tbuf-bank-c8` |
 | tbuf-bank-egress-c8 | one of 8 egress banks, with its RAM macro | 12,795 | 1 | 41.8% | 10.1 / 58.5 | 402.2 / 22.7 | 0 | 0 | 38 min | 5.9 GB | aba39b0 | `make pnr-tbuf-bank-egress-c8` |
 | tbuf-small-egress (missed) | whole egress am_tbuf at a reduced size | 36,587 | 0 | 41.1% | **-37.3** (TNS -5,913.9) / 41.0 | 1,048.0 / 20.9 | 0 | 0 | 69 min | 11.6 GB | aba39b0 | `make pnr-tbuf-small-egress` |
@@ -182,19 +185,24 @@ The rows of aba39b0 ran on the flow of c63fddf, except tbuf-bank-c8 (c70baf6)
 and tbuf-small-egress (aba39b0, before its setup repair margin). Since the
 RTL commits of the older rows, am_snc and am_lrx have changed, and the package
 has gained the FEC row flag, so the snc and lrx rows are not of this RTL. The
-files of am_fecd_chien and am_ltx_scr have not changed since. The rows of
-54aada4 and 1c92255 ran on the flow of this tree. am_tbuf has changed since
-the tbuf rows. The pace-c8 row is of the RTL of 1c92255, and am_pace has
-since changed in the drained check of a refused read, so it is not of this
-RTL.
+files of am_fecd_chien and am_ltx_scr have not changed since. am_tbuf has
+changed since the tbuf rows. The rows of 4aadf65 and 54aada4 ran on the flow
+of this tree. The files of am_pace, am_amp_queue and the own logic of am_amp
+(amp-own-c8) are the same at 4aadf65 as at 54aada4, so those rows are of the
+current RTL.
+
+amp-queue-c8 misses WC setup on one path that runs from an input port to an
+output port (`query_entry` to `query_reads`), the count of reads already
+decided for a sub-tributary. Cut out of am_amp_mux, the path gets only the
+40% of the period that the SDC's port delays leave. In the linked block it
+starts and ends at registers of the mux, and `make synth` puts every path
+inside am_amp at +909.5 ps or more. The repair after the clock tree stayed
+at about -150 ps, so a wider repair margin would not close it, and no second
+run has been made.
 
 These builds have not been laid out: ohm, fecd-syn, fecd-kes, fecd-delay,
-ltx-fifo, ltx-rsenc, ltx-own, csr-c8, gmx-c8, gdm-own-c8, looh-tap-c8,
-looh-tap-rx-c8, looh-own-c8, amp-asm-c8 and tbuf-small. amp-queue-c8 and
-amp-dmx-c8 were started on the RTL of 54aada4 and stopped in detailed route,
-where they took 12.3 and 12.9 GB beside other runs, and pace-c8 on that RTL
-was stopped by the machine running out of memory beside them and then for
-the end of the session. None of the three has a result on this RTL.
+ltx-fifo, ltx-rsenc, ltx-own, csr-c8, gdm-own-c8, looh-tap-c8,
+looh-tap-rx-c8, looh-own-c8, amp-asm-c8 and tbuf-small.
 
 ## Known issues
 
@@ -218,11 +226,11 @@ the end of the session. None of the three has a result on this RTL.
   with the ODU3's slots side by side still exceed it. That loop has not been
   built.
 - CI has not been timed on two cores since the pool grew to 13,450 CPU seconds. test-top-pace-drain took 77 CPU seconds alone on an idle machine against 36 in the previous CI run, and 68 on the RTL of 1c92255 in the same way, so most of the slowdown came before the RTL changes of 54aada4. Its cause has not been traced.
-- The layouts of the changed AMP and pacer builds are incomplete on the RTL
-  of 54aada4, which holds every RTL change of the AMP bank rule, the pacer's
-  read window and the projected-credit scheduler. `make synth` and `make gls`
-  ran on it, and amp-tbl-c8, amp-own-c8 and amp-mux-own-c8 met. amp-queue-c8,
-  amp-dmx-c8 and pace-c8 have no result on it (see Layout on ASAP7).
+- amp-queue-c8 misses WC setup by 157.9 ps (TNS -579.8 ps) in its first run,
+  on the pass-through from `query_entry` to `query_reads` under the port
+  budget of the SDC (see Layout on ASAP7). A register on the count, or a
+  count taken one stage earlier in the mux, would remove the pass-through.
+  Neither is built, and no second run has been made.
 - At unit level the ODU3 of the full-load case misses the pacing target when
   the busy banks are drawn from another seed (2.260 words in
   `test-pace-full-seed2`) or stay busy for two cycles at the same 12% of
@@ -270,9 +278,9 @@ the end of the session. None of the three has a result on this RTL.
   and words can then land in another context's ring (read from the RTL, not
   run). The block does not detect it, and no test covers it. A ready bit per bank, cleared by any table
   write and checked by the receive ports, would close it.
-- `make pnr` is incomplete. 19 of the 31 builds have not been laid out, and
-  the snc and lrx layouts are of RTL that has changed since. Two builds at
-  about 36,000 cells need about 12 GB each in detailed routing, so on this
+- `make pnr` is incomplete. 14 of the 31 builds have not been laid out, and
+  the snc, lrx and tbuf layouts are of RTL that has changed since. Builds of
+  about 40,000 cells need 12 to 14 GB each in detailed routing, so on this
   machine one runs at a time beside a smaller one.
 - `tbuf-small-egress` misses WC setup by 37.3 ps (TNS -5,913.9 ps) in its
   first run. Every failing path starts at the read context register of
