@@ -685,12 +685,12 @@ parses the whole netlist. ``gls-top`` prints a ``PROGRESS`` line every 10,000
 cycles (``+PROGRESS=``). Both checks fail when a netlist file is missing, and
 at a wall-clock limit of 4 hours (``gls-top``) or 1 hour (``gls-x``).
 
-Both checks passed on the netlist of the RTL of 54aada4, which ``make
-gls-netlist`` wrote beside the synthesis and layout runs. am_lrx, am_fecd,
+Both checks passed on the netlist of the RTL of 4aadf65. am_lrx, am_fecd,
 am_ltx and am_ohm (both ports) took their full-size netlists, and am_gdm's
-port 1 took the netlist of port 0. ``gls-top`` ran 481,403 cycles in 1,225
-CPU seconds with 0 scoreboard errors, and ``gls-x`` passed with all 15
-control output bits known. In the
+port 1 took the netlist of port 0. ``gls-top`` ran 481,403 cycles in 983 CPU
+seconds with 0 scoreboard errors, and ``gls-x`` passed with all 15 control
+output bits known. The Icarus build of ``gls-x`` peaks at about 16 GB, so it
+must not run beside a layout. In the
 builds with 8 contexts some reads still go through a truncated context index
 whose value is then discarded (the mapper, demapper and LO tap state of a slot
 that is not a context), and none of them writes anything.

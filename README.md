@@ -138,7 +138,7 @@ unless the row names an older commit.
 | Mutants: 30 one-line faults, each caught by a test or proved equivalent, at most two waived | 44 rows: 35 killed (M45 now by `test-pace-full`, because `test-pace-transient` misses the pacing target on the clean tree), 8 proved equivalent (M16, M20, M28 and M43 on an older tree, on files unchanged since), 1 waived (M21) | `make mutants`, `make mutants-equiv` |
 | Timing at 450 MHz, whole block | +209.8 ps (TNS 0) at WC before placement over 2,664,795 cells, 358,623 flops and 50 macros, every unit netlist from the RTL of 4aadf65. Worst path from the table bank flag of am_gmx to the lag registers of am_pace | `make synth` |
 | Layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 14 of 31 builds met (amp-tbl-c8, amp-mux-own-c8, amp-dmx-c8 and gmx-c8 on the RTL of 4aadf65, amp-own-c8 and pace-c8 on files unchanged since 54aada4, the other 8 on older RTL), 3 missed in their first run (amp-queue-c8, tbuf-small-egress, looh-engine-c8) and 14 have not been laid out (see Layout on ASAP7) | `make pnr` |
-| Gate level: one top-level test on the netlist, and reset from X | On the netlist of the RTL of 54aada4 at 8 contexts (`make gls-netlist`): `test-top-odu0-p0` passes with 0 scoreboard errors over 481,403 cycles. Reset from X passes in Icarus, with all 15 control output bits known in the last reset cycle and from the 16th to the 512th cycle after release and no data output bit unknown | `make gls-top`, `make gls-x` |
+| Gate level: one top-level test on the netlist, and reset from X | On the netlist of the RTL of 4aadf65 at 8 contexts (`make gls-netlist`): `test-top-odu0-p0` passes with 0 scoreboard errors over 481,403 cycles. Reset from X passes in Icarus, with all 15 control output bits known in the last reset cycle and from the 16th to the 512th cycle after release and no data output bit unknown | `make gls-top`, `make gls-x` |
 | CI run time: half an hour, and within 100 minutes on two cores | `.ci/run` from a fresh clone of bd4488e with CI=true and an empty HOME on eight cores: exit 0 in 1,807 s, 216 passed, 0 failed, 7 listed known failures, coverage targets met, pool 13,450 CPU seconds. Two cores were not measured; at half the pool that is about 112 minutes, over the 100-minute limit, and the top-level tests run up to twice their former CPU time (see Known issues) | `.ci/run` |
 
 ## Layout on ASAP7
