@@ -133,13 +133,13 @@ unless the row names an older commit.
 | Egress TREADY stalls | Stalls of 45 cycles up to the specification's bound (6,169 cycles for five ODU0) move no counter and keep every context within 1.091 words of its ideal clock, judged at every egress word. A 20,000-cycle stall costs each context 1 or 2 overflows and 1 underflow, counted on that context, with 0 byte errors | `make test-top-egress-stall` |
 | ODU4 monitoring | 916 injected bit errors over 150 frames: for SM, PM and every TCM the BIP-8 count, the BEI sent back and the far-end BEI counter all equal the model's 446 | `make test-top-ohm` |
 | Reset under traffic and the first access after it | No ready and no valid from the first edge of reset to the second after release, the first access and ingress word after release taken, 1,348 registers at their reset values, among them port counter 24 (corrected JC) after a corrected JC on each line before every reset | `make test-top-reset-rst_n`, `test-top-reset-access` |
-| Coverage: 90% of lines and branches | Lines 97.7% (2,721 of 2,785) and branches 97.7% (1,830 of 1,874) over the unit benches, every unit at 90% or more, every cover point hit, on bd4488e. Exclusions and reasons are in `dv/coverage/exclusions.txt` | `make coverage` (in `.ci/run`) |
+| Coverage: 90% of lines and branches | Lines 97.8% (2,756 of 2,818) and branches 97.7% (1,848 of 1,892) over the unit benches, every unit at 90% or more, every cover point hit, on de06a0b. Exclusions and reasons are in `dv/coverage/exclusions.txt` | `make coverage` (in `.ci/run`) |
 | Formal: buffer isolation and table-switch atomicity at four tributaries and an 8-byte word | At 4 contexts and a 64-bit word, pointer isolation and staging queues of at most 4 entries proved unbounded, order and no loss or duplication to depth 9, pool page isolation to depth 10. Table switch proved unbounded (abc pdr) at 4 contexts and 4 slots | `make formal`, `make formal-gmx_switch` |
 | Mutants: 30 one-line faults, each caught by a test or proved equivalent, at most two waived | 44 rows: 35 killed (M45 now by `test-pace-full`, because `test-pace-transient` misses the pacing target on the clean tree), 8 proved equivalent (M16, M20, M28 and M43 on an older tree, on files unchanged since), 1 waived (M21) | `make mutants`, `make mutants-equiv` |
 | Timing at 450 MHz, whole block | +209.8 ps (TNS 0) at WC before placement over 2,664,795 cells, 358,623 flops and 50 macros, every unit netlist from the RTL of 4aadf65. Worst path from the table bank flag of am_gmx to the lag registers of am_pace | `make synth` |
 | Layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 14 of 31 builds met (amp-tbl-c8, amp-mux-own-c8, amp-dmx-c8 and gmx-c8 on the RTL of 4aadf65, amp-own-c8 and pace-c8 on files unchanged since 54aada4, the other 8 on older RTL), 3 missed in their first run (amp-queue-c8, tbuf-small-egress, looh-engine-c8) and 14 have not been laid out (see Layout on ASAP7) | `make pnr` |
 | Gate level: one top-level test on the netlist, and reset from X | On the netlist of the RTL of 4aadf65 at 8 contexts (`make gls-netlist`): `test-top-odu0-p0` passes with 0 scoreboard errors over 481,403 cycles. Reset from X passes in Icarus, with all 15 control output bits known in the last reset cycle and from the 16th to the 512th cycle after release and no data output bit unknown | `make gls-top`, `make gls-x` |
-| CI run time: half an hour, and within 100 minutes on two cores | `.ci/run` from a fresh clone of bd4488e with CI=true and an empty HOME on eight cores: exit 0 in 1,807 s, 216 passed, 0 failed, 7 listed known failures, coverage targets met, pool 13,450 CPU seconds. Two cores were not measured; at half the pool that is about 112 minutes, over the 100-minute limit, and the top-level tests run up to twice their former CPU time (see Known issues) | `.ci/run` |
+| CI run time: half an hour, and within 100 minutes on two cores | `.ci/run` from a fresh clone of de06a0b with CI=true and an empty HOME, limited to two cores with `taskset -c 0,1`: exit 0 in 86.5 minutes (5,190 s), 228 passed, 0 failed, 6 listed known failures, coverage targets met, pool 10,304 CPU seconds. Eight cores were not timed on this tree; an earlier run of the same tests without the final documents took 29 minutes on eight cores beside other jobs | `.ci/run` |
 
 ## Layout on ASAP7
 
@@ -225,7 +225,6 @@ looh-tap-rx-c8, looh-own-c8, amp-asm-c8 and tbuf-small.
   each of 20 random slot draws at +100 and at -100 ppm, but 2 of 20 draws
   with the ODU3's slots side by side still exceed it. That loop has not been
   built.
-- CI has not been timed on two cores since the pool grew to 13,450 CPU seconds. test-top-pace-drain took 77 CPU seconds alone on an idle machine against 36 in the previous CI run, and 68 on the RTL of 1c92255 in the same way, so most of the slowdown came before the RTL changes of 54aada4. Its cause has not been traced.
 - amp-queue-c8 misses WC setup by 157.9 ps (TNS -579.8 ps) in its first run,
   on the pass-through from `query_entry` to `query_reads` under the port
   budget of the SDC (see Layout on ASAP7). A register on the count, or a
@@ -307,12 +306,11 @@ looh-tap-rx-c8, looh-own-c8, amp-asm-c8 and tbuf-small.
 - The macro hold repair margin raised the hold buffers to 1,755 of the
   about 2,077 that the repair may add in tbuf-bank-c8. A build with more
   macros per cell may reach that limit.
-- CI took 81.7 minutes on two cores on ab88057 and has not been timed on two
-  cores since. Its pool is now 9,969 CPU seconds against 9,770 then, because
-  the one-chip top-level bench is built with gcc profile feedback, so it is
-  expected near 83 minutes, but that is not measured. It is over the
-  half-hour aim on two cores because the top-level tests run 20 to 240 CPU
-  seconds each and most of them bring the block up on their own.
+- CI takes 86.5 minutes on two cores, within the limit but far over the
+  half-hour aim there, because the top-level tests run 20 to 280 CPU seconds
+  each and most of them bring the block up on their own. Their one-chip bench
+  depends on gcc profile feedback, without which they take about twice as
+  long; the build now fails when its training runs leave no profile.
 - Coverage is measured on the unit benches only, because coverage makes the
   top-level build several times longer. `rtl/am_top.sv` is excluded, and its
   two cover points (a table switch during LOF on one port, both ports in LOF)
