@@ -139,7 +139,7 @@ unless the row names an older commit.
 | Timing at 450 MHz, whole block | +209.8 ps (TNS 0) at WC before placement over 2,664,795 cells, 358,623 flops and 50 macros, every unit netlist from the RTL of 4aadf65. Worst path from the table bank flag of am_gmx to the lag registers of am_pace | `make synth` |
 | Layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 14 of 31 builds met (amp-tbl-c8, amp-mux-own-c8, amp-dmx-c8 and gmx-c8 on the RTL of 4aadf65, amp-own-c8 and pace-c8 on files unchanged since 54aada4, the other 8 on older RTL), 3 missed in their first run (amp-queue-c8, tbuf-small-egress, looh-engine-c8) and 14 have not been laid out (see Layout on ASAP7) | `make pnr` |
 | Gate level: one top-level test on the netlist, and reset from X | On the netlist of the RTL of 4aadf65 at 8 contexts (`make gls-netlist`): `test-top-odu0-p0` passes with 0 scoreboard errors over 481,403 cycles. Reset from X passes in Icarus, with all 15 control output bits known in the last reset cycle and from the 16th to the 512th cycle after release and no data output bit unknown | `make gls-top`, `make gls-x` |
-| CI run time: half an hour, and within 100 minutes on two cores | `.ci/run` from a fresh clone of de06a0b with CI=true and an empty HOME, limited to two cores with `taskset -c 0,1`: exit 0 in 86.5 minutes (5,190 s), 228 passed, 0 failed, 6 listed known failures, coverage targets met, pool 10,304 CPU seconds. Eight cores were not timed on this tree; an earlier run of the same tests without the final documents took 29 minutes on eight cores beside other jobs | `.ci/run` |
+| CI run time: half an hour, and within 100 minutes on two cores | `.ci/run` from a fresh clone of de06a0b with CI=true and an empty HOME, limited to two cores with `taskset -c 0,1`: exit 0 in 86.5 minutes (5,190 s), 228 passed, 0 failed, 6 listed known failures, coverage targets met, pool 10,304 CPU seconds. Eight cores were not timed on this tree. An eight-core run of the earlier state f46d795, which lacked test-amp-parent-field and failed lint on a signal name fixed since, took 29 minutes beside other jobs | `.ci/run` |
 
 ## Layout on ASAP7
 
