@@ -1425,6 +1425,14 @@ module tb_amp;
     end
   endtask
 
+  // Once the carrier takes the new bank, run and judge the restart of its four sub-tributaries
+  task automatic judge_restart(input int car, input int idle, input int frames);
+    wait (car_bank[car] == idle);
+    $display("RESULT carrier %0d takes the new bank at cycle %0d", car, cycle);
+    run_frames(car, frames);
+    for (int s = 0; s < 4; s++) check_restart(car + 1 + s);
+  endtask
+
   // The ODU3 becomes an ODU2 on 8 of its slots, and the ODU2's only change is its CM_NOMINAL.
   // The mapper reads each carrier at its new rate from the ODU4 flip.
   task automatic carrier_kind_down();
@@ -1440,10 +1448,7 @@ module tb_amp;
     for (int s = 0; s < 4; s++) expect_restart(KIND_ODU3 + 1 + s);
     flip_after(KIND_ODU3, idle);
     carrier_rate[KIND_ODU3] = RATE_ODU2;
-    wait (car_bank[KIND_ODU3] == idle);
-    $display("RESULT carrier %0d takes the new bank at cycle %0d", KIND_ODU3, cycle);
-    run_frames(KIND_ODU3, 4 * 8);
-    for (int s = 0; s < 4; s++) check_restart(KIND_ODU3 + 1 + s);
+    judge_restart(KIND_ODU3, idle, 4 * 8);
   endtask
 
   // The ODU2 becomes an ODU3 on ODU4 slots 31 to 61. The switch lands in the ODU2 multiframe at
@@ -1480,10 +1485,7 @@ module tb_amp;
     write_slots(idle);
     for (int s = 0; s < 4; s++) expect_restart(KIND_ODU3 + 1 + s);
     flip_after(KIND_ODU3, idle);
-    wait (car_bank[KIND_ODU3] == idle);
-    $display("RESULT carrier %0d takes the new bank at cycle %0d", KIND_ODU3, cycle);
-    run_frames(KIND_ODU3, 16 * 6);
-    for (int s = 0; s < 4; s++) check_restart(KIND_ODU3 + 1 + s);
+    judge_restart(KIND_ODU3, idle, 16 * 6);
   endtask
 
   // Only the PARENT field of the ODU3 changes, to the direct ODU0. The ODU3 stays direct with SUB
@@ -1500,10 +1502,7 @@ module tb_amp;
       end
     end
     flip_after(KIND_ODU3, idle);
-    wait (car_bank[KIND_ODU3] == idle);
-    $display("RESULT carrier %0d takes the new bank at cycle %0d", KIND_ODU3, cycle);
-    run_frames(KIND_ODU3, 16 * 6);
-    for (int s = 0; s < 4; s++) check_restart(KIND_ODU3 + 1 + s);
+    judge_restart(KIND_ODU3, idle, 16 * 6);
   endtask
 
   // ctx 6 moves from carrier slot 5 to 15 of the ODU3, and ctx 21 and 22 of the ODU2 swap
