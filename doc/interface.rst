@@ -342,19 +342,21 @@ Bit    Name            Access  Description
 The transmit side flips to the other bank at its next multiframe boundary after
 SWITCH. Each receive port follows the bank announced in band, whatever
 TABLE_CTRL holds. Software must not rewrite a bank that a receive port or an
-AMP carrier still uses.
+AMP carrier of the new bank still uses.
 
 P0_BANK and P1_BANK change when the first word of the new multiframe leaves the
 demapper of the port, about one frame after the received boundary. The old bank
 can be rewritten once both ports show the new bank, whether or not they are
-locked, and every AMP carrier shows the new bank in TX_BANK of CARRIER_STATUS
-and in Pn_BANK on each port where Pn_LOCKED is set. The carriers must be
-checked at least 2 carrier multiframes of the old format, at the carrier's new
-rate, after both ports show the new bank, which is up to about 390 us for an
-ODU3 made an ODU2. A port in server failure shows the transmit bank and is not
-locked, and after it recovers it shows that bank until it has locked. An
-unlocked port delivers no word, so a port that stays down never stops a
-rewrite.
+locked, and every context that is an AMP carrier in the new bank shows the new
+bank in TX_BANK of CARRIER_STATUS and in Pn_BANK on each port where Pn_LOCKED
+is set. A context that is a carrier only in the old bank keeps showing that
+bank until the old bank is rewritten, and does not hold up the rewrite. The
+carriers must be checked at least 2 carrier multiframes of the old format, at
+the carrier's new rate, after both ports show the new bank, which is up to
+about 390 us for an ODU3 made an ODU2. A port in server failure shows the
+transmit bank and is not locked, and after it recovers it shows that bank
+until it has locked. An unlocked port delivers no word, so a port that stays
+down never stops a rewrite.
 
 A receive port takes a bank that the far end announces even while this chip is
 still writing it, and no register stops that. The order in which two chips
@@ -814,7 +816,8 @@ Bit    Name          Description
 
 A carrier whose Pn_LOCKED is clear delivers nothing on that port and keeps
 showing the bank it last had there, so its Pn_BANK does not hold up a rewrite
-of the old bank. Its TX_BANK always does (see TABLE_CTRL).
+of the old bank. The TX_BANK of a carrier of the new bank always does (see
+TABLE_CTRL).
 
 SUB_JC holds in bits 1:0 the JC in force on transmit for sub-tributary c, and
 in bits 3:2 and 5:4 the JC in force on receive ports 0 and 1. It reads 0 for a

@@ -360,14 +360,16 @@ Carrier tables:
 * A context that is a carrier in either bank takes one of 20 carrier state
   entries. One bank holds at most 10 carriers, so 20 always suffice while
   software follows the management rules.
-* Before it rewrites the old bank, software must wait until every carrier
-  shows the new bank in TX_BANK of CARRIER_STATUS, and also on each port where
-  the carrier is locked. Until then the mux, or the demux of that port, tells
-  the sub-tributaries that are carried unchanged from the others by comparing
-  both banks. A rewrite before then, even with identical entries, stops the
-  mux and the demux from carrying a rewritten sub-tributary for up to one
-  carrier sweep, and once both banks agree a sub-tributary of a changed
-  carrier can lose its restart.
+* Before it rewrites the old bank, software must wait until every carrier of
+  the new bank shows the new bank in TX_BANK of CARRIER_STATUS, and also on
+  each port where the carrier is locked. Until then the mux, or the demux of
+  that port, tells the sub-tributaries that are carried unchanged from the
+  others by comparing both banks. A rewrite before then, even with identical
+  entries, stops the mux and the demux from carrying a rewritten
+  sub-tributary for up to one carrier sweep, and once both banks agree a
+  sub-tributary of a changed carrier can lose its restart. A context that is
+  a carrier only in the old bank keeps showing that bank until the old bank
+  is rewritten, and does not hold up the rewrite.
 * A carrier that is not locked on a port delivers nothing there and does not
   hold up the rewrite, although it keeps showing the bank it had. Until the
   far end's carrier takes the new bank it keeps its old format at its new
@@ -582,9 +584,9 @@ chips' software outside the block:
    at both ends) and confirm that the write is complete.
 2. Each chip sets SWITCH, in either order.
 3. Each chip waits until its own change has taken effect at both of its ports
-   and at every AMP carrier (see the carrier tables of the AMP second stage)
-   and the far end has confirmed the same, then copies the live table into its
-   idle bank and confirms the copy.
+   and at every AMP carrier of the new bank (see the carrier tables of the AMP
+   second stage) and the far end has confirmed the same, then copies the live
+   table into its idle bank and confirms the copy.
 4. The next change starts only after both copies are confirmed.
 
 The block does not enforce this order. When the far end switches to a bank

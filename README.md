@@ -240,14 +240,14 @@ looh-tap-rx-c8, looh-own-c8, amp-asm-c8 and tbuf-small.
   `-up` and `test-top-amp-restart`). The count stays on that context, but the
   specification does not say whether a restart should count one, and the
   tests print the counter without judging it.
-- Software must not rewrite the old bank until every carrier shows the new
-  bank in TX_BANK of CARRIER_STATUS and on each port where it is locked
-  (specification, Contexts and tables). The block does not enforce this. A
-  rewrite during the lag, even an identical one, clears a sub-tributary's
-  placement for up to one sweep, which can put about 2 zero words into an
-  untouched sub-tributary at the far end, and it can cancel the restart of the
-  sub-tributaries of a changed carrier (design review C2 and C3, found by
-  reading, no test).
+- Software must not rewrite the old bank until every carrier of the new bank
+  shows the new bank in TX_BANK of CARRIER_STATUS and on each port where it is
+  locked (specification, Contexts and tables). The block does not enforce
+  this. A rewrite during the lag, even an identical one, clears a
+  sub-tributary's placement for up to one sweep, which can put about 2 zero
+  words into an untouched sub-tributary at the far end, and it can cancel the
+  restart of the sub-tributaries of a changed carrier (design review C2 and
+  C3, found by reading, no test).
 - A port that loses its carrier's lock across a carrier kind change and locks
   again after the mux has flipped takes the bank with JCs from before the flip
   (design review C5). The LO restart of the flagged sub-tributaries on that
