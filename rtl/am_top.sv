@@ -194,7 +194,6 @@ module am_top
   logic pace_tbuf_rd_valid;
   logic [CTX_W-1:0] pace_tbuf_rd_ctx;
   logic tbuf_pace_rd_refused;
-  logic [CONTEXTS-1:0] tbuf_pace_busy;
   logic tbuf_pace_rd_valid;
   am_ctx_word_t tbuf_pace_rd_word;
   logic [CONTEXTS-1:0][FILL_W-1:0] tbuf_pace_fill;
@@ -549,7 +548,6 @@ module am_top
       .dst_tbuf_rd_valid(amp_tbuf_rd_valid),
       .dst_tbuf_rd_ctx(amp_tbuf_rd_ctx),
       .tbuf_dst_rd_refused(),
-      .tbuf_dst_busy(),
       .tbuf_dst_rd_valid(tbuf_amp_rd_valid),
       .tbuf_dst_rd_word(tbuf_amp_rd_word),
       .tbuf_dst_fill(tbuf_gmx_fill),
@@ -672,7 +670,6 @@ module am_top
       .dst_tbuf_rd_valid(pace_tbuf_rd_valid),
       .dst_tbuf_rd_ctx(pace_tbuf_rd_ctx),
       .tbuf_dst_rd_refused(tbuf_pace_rd_refused),
-      .tbuf_dst_busy(tbuf_pace_busy),
       .tbuf_dst_rd_valid(tbuf_pace_rd_valid),
       .tbuf_dst_rd_word(tbuf_pace_rd_word),
       .tbuf_dst_fill(tbuf_pace_fill),
@@ -731,7 +728,6 @@ module am_top
       .pace_tbuf_rd_valid(pace_tbuf_rd_valid),
       .pace_tbuf_rd_ctx(pace_tbuf_rd_ctx),
       .tbuf_pace_rd_refused(tbuf_pace_rd_refused),
-      .tbuf_pace_busy(tbuf_pace_busy),
       .tbuf_pace_rd_valid(tbuf_pace_rd_valid),
       .tbuf_pace_rd_word(tbuf_pace_rd_word),
       .egr_tdata(pace_looh_tdata),

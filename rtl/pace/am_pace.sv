@@ -29,7 +29,6 @@ module am_pace
     output logic                        pace_tbuf_rd_valid,
     output logic         [   CTX_W-1:0] pace_tbuf_rd_ctx,
     input  logic                        tbuf_pace_rd_refused,  // read of two cycles ago
-    input  logic         [CONTEXTS-1:0] tbuf_pace_busy,        // a read sent now is refused
     input  logic                        tbuf_pace_rd_valid,
     input  am_ctx_word_t                tbuf_pace_rd_word,
 
@@ -666,7 +665,6 @@ module am_pace
       .ctx_lag_words     (ctx_lag_words),
       .ctx_word_count    (ctx_word_count),
       .ctx_ais           (ctx_ais),
-      .ctx_busy          (tbuf_pace_busy),
       .pick_ais_index    (ais_index_q[ctx_index(pick_ctx)]),
       .pick_ais_mfas     (ais_mfas_q[ctx_index(pick_ctx)]),
       .pick_ctx          (pick_ctx),

@@ -13,7 +13,6 @@ module am_pace_sched
     input  logic [CONTEXTS-1:0][      1:0] ctx_lag_words,   // whole words of lag, saturated at 3
     input  logic [CONTEXTS-1:0][      1:0] ctx_word_count,  // words held, saturated at 3
     input  logic [CONTEXTS-1:0]            ctx_ais,
-    input  logic [CONTEXTS-1:0]            ctx_busy,        // a read sent now is refused
     input  logic [  WORD_W-1:0]            pick_ais_index,  // AIS word of the candidate
     input  logic [         7:0]            pick_ais_mfas,
     output logic [   CTX_W-1:0]            pick_ctx,
@@ -38,7 +37,7 @@ module am_pace_sched
 );
 
   // CONSTANTS
-  // A build with few contexts keeps two groups, so a refused read still has an alternative
+  // A build with few contexts keeps two groups, so the candidate always has an alternative
   localparam int unsigned GROUP = CONTEXTS > 8 ? 8 : 4;
   localparam int unsigned GROUPS = (CONTEXTS + GROUP - 1) / GROUP;
   localparam int unsigned OUT_W = $clog2(OUT_DEPTH);
@@ -87,8 +86,9 @@ module am_pace_sched
   // A context enters once its priority reaches a word, so one whose credit grows fast is
   // ready here before its credit is. Stage C checks the credit itself.
   // The maxima are formed three times, corrected for the candidate, for the alternative and
-  // for no pick, and the pick selects one at the end. The pick depends on the busy flags, which
-  // arrive late in the cycle, and correcting the entries after it missed timing.
+  // for no pick, and the pick selects one at the end. The pick depends on the lag and word count
+  // of the two contexts in stage C, which arrive late through wide multiplexers, and correcting
+  // the entries after it missed timing.
   localparam int unsigned VIEWS = 3;
   localparam logic [1:0] VIEW_CAND = 2'd0;
   localparam logic [1:0] VIEW_ALT = 2'd1;
@@ -132,7 +132,7 @@ module am_pace_sched
   end
 
   // STAGE B: CORRECT AGAIN, THEN THE MAXIMA OF EVEN AND ODD GROUPS
-  // The winner of the other half is kept as an alternative for a refused read.
+  // The winner of the other half is kept as an alternative for a candidate that cannot go.
   candidate_t [ROUND-1:0] corrected;
   candidate_t [1:0][ROUND/2-1:0] half_level;
   logic odd_first;
@@ -174,17 +174,15 @@ module am_pace_sched
   // The alternative goes only when the first candidate cannot. It was not corrected for in
   // stage B, so a second pick of it may find no word here and leave the cycle idle.
   // A pick is committed here, and a read that the buffer refuses later is given back.
-  // A candidate that only its busy flag held back is kept for the next cycle, and the winner
-  // of stage B becomes its alternative.
+  // Reads are sent whatever writes the buffer has staged. Holding back a context whose head
+  // bank takes writes let a fast one fall two words behind in a run of such cycles.
   logic [CREDIT_W-1:0] out_credit_q;
   logic [CTX_W-1:0] issue_ctx;
-  logic hold;
 
-  // A context can go when it lags and has a word that the buffer would give now, or sends AIS
+  // A context can go when it lags and has a word, or sends AIS
   function automatic logic sendable(input logic valid, input logic [CTX_W-1:0] ctx);
     return valid && ctx_lag_words[ctx_index(ctx)] != 0 &&
-        (ctx_ais[ctx_index(ctx)] ||
-         (ctx_word_count[ctx_index(ctx)] != 0 && !ctx_busy[ctx_index(ctx)]));
+        (ctx_ais[ctx_index(ctx)] || ctx_word_count[ctx_index(ctx)] != 0);
   endfunction
 
   assign cand_ok = sendable(cand_valid_q, cand_ctx_q);
@@ -193,9 +191,6 @@ module am_pace_sched
   assign issue_ctx = use_alt ? alt_ctx_q : cand_ctx_q;
   assign pick_ctx = issue_ctx;
   assign issue = (cand_ok || alt_ok) && out_credit_q != 0;
-  assign hold = cand_valid_q && out_credit_q != 0 && ctx_busy[ctx_index(cand_ctx_q)] &&
-      !ctx_ais[ctx_index(cand_ctx_q)] && ctx_lag_words[ctx_index(cand_ctx_q)] != 0 &&
-      ctx_word_count[ctx_index(cand_ctx_q)] != 0;
   assign commit_valid = issue;
   assign commit_ctx = issue_ctx;
   assign commit_ais = ctx_ais[ctx_index(issue_ctx)];
@@ -211,15 +206,10 @@ module am_pace_sched
       pace_tbuf_rd_ctx <= '0;
     end else begin
       group_best_q <= group_best[view];
-      if (hold) begin
-        alt_valid_q <= first_valid;
-        alt_ctx_q   <= first_ctx;
-      end else begin
-        cand_valid_q <= first_valid;
-        cand_ctx_q <= first_ctx;
-        alt_valid_q <= second_valid;
-        alt_ctx_q <= second_ctx;
-      end
+      cand_valid_q <= first_valid;
+      cand_ctx_q <= first_ctx;
+      alt_valid_q <= second_valid;
+      alt_ctx_q <= second_ctx;
       pace_tbuf_rd_valid <= issue && !commit_ais;
       pace_tbuf_rd_ctx <= issue_ctx;
     end

@@ -21,7 +21,6 @@ module am_tbuf
     input  logic                                     dst_tbuf_rd_valid,
     input  logic         [    CTX_W-1:0]             dst_tbuf_rd_ctx,
     output logic                                     tbuf_dst_rd_refused,
-    output logic         [CTX_COUNT-1:0]             tbuf_dst_busy,
     output logic                                     tbuf_dst_rd_valid,
     output am_ctx_word_t                             tbuf_dst_rd_word,
     output logic         [CTX_COUNT-1:0][FILL_W-1:0] tbuf_dst_fill,
@@ -120,13 +119,11 @@ module am_tbuf
   // A write accepted now reaches its queue two cycles later, so the ingress writer is held off
   // while any queue could not take two more words.
   logic [TBUF_BANKS-1:0][COUNT_W-1:0] queue_count;
-  logic [TBUF_BANKS-1:0] bank_busy;
   logic queue_room;
 
   always_comb begin
     queue_room = 1'b1;
     for (int unsigned b = 0; b < TBUF_BANKS; b++) begin
-      bank_busy[b] = queue_count[b] != '0;
       if (32'(queue_count[b]) + 2 > QUEUE_DEPTH) begin
         queue_room = 1'b0;
       end
@@ -176,35 +173,23 @@ module am_tbuf
   end
 
   // READ REFUSAL
-  // The reader chooses from flags published a cycle after the bank state they show and sends
-  // its read from a register, and the refusal goes back from a register, so no path crosses the
-  // two units. A read is refused when the flag that the reader saw for its context was set, or
-  // when the bank under the head has since filled to REFUSE_COUNT staged writes.
+  // An egress read holds its bank's retirement for a cycle, so it is refused when the bank under
+  // the head already holds REFUSE_COUNT staged writes on arrival. The read comes from a register
+  // and the refusal goes back from one, so no path crosses the two units.
   localparam int unsigned REFUSE_COUNT = 2;
-  logic [CTX_COUNT-1:0] busy_q;
-  logic [CTX_COUNT-1:0] busy_seen_q;
 
   always_comb begin
     read_refuse = EGRESS && read_in_range &&
-        (busy_seen_q[index_of(read_ctx)] ||
-         32'(queue_count[head_bank[index_of(read_ctx)]]) >= REFUSE_COUNT);
+        32'(queue_count[head_bank[index_of(read_ctx)]]) >= REFUSE_COUNT;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy_q <= '0;
-      busy_seen_q <= '0;
       tbuf_dst_rd_refused <= 1'b0;
     end else begin
-      for (int unsigned c = 0; c < CTX_COUNT; c++) begin
-        busy_q[c] <= EGRESS && bank_busy[head_bank[c]];
-      end
-      busy_seen_q <= busy_q;
       tbuf_dst_rd_refused <= dst_tbuf_rd_valid && read_refuse;
     end
   end
-
-  assign tbuf_dst_busy = busy_q;
 
   logic [WRITERS-1:0] wa_valid_q;
   logic [WRITERS-1:0][CTX_W-1:0] wa_ctx_q;

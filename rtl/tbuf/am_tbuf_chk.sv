@@ -5,6 +5,7 @@ module am_tbuf_chk
 #(
     parameter bit          EGRESS      = 1'b0,
     parameter int unsigned CTX_COUNT   = CONTEXTS,
+    parameter int unsigned SLOT_COUNT  = SLOTS,
     parameter int unsigned QUEUE_DEPTH = 4,
     parameter int unsigned CAP_PAGES   = TBUF_CAP_PAGES,
     parameter int unsigned BANK_DEPTH  = 256,
@@ -31,8 +32,7 @@ module am_tbuf_chk
     input logic [PORTS-1:0] src_tbuf_wr_valid,
     input logic dst_tbuf_rd_valid,
     input logic [CTX_W-1:0] dst_tbuf_rd_ctx,
-    input logic tbuf_dst_rd_refused,
-    input logic [CTX_COUNT-1:0] tbuf_dst_busy
+    input logic tbuf_dst_rd_refused
 );
 
   // OWN TRAFFIC ONLY
@@ -129,13 +129,36 @@ module am_tbuf_chk
   end
 
   // READ ANSWERS
-  logic [CTX_COUNT-1:0] busy_seen_q;
+  // The bank under the head is found again from the context state rather than taken from the
+  // buffer, so a wrong head bank in the buffer also fails the refusal check.
+  function automatic int unsigned head_bank_of(input am_tbuf_ctx_t state);
+    int unsigned page;
+    int unsigned word;
+    if (state.chains != '0 && state.head_gap == '0) begin
+      page = TBUF_PAGES_PER_SLOT * SLOT_COUNT + 32'(state.head_page);
+      word = 32'(state.head_word);
+    end else begin
+      page = TBUF_PAGES_PER_SLOT * 32'(state.head_pos.slot) + 32'(state.head_pos.part);
+      word = 32'(state.head_pos.word);
+    end
+    return (page + word) % TBUF_BANKS;
+  endfunction
+
+  logic read_meets_two;
+  logic refusal_due_q;
+
+  always_comb begin
+    read_meets_two = 1'b0;
+    if (EGRESS && 32'(dst_tbuf_rd_ctx) < CTX_COUNT) begin
+      read_meets_two = 32'(queue_count[head_bank_of(ctx_q[dst_tbuf_rd_ctx])]) >= 2;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy_seen_q <= '0;
+      refusal_due_q <= 1'b0;
     end else begin
-      busy_seen_q <= tbuf_dst_busy;
+      refusal_due_q <= dst_tbuf_rd_valid && read_meets_two;
     end
   end
 
@@ -145,11 +168,14 @@ module am_tbuf_chk
   ) && !ra_valid_q)
   else $error("refusal without a read, or a refused read stepped");
 
-  a_flag_refuses :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      dst_tbuf_rd_valid && 32'(dst_tbuf_rd_ctx) < CTX_COUNT && busy_seen_q[dst_tbuf_rd_ctx]
-      |=> tbuf_dst_rd_refused)
-  else $error("read against a busy flag taken");
+  a_refusal_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) tbuf_dst_rd_refused == refusal_due_q)
+  else
+    $error(
+        "read refused %0d where two staged writes under the head give %0d",
+        tbuf_dst_rd_refused,
+        refusal_due_q
+    );
 
   a_ingress_takes_reads :
   assert property (@(posedge clk) disable iff (!rst_n) EGRESS || !tbuf_dst_rd_refused)
