@@ -20,7 +20,6 @@ module tb_tbuf;
   logic rd_valid;
   logic [CTX_W-1:0] rd_ctx;
   logic rd_refused;
-  logic [CTX-1:0] busy;
   logic out_valid;
   am_ctx_word_t out_word;
   logic [CTX-1:0][FILL_W-1:0] fill;
@@ -45,7 +44,6 @@ module tb_tbuf;
       .dst_tbuf_rd_valid  (rd_valid),
       .dst_tbuf_rd_ctx    (rd_ctx),
       .tbuf_dst_rd_refused(rd_refused),
-      .tbuf_dst_busy      (busy),
       .tbuf_dst_rd_valid  (out_valid),
       .tbuf_dst_rd_word   (out_word),
       .tbuf_dst_fill      (fill),
@@ -63,6 +61,7 @@ module tb_tbuf;
   bind am_tbuf am_tbuf_chk #(
       .EGRESS     (EGRESS),
       .CTX_COUNT  (CTX_COUNT),
+      .SLOT_COUNT (SLOT_COUNT),
       .QUEUE_DEPTH(QUEUE_DEPTH),
       .CAP_PAGES  (CAP_PAGES),
       .BANK_DEPTH (BANK_DEPTH)
@@ -88,8 +87,7 @@ module tb_tbuf;
       .src_tbuf_wr_valid  (src_tbuf_wr_valid),
       .dst_tbuf_rd_valid  (dst_tbuf_rd_valid),
       .dst_tbuf_rd_ctx    (dst_tbuf_rd_ctx),
-      .tbuf_dst_rd_refused(tbuf_dst_rd_refused),
-      .tbuf_dst_busy      (tbuf_dst_busy)
+      .tbuf_dst_rd_refused(tbuf_dst_rd_refused)
   );
 
   // STAGING QUEUE MODEL
@@ -329,6 +327,29 @@ module tb_tbuf;
     end
   end
 
+  // BANK QUEUES AND FORWARDING
+  // The queue counts are compared with the state that a directed case sets up or with the
+  // staging queue model. A case may also set up whether the bank held a staged write two cycles
+  // before the read arrives, when a reader would have chosen it.
+  logic [TBUF_BANKS-1:0][2:0] queue_now;
+  logic bank0_staged_q;
+  logic bank0_staged_before;  // bank 0 held a staged write in the cycle before the read's choice
+  int forwards;
+  int case_peak;
+
+  for (genvar b = 0; b < TBUF_BANKS; b++) begin : g_queue_now
+    assign queue_now[b] = dut.g_bank[b].u_bank.count_q;
+  end
+
+  always @(posedge clk) begin
+    bank0_staged_q <= queue_now[0] != 0;
+    bank0_staged_before <= bank0_staged_q;
+    if (rst_n && dut.s2_hit_q && dut.s2_fwd_q) forwards++;
+    for (int b = 0; b < TBUF_BANKS; b++) begin
+      if (rst_n && int'(queue_now[b]) > case_peak) case_peak = int'(queue_now[b]);
+    end
+  end
+
   function automatic int stale_total();
     int total;
     total = 0;
@@ -386,13 +407,13 @@ module tb_tbuf;
     rd_valid = 1'b0;
   endtask
 
-  // One cycle with a write on each port and read r (if r >= 0)
+  // One cycle with a write on port 0 to c0 and on port 1 to c1, and read r (each if 0 or more)
   task automatic drive_pair(int c0, int c1, int r);
-    wr_valid = 2'b11;
-    wr_word[0] = make_word(c0);
-    wr_word[1] = make_word(c1);
+    wr_valid = {c1 >= 0, c0 >= 0};
+    if (c0 >= 0) wr_word[0] = make_word(c0);
+    if (c1 >= 0) wr_word[1] = make_word(c1);
     rd_valid = r >= 0;
-    rd_ctx = CTX_W'(r < 0 ? 0 : r);
+    rd_ctx   = CTX_W'(r < 0 ? 0 : r);
     step();
     wr_valid = '0;
     rd_valid = 1'b0;
@@ -611,6 +632,59 @@ module tb_tbuf;
       if (!any) break;
     end
     step(20);
+  endtask
+
+  // READS AGAINST BUSY FLAGS
+  // Contexts have one slot each. A context is placed empty or with a few words and its head at
+  // the first ring word that falls in bank 0, so the next write of an empty one and the next read
+  // of a filled one both meet the queue of bank 0.
+  int busy_reads_taken;
+  int busy_reads_refused;
+  int clear_reads_refused;
+
+  function automatic int first_word_in_bank0(int c);
+    for (int k = 0; k < 20; k++) if (ring_bank(c, k) == 0) return k;
+    return -1;
+  endfunction
+
+  function automatic bit listed(int c, int list[$]);
+    foreach (list[i]) if (list[i] == c) return 1;
+    return 0;
+  endfunction
+
+  task automatic place(int c, int words);
+    int head;
+    head = first_word_in_bank0(c);
+    flush_valid = 1'b1;
+    flush_ctx = CTX_W'(c);
+    step();
+    flush_valid = 1'b0;
+    step(4);
+    fill_to(c, head + words);
+    for (int k = 0; k < head; k++) read_taken(c);
+    step(10);
+  endtask
+
+  // One write to c on its own port
+  task automatic write_one(int c);
+    drive_pair(sel[c] ? -1 : c, sel[c] ? c : -1, -1);
+  endtask
+
+  // Read t, whose head lies in bank 0, in this cycle together with the writes of the cycle, after
+  // checking that bank 0 held a staged write or not in the cycle before a reader would have
+  // chosen this read, and holds the staged writes that the case has set up now. A read is
+  // refused exactly when that queue holds two staged writes.
+  task automatic read_against(int t, int c0, int c1, bit busy_before, int staged);
+    if (bank0_staged_before != busy_before)
+      fail($sformatf("setup: bank 0 staged a write before the choice: %0d", bank0_staged_before));
+    if (int'(queue_now[0]) != staged)
+      fail($sformatf("setup: bank 0 holds %0d staged writes, not %0d", queue_now[0], staged));
+    drive_pair(c0, c1, t);
+    if (rd_refused != (staged >= 2))
+      fail($sformatf("read of ctx %0d with %0d staged writes refused %0d", t, staged, rd_refused));
+    if (rd_refused && busy_before) busy_reads_refused++;
+    if (rd_refused && !busy_before) clear_reads_refused++;
+    if (!rd_refused && busy_before) busy_reads_taken++;
   endtask
 
   // SCENARIOS
@@ -851,6 +925,191 @@ module tb_tbuf;
         end
         queue_model = 0;
         if (model.refusals == 0) fail("no write met a full staging queue");
+      end
+      "read-busy": begin
+        // Port 0 writes the contexts with bit 3 of their number clear and port 1 the others.
+        // Each case places its contexts, lets the queues empty and then runs cycle by cycle,
+        // with cycle r the arrival of the read under test.
+        int port_ctx[2][$];
+        int refusals_before;
+        int forwards_before;
+        int fill_before;
+        if (!EGRESS) $fatal(1, "scenario read-busy needs the egress build");
+        for (int c = 0; c < CTX; c++) slots_of[c] = 1;
+        configure(1'b0);
+        for (int c = 0; c < CTX; c++) sel[c] = c[3];
+        // Contexts of each port that reach bank 0 within their first four ring words
+        for (int c = 0; c < CTX; c++) if (first_word_in_bank0(c) <= 3) port_ctx[c/8%2].push_back(c);
+        step(4);
+        queue_model = 1;
+
+        // One staged write, after others, head word in the RAM: the read is taken. Single
+        // writes to bank 0 in r-4 to r-2 keep the bank busy from r-3 to r-1.
+        for (int w = 0; w < 2; w++) begin
+          refusals_before = model.refusals;
+          place(port_ctx[0][0], 2);
+          for (int k = 1; k < 4; k++) place(port_ctx[(w+k)%2][k], 0);
+          for (int k = 1; k < 4; k++) write_one(port_ctx[(w+k)%2][k]);  // r-4 to r-2
+          step();  // r-1
+          read_against(port_ctx[0][0], -1, -1, 1'b1, 1);
+          step(10);
+          if (model.refusals != refusals_before) fail("write refused beside one staged write");
+        end
+
+        // One staged write that is the head word itself, held in the queue by three reads of
+        // bank 0 until the read under test forwards it. A write of another context in r-4 keeps
+        // the bank busy in r-3.
+        for (int w = 0; w < 2; w++) begin
+          int target;
+          target = port_ctx[w][3];
+          refusals_before = model.refusals;
+          place(target, 0);
+          place(port_ctx[w][7], 0);
+          for (int k = 4; k < 7; k++) place(port_ctx[1-w][k], 1);
+          forwards_before = forwards;
+          write_one(port_ctx[w][7]);  // r-4
+          drive_pair(w == 0 ? target : -1, w == 1 ? target : -1, port_ctx[1-w][4]);  // r-3
+          drive_pair(-1, -1, port_ctx[1-w][5]);  // r-2
+          drive_pair(-1, -1, port_ctx[1-w][6]);  // r-1
+          read_against(target, -1, -1, 1'b1, 1);
+          step(10);
+          if (forwards != forwards_before + 1)
+            fail($sformatf("%0d words forwarded, not 1", forwards - forwards_before));
+          if (model.refusals != refusals_before) fail("write refused beside one staged write");
+        end
+
+        // Two staged writes, from both ports in cycle r-2, with single writes in r-4 and r-3 before
+        // them or without: the read is refused and moves nothing. In cycle r+1 one write is left
+        // and the same read is taken.
+        for (int busy_before = 1; busy_before >= 0; busy_before--) begin
+          int target;
+          target = port_ctx[0][7];
+          place(target, 2);
+          for (int k = 8; k < 10; k++) place(port_ctx[0][k], 0);
+          for (int k = 8; k < 10; k++) place(port_ctx[1][k], 0);
+          fill_before = int'(fill[target]);
+          if (busy_before == 1) begin
+            write_one(port_ctx[0][9]);  // r-4
+            write_one(port_ctx[1][9]);  // r-3
+          end
+          drive_pair(port_ctx[0][8], port_ctx[1][8], -1);  // r-2
+          step();  // r-1
+          read_against(target, -1, -1, busy_before[0], 2);
+          read_against(target, -1, -1, busy_before[0], 1);
+          step(10);
+          if (int'(fill[target]) != fill_before - 1)
+            fail($sformatf("ctx %0d holds %0d words after one taken read", target, fill[target]));
+        end
+
+        // Both ports write bank 0 in r-1 to r+1 behind single writes in r-4 to r-2. The read in
+        // r meets one staged write and is taken, so the queue does not retire in r+2, reaches 4
+        // entries and refuses the port 1 write of r+1. The same writes without the read also
+        // reach 4 entries and refuse nothing.
+        for (int with_read = 1; with_read >= 0; with_read--) begin
+          int target;
+          target = port_ctx[1][9];
+          refusals_before = model.refusals;
+          place(target, 2);
+          for (int k = 10; k < 16; k++) place(port_ctx[0][k], 0);
+          for (int k = 10; k < 13; k++) place(port_ctx[1][k], 0);
+          case_peak = 0;
+          for (int k = 10; k < 13; k++) write_one(port_ctx[0][k]);  // r-4 to r-2
+          drive_pair(port_ctx[0][13], port_ctx[1][10], -1);  // r-1
+          if (with_read == 1) read_against(target, port_ctx[0][14], port_ctx[1][11], 1'b1, 1);
+          else drive_pair(port_ctx[0][14], port_ctx[1][11], -1);
+          drive_pair(port_ctx[0][15], port_ctx[1][12], -1);  // r+1
+          step(10);
+          if (case_peak != QUEUE_DEPTH) fail($sformatf("bank 0 queue peaked at %0d", case_peak));
+          if (model.refusals != refusals_before + with_read)
+            fail($sformatf(
+                 "%0d writes refused, not %0d", model.refusals - refusals_before, with_read));
+        end
+        idle();
+        step(4);
+        drain(CTX);
+
+        // Random traffic on both ports, with a write to bank 0 and a read of a head word in
+        // bank 0 preferred whenever a context offers one. The staging queue model gives the count
+        // on arrival and the count two cycles before. The model takes the requests of a cycle one
+        // cycle late and knows the head of two cycles before, so a context touched in the last
+        // three cycles is not read and one written in the last cycle is not written.
+        begin
+          int last[$];
+          int before_last[$];
+          int third_last[$];
+          int fill0;
+          int fill0_last;
+          int fill0_before_last;
+          case_peak = 0;
+          fill0_last = queue_fill[0];
+          fill0_before_last = queue_fill[0];
+          for (int k = 0; k < 20000; k++) begin
+            int pick[2];
+            int r;
+            for (int w = 0; w < 2; w++) begin
+              int offers[$];
+              int others[$];
+              offers.delete();
+              others.delete();
+              pick[w] = -1;
+              for (int c = 0; c < CTX; c++) begin
+                int word;
+                if (sel[c] != w[0] || listed(c, last) || model.count(c) >= 16) continue;
+                word = model.next_ring_word(c, serial[c] % FRAME_WORDS == 0);
+                if (word >= 0 && ring_bank(c, word) == 0) offers.push_back(c);
+                else others.push_back(c);
+              end
+              if ($urandom % 100 < 50) begin
+                if (offers.size() != 0 && $urandom % 100 < 98)
+                  pick[w] = offers[$urandom%offers.size()];
+                else if (others.size() != 0) pick[w] = others[$urandom%others.size()];
+              end
+            end
+            // Heads in bank 0 are kept for the cycles in which its queue holds two writes, less
+            // often read when it holds fewer, and the other contexts are read meanwhile
+            begin
+              int heads[$];
+              int rest [$];
+              heads.delete();
+              rest.delete();
+              r = -1;
+              for (int c = 0; c < CTX; c++) begin
+                if (listed(c, last) || listed(c, before_last) || listed(c, third_last)) continue;
+                if (c == pick[0] || c == pick[1]) continue;
+                if (model.count(c) == 0) continue;
+                if (ring_bank(c, model.ring_head[c]) == 0) heads.push_back(c);
+                else rest.push_back(c);
+              end
+              if (heads.size() != 0 && (queue_fill[0] >= 2 || $urandom % 100 < 10)) begin
+                r = heads[$urandom%heads.size()];
+              end else if (rest.size() != 0) begin
+                r = rest[$urandom%rest.size()];
+              end
+            end
+            third_last = before_last;
+            before_last = last;
+            last = '{pick[0], pick[1], r};
+            fill0 = queue_fill[0];
+            if (r >= 0 && ring_bank(r, model.ring_head[r]) == 0) begin
+              read_against(r, pick[0], pick[1], fill0_before_last > 0, fill0);
+            end else begin
+              drive_pair(pick[0], pick[1], r);
+            end
+            fill0_before_last = fill0_last;
+            fill0_last = fill0;
+          end
+        end
+        idle();
+        step(4);
+        drain(CTX);
+        queue_model = 0;
+        if (case_peak > QUEUE_DEPTH) fail($sformatf("a queue peaked at %0d", case_peak));
+        $display("RESULT stream_queue_peak %0d", case_peak);
+        $display("RESULT reads_taken_in_busy_bank %0d", busy_reads_taken);
+        $display("RESULT reads_refused_in_busy_bank %0d", busy_reads_refused);
+        $display("RESULT reads_refused_in_bank_idle_before %0d", clear_reads_refused);
+        if (busy_reads_taken < 100 || busy_reads_refused < 10)
+          fail("too few reads of bank 0 while it was busy");
       end
       "switch": begin
         // contexts 0 to 5 keep their traffic while context 7 moves and context 8 is added

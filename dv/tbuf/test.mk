@@ -1,5 +1,5 @@
 TESTS += test-tbuf-random test-tbuf-offsets test-tbuf-aligned test-tbuf-egress-random test-tbuf-egress-aligned test-tbuf-egress
-TESTS += test-tbuf-egress-queue-full
+TESTS += test-tbuf-egress-queue-full test-tbuf-egress-read-busy
 TESTS += test-tbuf-switch test-tbuf-sub test-tbuf-egress-switch test-tbuf-foreign
 TESTS += test-tbuf-orphan-sub test-tbuf-parent-disabled test-tbuf-parent-kind test-tbuf-sub-slots
 SIM_BUILDS += sim-tbuf-ingress sim-tbuf-egress
@@ -35,6 +35,9 @@ test-tbuf-egress: sim-tbuf-egress
 test-tbuf-egress-queue-full: sim-tbuf-egress
 	@scripts/vsim tbuf_egress_queue_full $(TBUF_EGRESS_SIM) -- +scenario=queue-full
 
+test-tbuf-egress-read-busy: sim-tbuf-egress
+	@scripts/vsim tbuf_egress_read_busy $(TBUF_EGRESS_SIM) -- +scenario=read-busy
+
 test-tbuf-switch: sim-tbuf-ingress
 	@scripts/vsim tbuf_switch $(TBUF_SIM) -- +scenario=switch
 
@@ -61,5 +64,6 @@ test-tbuf-sub-slots: sim-tbuf-ingress
 
 .PHONY: test-tbuf-random test-tbuf-offsets test-tbuf-aligned test-tbuf-egress-random test-tbuf-egress-aligned test-tbuf-egress
 .PHONY: test-tbuf-switch test-tbuf-sub test-tbuf-egress-switch test-tbuf-egress-queue-full
+.PHONY: test-tbuf-egress-read-busy
 .PHONY: test-tbuf-foreign test-tbuf-orphan-sub test-tbuf-parent-disabled test-tbuf-parent-kind
 .PHONY: test-tbuf-sub-slots
