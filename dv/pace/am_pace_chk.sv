@@ -7,7 +7,6 @@ module am_pace_chk
     input logic                         pace_tbuf_rd_valid,
     input logic         [    CTX_W-1:0] pace_tbuf_rd_ctx,
     input logic                         tbuf_pace_rd_refused,
-    input logic         [ CONTEXTS-1:0] tbuf_pace_busy,
     input logic                         tbuf_pace_rd_valid,
     input am_ctx_word_t                 tbuf_pace_rd_word,
     input logic         [WORD_BITS-1:0] egr_tdata,
@@ -39,21 +38,6 @@ module am_pace_chk
       pace_tbuf_rd_ctx, TBUF_RD_LATENCY
   ))
   else $error("read data of another context");
-
-  // READS OBEY THE BUSY FLAGS OF THE CYCLE THEY WERE CHOSEN IN
-  logic [CONTEXTS-1:0] busy_seen_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      busy_seen_q <= '0;
-    end else begin
-      busy_seen_q <= tbuf_pace_busy;
-    end
-  end
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   pace_tbuf_rd_valid |-> !busy_seen_q[pace_tbuf_rd_ctx])
-  else $error("read of context %0d against its busy flag", pace_tbuf_rd_ctx);
 
   // A REFUSAL ANSWERS A READ
   assert property (@(posedge clk) disable iff (!rst_n) tbuf_pace_rd_refused |-> $past(

@@ -21,6 +21,9 @@ RD_LATENCY = 4
 OUT_DEPTH = 8
 FILL_LAG = 3  # cycles from a committed read to the fill
 REFUSE_LAG = 2  # cycles from a committed read to its refusal
+BANKS = 8
+REFUSE_COUNT = 2  # staged writes in the bank under the head that refuse a read
+RAM_READ_LAG = 2  # cycles from an accepted read to its bank RAM read, which holds a retirement
 ENGINE_CYCLES = 35  # rate engine, one Cm per job
 TARGET_PER_SLOT = 8
 MIN_TARGET = 8
@@ -32,6 +35,14 @@ KEY_WORD = 4  # one word of priority
 PRELOAD_CYCLE = 100  # before the tables are in force, so no context has left its wait
 FLUSH_LAG = 2  # cycles from a flip to the buffer flush, with a table walk of 2 cycles
 SETTLE_CYCLES = 7  # cycles from the flush until a restarted context may leave its wait
+
+# Buffer load of a full ODU4: each bank holds a staged write in 12% of cycles, and 1% of reads
+# are refused after their commit. An accepted read holds its bank's retirement for a cycle and a
+# late refusal stages two writes, so the draws below are lower than those shares. They were set
+# from the model's own counts over four seeds that no case uses.
+FULL_WRITES = 0.105  # one staged write in a bank, per bank and cycle
+FULL_LATE = 0.0085  # both ports write the bank under the head of the read arriving now
+PAIR_WRITES = 0.0533  # two staged writes in a bank in one cycle, per bank and cycle
 
 NOMINAL = {"odu0": 454.00, "odu1": 911.82, "odu2": 3662.65, "odu2e": 3794.84, "odu3": 14712.68}
 SLOTS = {"odu0": 1, "odu1": 2, "odu2": 8, "odu2e": 8, "odu3": 31}
@@ -71,11 +82,11 @@ class Context:
 def scenario(name, rng):
     """Contexts, frames, settling frames and disturbances of one test case."""
     ctxs = []
-    opts = {"frames": 450, "settle": 200, "refuse": 0.03, "drop": 0.02,
+    opts = {"frames": 450, "settle": 200, "writes": 0.03, "drop": 0.02,
             "stalls": [], "sf": [], "outage": [], "reset": None, "reslot": [], "measure": True,
             "burst": False, "skip": 0.0, "banks": False, "gaps": [], "late": 0.005,
             "trace": False, "zero": [], "readd": [], "ideal_from": None, "cases": False,
-            "refuse_last": [], "busy_run": 1, "seed": None}
+            "refuse_last": [], "pair": False, "runs": None, "seed": None}
     if name == "ppm":
         ctxs.append(Context(0, "odu0", 0, 1, 454.00, +100, 0))
         ctxs.append(Context(1, "odu0", 40, 1, 454.00, -100, 1))
@@ -101,18 +112,20 @@ def scenario(name, rng):
             ctxs.append(Context(i * 9, k, slot, SLOTS[k], NOMINAL[k],
                                 rng.uniform(-100, 100), i % 2))
             slot += SLOTS[k]
-        opts.update(frames=560, settle=200, refuse=0.10, drop=0.05, measure=False)
+        opts.update(frames=560, settle=200, writes=0.10, drop=0.05, measure=False)
         opts["stalls"] = [(int(FRAME_CYCLES * f), int(d)) for f, d in
                           [(150, 40), (210, 120), (260, 300), (330, 64), (420, 200)]]
         opts["sf"] = [(9, 240, 330)]
         opts["reset"] = (int(FRAME_CYCLES * 380), 20)
-    elif name in ("full", "full-seed2", "pairs"):
-        # Every slot in use, with the mix and offsets of the full isolation test. Each bank
-        # refuses reads in 12% of cycles, as the egress buffer does there while both ports write
-        # a full ODU4, and a read is refused when the bank under its context's head refuses.
-        # The seed2 case draws the same statistics from another seed. In the pairs case a busy
-        # bank stays busy for two cycles, as when both ports write it in one cycle, and the
-        # share of busy cycles stays at 12%.
+    elif name in ("full", "full-seed2", "pairs", "busy-runs"):
+        # Every slot in use, with the mix and offsets of the full isolation test, the buffer
+        # load of a full ODU4 and TREADY low in 2% of cycles. The seed2 case draws the same
+        # statistics from another seed. In the pairs case both ports write a bank in one cycle,
+        # so it holds two staged writes and then one, and each bank is again busy in 12% of
+        # cycles. In the busy-runs case only the bank under the head of the ODU3 takes writes,
+        # one a cycle for 4 to 7 cycles, in runs that start in 0.2% of cycles, as when both
+        # ports keep staging writes into one bank. There are no other busy banks and no late
+        # refusals, so every refusal comes from the runs.
         for ctx, kind, slot, slots, cm, ppm, port in [
                 (34, "odu3", 0, 31, NOMINAL["odu3"], -39, 1),
                 (26, "flex", 31, 8, 3794.0, -98, 1),
@@ -128,11 +141,14 @@ def scenario(name, rng):
                 (65, 38, 0), (60, -10, 0), (69, -96, 0), (12, 99, 1), (4, 68, 0), (78, 81, 1),
                 (49, 1, 0), (56, 53, 0)]):
             ctxs.append(Context(ctx, "odu0", 66 + i, 1, NOMINAL["odu0"], ppm, port))
-        opts.update(frames=600, settle=200, refuse=0.12, drop=0.02, banks=True, late=0.01)
+        opts.update(frames=600, settle=200, writes=FULL_WRITES, drop=0.02, banks=True,
+                    late=FULL_LATE)
         if name == "full-seed2":
             opts["seed"] = 2
         if name == "pairs":
-            opts.update(refuse=0.064, busy_run=2)
+            opts.update(writes=PAIR_WRITES, pair=True)
+        if name == "busy-runs":
+            opts.update(writes=0.0, late=0.0, banks=False, runs=(34, 4, 7, 0.002))
     elif name == "highrate":
         # Several high-rate contexts on 79 slots, with the egress buffer's busy banks of a full
         # ODU4 and TREADY high throughout
@@ -146,7 +162,8 @@ def scenario(name, rng):
         for i, (ctx, ppm) in enumerate([(0, -100), (9, 100), (18, -73), (41, 58), (45, -21),
                                         (58, 94), (63, -46), (66, 12), (72, 81), (79, -88)]):
             ctxs.append(Context(ctx, "odu0", 69 + i, 1, NOMINAL["odu0"], ppm, i % 2))
-        opts.update(frames=600, settle=200, refuse=0.12, drop=0.0, banks=True, late=0.01)
+        opts.update(frames=600, settle=200, writes=FULL_WRITES, drop=0.0, banks=True,
+                    late=FULL_LATE)
     elif name == "transient":
         # Two contexts start 64 and 10 words above their target fill, from a burst that arrives
         # in one cycle, and step from +100 to -100 ppm (and back) at multiframe 3. Fill and
@@ -347,14 +364,23 @@ def write_stimulus(path, ctxs, opts, rng):
         if rng.random() < opts["drop"]:
             lines.append((t, 3, "D"))
         if opts["banks"]:
-            mask = sum(1 << b for b in range(8) if rng.random() < opts["refuse"])
+            mask = sum(1 << b for b in range(BANKS) if rng.random() < opts["writes"])
             if mask:
-                for k in range(opts["busy_run"]):
-                    lines.append((t + k, 3, "N %d" % mask))
-        elif rng.random() < opts["refuse"]:
+                for _ in range(2 if opts["pair"] else 1):
+                    lines.append((t, 3, "N %d" % mask))
+        elif rng.random() < opts["writes"]:
             lines.append((t, 3, "N"))
         if rng.random() < opts["late"]:
             lines.append((t, 3, "L"))
+    if opts["runs"]:
+        ctx, shortest, longest, share = opts["runs"]
+        t = 1000
+        while t < cycles:
+            if rng.random() < share:
+                length = rng.randint(shortest, longest)
+                lines.append((t, 3, "B %d %d" % (ctx, length)))
+                t += length
+            t += 1
     for ctx, frame in opts["refuse_last"]:
         lines.append((int(frame * FRAME_CYCLES), 3, "K %d" % ctx))
     for at, ctx, walk in opts["reslot"]:
@@ -445,6 +471,12 @@ def run_model(lines, cycles, ctxs, window_start):
     alt = -1
     reads_done = [0] * m
     group_best = []
+    # Staged writes per bank, and the banks whose RAM an accepted read takes in this cycle and
+    # in the next two, which keep their oldest entry for that cycle
+    staged = [0] * BANKS
+    ram_read = [0] * (RAM_READ_LAG + 1)
+    run_bank = -1
+    run_left = 0
     # A committed read goes out from a register, so its word comes one cycle later than the
     # buffer latency. A refused read stays in the line without a word and frees its credit there.
     flight = [-1] * (RD_LATENCY + 1)
@@ -461,6 +493,12 @@ def run_model(lines, cycles, ctxs, window_start):
     trace = []
     underflows = []
     next_sample = FRAME_CYCLES
+    # Cycles that each bank ends with a staged write, reads and refusals, and cycles with TREADY
+    # low, from the opening of the window
+    busy = [0] * BANKS
+    reads_seen = 0
+    reads_refused = 0
+    ready_low = 0
     by_cycle = {}
     for at, _, text in lines:
         by_cycle.setdefault(at, []).append(text)
@@ -485,7 +523,12 @@ def run_model(lines, cycles, ctxs, window_start):
                 cases[0] += 1
             hold[i] = t + FLUSH_LAG + SETTLE_CYCLES
 
-        refuse = 0
+        # Bank state
+        for b in range(BANKS):
+            if staged[b] and not (ram_read[0] >> b) & 1:
+                staged[b] -= 1
+        ram_read = ram_read[1:] + [0]
+
         late = False
         drop = False
         for text in by_cycle.get(t, ()):
@@ -513,9 +556,19 @@ def run_model(lines, cycles, ctxs, window_start):
             elif f[0] == "D":
                 drop = True
             elif f[0] == "N":
-                refuse |= int(f[1]) if len(f) > 1 else 0xFF
+                mask = int(f[1]) if len(f) > 1 else (1 << BANKS) - 1
+                for b in range(BANKS):
+                    staged[b] += (mask >> b) & 1
+            elif f[0] == "B":
+                i = index[int(f[1])]
+                run_bank = (ids[i] + reads_done[i]) % BANKS
+                run_left = int(f[2])
             elif f[0] == "L":
                 late = True
+
+        if run_left:
+            staged[run_bank] += 1
+            run_left -= 1
 
         for ctx in flushes.get(t, ()):
             fill[index[ctx]] = 0
@@ -551,11 +604,14 @@ def run_model(lines, cycles, ctxs, window_start):
             _, i, value = rates_due.pop(0)
             rate_ff[i] = value
 
-        # Scheduler stages, on the state at the start of the cycle. The alternative goes when
-        # the first candidate cannot, for example because its head bank refuses the read.
+        # Scheduler stages, on the state at the start of the cycle. The candidate goes when it
+        # lags by a word and has one, else the alternative on the same terms, whatever writes
+        # the buffer has staged.
+        def head(i):
+            return (ids[i] + reads_done[i]) % BANKS
+
         def can_send(i):
-            return i >= 0 and running[i] and lag[i] >= 1 and avail[i] >= 1 \
-                and not (refuse >> ((ids[i] + reads_done[i]) % 8)) & 1
+            return i >= 0 and running[i] and lag[i] >= 1 and avail[i] >= 1
 
         commit = -1
         if credit > 0:
@@ -598,25 +654,30 @@ def run_model(lines, cycles, ctxs, window_start):
                                                        and ids[i] < ids[groups[g][0]]):
                 groups[g] = (i, k >= 2 * KEY_WORD and h >= 2, k)
         group_best = [groups[g] for g in sorted(groups)]
-        # A candidate that only its busy bank held back stays for the next cycle, and the winner
-        # of stage B becomes its alternative
-        if cand >= 0 and commit != cand and credit > 0 and running[cand] and lag[cand] >= 1 \
-                and avail[cand] >= 1:
-            alt = best[0]
-        else:
-            cand = best[0]
-            alt = second[0]
+        cand = best[0]
+        alt = second[0]
 
-        # The read chosen in the last cycle reaches the buffer. The pacer never sends one against
-        # a set flag, so only a late refusal turns it back.
+        # The read chosen in the last cycle reaches the buffer, which refuses it when the bank
+        # under the head holds two staged writes. A late refusal in the stimulus has both ports
+        # write that bank now.
         accepted = -1
         refused = -1
         if request >= 0:
+            bank = head(request)
             if late:
+                staged[bank] += REFUSE_COUNT
+            if staged[bank] >= REFUSE_COUNT:
                 refused = request
                 flight[0] = -2
             else:
                 accepted = request
+                ram_read[RAM_READ_LAG] |= 1 << bank
+        if t >= window_start:
+            for b in range(BANKS):
+                busy[b] += staged[b] > 0
+            reads_seen += request >= 0
+            reads_refused += refused >= 0
+            ready_low += not ready or drop
 
         # Egress output
         if out and ready and not drop:
@@ -686,7 +747,10 @@ def run_model(lines, cycles, ctxs, window_start):
         low[i] = min(low[i], count[i] - c.rate * cycles)
         high[i] = max(high[i], count[i] - c.rate * cycles)
     spread = [(high[i] - low[i]) / 2 for i in range(m)]
-    return samples, underflows, trace, cases, spread
+    window = max(cycles - window_start, 1)
+    shares = ([100.0 * n / window for n in busy], 100.0 * reads_refused / max(reads_seen, 1),
+              100.0 * ready_low / window)
+    return samples, underflows, trace, cases, spread, shares
 
 
 def main():
@@ -706,8 +770,8 @@ def main():
             open(os.path.join(args.outdir, name), "w").close()
         return
     settle = opts["settle"] if opts["ideal_from"] is None else opts["ideal_from"]
-    samples, underflows, trace, cases, spread = run_model(lines, cycles, ctxs,
-                                                          round(settle * FRAME_CYCLES))
+    samples, underflows, trace, cases, spread, shares = run_model(
+        lines, cycles, ctxs, round(settle * FRAME_CYCLES))
     # Restart cases that the scenario sets out to reach, for the bench to find in the pacer
     with open(os.path.join(args.outdir, "cases.txt"), "w") as f:
         if opts["cases"]:
@@ -728,6 +792,11 @@ def main():
     print("model worst deviation from the ideal clock at every word after %d frames: "
           "%.3f words (context %d)" % (settle, worst[0], worst[1]))
     print("model underflows: %d" % len(underflows))
+    busy, refused, ready_low = shares
+    print("model banks busy in %.2f%% of cycles (%s), %.2f%% of reads refused, TREADY low in "
+          "%.2f%% of cycles, from frame %d" % (sum(busy) / len(busy),
+                                               " ".join("%.2f" % v for v in busy), refused,
+                                               ready_low, settle))
 
 
 if __name__ == "__main__":

@@ -35,7 +35,6 @@ module tb_pace;
   logic pace_tbuf_rd_valid;
   logic [CTX_W-1:0] pace_tbuf_rd_ctx;
   logic tbuf_pace_rd_refused;
-  logic [CONTEXTS-1:0] tbuf_pace_busy;
   logic tbuf_pace_rd_valid;
   am_ctx_word_t tbuf_pace_rd_word;
   logic [WORD_BITS-1:0] egr_tdata;
@@ -118,7 +117,6 @@ module tb_pace;
   int unsigned cycle = 0;
   logic ready_level = 1'b1;
   logic drop_now;
-  logic [TBUF_BANKS-1:0] refuse_banks;
   int unsigned read_count[CONTEXTS];
   int unsigned peak_fill[CONTEXTS];
   int unsigned overflows = 0;
@@ -136,17 +134,38 @@ module tb_pace;
   real floor_worst[CONTEXTS];
   logic floor_checked[CONTEXTS];
 
+  // STAGED WRITES
+  // Each bank holds a count of staged writes, and the bank under the head of a context is the
+  // one after its last read. Every bank retires one entry a cycle, except in the cycle that a read
+  // takes its RAM, two cycles after the read arrives.
+  int unsigned staged[TBUF_BANKS];
+  logic [TBUF_BANKS-1:0] ram_read_now;
+  logic [TBUF_BANKS-1:0] ram_read_next;
+  logic [TBUF_BANKS-1:0] ram_read_later;
+  int unsigned run_bank;
+  int unsigned run_left = 0;  // cycles left of a run of writes into one bank
+  int unsigned busy_runs = 0;
+
   // BUFFER READ ANSWERS
-  // A read arrives a cycle after the pacer chose it against the busy flags of that cycle, and
-  // the refusal comes back a cycle after its arrival.
-  logic [CONTEXTS-1:0] busy_seen;
+  // A read arrives a cycle after the pacer chose it, and the refusal comes back a cycle after
+  // its arrival. The buffer refuses a read only when the bank under the head holds two staged
+  // writes on arrival.
+  localparam int unsigned REFUSE_COUNT = 2;
   logic refuse_late;
   logic refuse_next;
   int unsigned reads_refused = 0;
-  int unsigned reads_against_flag = 0;
   logic refuse_last[CONTEXTS];  // refuse the read of the last buffered word
   int unsigned last_refusals_asked = 0;
   int unsigned last_refusals_made = 0;
+
+  // BUSY BANKS AND REFUSALS
+  // Measured from the opening of the ideal clock window. A bank is busy in a cycle that it ends
+  // with a staged write.
+  int unsigned busy_cycles[TBUF_BANKS] = '{default: 0};
+  int unsigned window_cycles = 0;
+  int unsigned window_reads = 0;
+  int unsigned window_refused = 0;
+  int unsigned ready_low_cycles = 0;
 
   // MEASUREMENT
   // Count less rate times time falls between words and steps up by one at each word, so its
@@ -218,12 +237,27 @@ module tb_pace;
     gmx_pace_bank = 1'b1;
   endtask
 
+  function automatic int unsigned head_bank(int ctx);
+    return (ctx + read_count[ctx]) % TBUF_BANKS;
+  endfunction
+
+  task automatic stage_writes(int unsigned mask, int unsigned writes);
+    for (int b = 0; b < TBUF_BANKS; b++) begin
+      if (mask[b]) staged[b] += writes;
+    end
+  endtask
+
   // Events of the current cycle, applied before the rising edge
   task automatic apply_events();
     gdm_pace_cm_valid = '0;
     drop_now = 1'b0;
-    refuse_banks = '0;
     refuse_late = 1'b0;
+    for (int b = 0; b < TBUF_BANKS; b++) begin
+      if (staged[b] != 0 && !ram_read_now[b]) staged[b]--;
+    end
+    ram_read_now = ram_read_next;
+    ram_read_next = ram_read_later;
+    ram_read_later = '0;
     tbuf_pace_rd_refused = refuse_next;
     refuse_next = 1'b0;
     while (next_cycle >= 0 && next_cycle <= int'(cycle)) begin
@@ -267,17 +301,25 @@ module tb_pace;
             end
           end
         end
-        // A read arriving now is refused whatever its flag, as when its bank has filled since
+        // Both ports write the bank under the head of the read arriving now, which is refused
         "L": refuse_late = 1'b1;
-        // Reads are refused in the banks given, or in every bank
+        // The read of the last buffered word of a context is refused once
         "K": begin
           void'($sscanf(next_text, "%d %s %d", at, kind, a));
           refuse_last[a] = 1'b1;
           last_refusals_asked++;
         end
+        // One staged write in each bank given, or in every bank
         "N": begin
-          if ($sscanf(next_text, "%d %s %d", at, kind, a) == 3) refuse_banks |= TBUF_BANKS'(a);
-          else refuse_banks = '1;
+          if ($sscanf(next_text, "%d %s %d", at, kind, a) == 3) stage_writes(a, 1);
+          else stage_writes('1, 1);
+        end
+        // One staged write a cycle into the bank now under the head of a context
+        "B": begin
+          void'($sscanf(next_text, "%d %s %d %d", at, kind, a, b));
+          run_bank = head_bank(a);
+          run_left = b;
+          busy_runs++;
         end
         "Z": begin
           void'($sscanf(next_text, "%d %s %d", at, kind, a));
@@ -324,11 +366,11 @@ module tb_pace;
         walk_left--;
       end
     end
-    egr_tready = ready_level && !drop_now;
-    // Consecutive words of a context sit in consecutive banks
-    for (int c = 0; c < CONTEXTS; c++) begin
-      tbuf_pace_busy[c] = refuse_banks[(c+read_count[c])%TBUF_BANKS];
+    if (run_left != 0) begin
+      staged[run_bank]++;
+      run_left--;
     end
+    egr_tready = ready_level && !drop_now;
     for (int c = 0; c < CONTEXTS; c++) begin
       tbuf_pace_fill[c] = FILL_W'(queue_seq[c].size() + fill_unseen[c]);
       fill_unseen[c] = 0;
@@ -397,6 +439,7 @@ module tb_pace;
     due_cycle.delete();
     due_word.delete();
     refuse_next = 1'b0;
+    clear_staged();
     gmx_pace_bank = 1'b0;
     tbuf_pace_bank = 1'b0;
     tbuf_pace_moved = '0;
@@ -408,28 +451,41 @@ module tb_pace;
     join_none
   endtask
 
+  task automatic clear_staged();
+    for (int b = 0; b < TBUF_BANKS; b++) begin
+      staged[b] = 0;
+    end
+    ram_read_now = '0;
+    ram_read_next = '0;
+    ram_read_later = '0;
+    run_left = 0;
+  endtask
+
   // Rising-edge bookkeeping: reads, egress words, events
   task automatic observe();
-    if (!rst_n) begin
-      busy_seen = '0;
-      return;
-    end
-    if (pace_tbuf_rd_valid && busy_seen[pace_tbuf_rd_ctx]) begin
-      reads_against_flag++;
-      fail($sformatf("read of context %0d against its busy flag", pace_tbuf_rd_ctx));
-    end
+    int unsigned bank;
+    if (!rst_n) return;
+
+    // Read arrival. A forced refusal stages two writes in the bank under the head, which the
+    // bank then retires over the next two cycles.
+    bank = pace_tbuf_rd_valid ? head_bank(pace_tbuf_rd_ctx) : 0;
     if (pace_tbuf_rd_valid && refuse_last[pace_tbuf_rd_ctx] &&
         queue_seq[pace_tbuf_rd_ctx].size() == 1) begin
       refuse_last[pace_tbuf_rd_ctx] = 1'b0;
       last_refusals_made++;
+      staged[bank] += REFUSE_COUNT;
+    end else if (pace_tbuf_rd_valid && refuse_late) begin
+      staged[bank] += REFUSE_COUNT;
+    end
+    if (window_open && pace_tbuf_rd_valid) window_reads++;
+    if (pace_tbuf_rd_valid && staged[bank] >= REFUSE_COUNT) begin
       reads_refused++;
-      refuse_next = 1'b1;
-    end else if (pace_tbuf_rd_valid && (refuse_late || busy_seen[pace_tbuf_rd_ctx])) begin
-      reads_refused++;
+      if (window_open) window_refused++;
       refuse_next = 1'b1;
     end else if (pace_tbuf_rd_valid) begin
       int c;
       c = pace_tbuf_rd_ctx;
+      ram_read_later[bank] = 1'b1;
       read_count[c]++;
       // The first read after an underflow comes only once the buffer holds the target again
       if (refill_wait[c]) begin
@@ -455,7 +511,13 @@ module tb_pace;
         due_word.push_back(w);
       end
     end
-    busy_seen = tbuf_pace_busy;
+    if (window_open) begin
+      window_cycles++;
+      if (!egr_tready) ready_low_cycles++;
+      for (int b = 0; b < TBUF_BANKS; b++) begin
+        if (staged[b] != 0) busy_cycles[b]++;
+      end
+    end
     if (egr_tvalid && !egr_tready) stall_cycles++;
     if (egr_tvalid && egr_tready) check_egress();
     if (pace_csr_evt_valid && pace_csr_evt.underflow) begin
@@ -628,6 +690,26 @@ module tb_pace;
     end
   endtask
 
+  task automatic report_shares();
+    string text;
+    real sum;
+    text = "";
+    sum  = 0.0;
+    for (int b = 0; b < TBUF_BANKS; b++) begin
+      real share;
+      share = 100.0 * real'(busy_cycles[b]) / real'(window_cycles);
+      sum += share;
+      text = {text, $sformatf(" %0.2f", share)};
+    end
+    $display("RESULT bank_busy_percent mean %0.2f, banks 0 to %0d:%s (from frame %0d)",
+             sum / real'(TBUF_BANKS), TBUF_BANKS - 1, text, ideal_from);
+    $display("RESULT reads_refused_percent %0.2f (%0d of %0d reads from frame %0d)",
+             window_reads == 0 ? 0.0 : 100.0 * real'(window_refused) / real'(window_reads),
+             window_refused, window_reads, ideal_from);
+    $display("RESULT tready_low_percent %0.2f (from frame %0d)",
+             100.0 * real'(ready_low_cycles) / real'(window_cycles), ideal_from);
+  endtask
+
   // IDEAL CLOCK
   task automatic note_deviation(int i, real dev);
     if (dev < dev_min[i]) dev_min[i] = dev;
@@ -738,11 +820,10 @@ module tb_pace;
     tbuf_pace_fill = '0;
     tbuf_pace_moved = '0;
     tbuf_pace_bank = 1'b0;
-    tbuf_pace_busy = '0;
     tbuf_pace_rd_refused = 1'b0;
-    busy_seen = '0;
     refuse_late = 1'b0;
     refuse_next = 1'b0;
+    clear_staged();
     tbuf_pace_rd_valid = 1'b0;
     tbuf_pace_rd_word = '0;
     egr_tready = 1'b1;
@@ -831,7 +912,9 @@ module tb_pace;
     $display("RESULT ais_frames %0d", ais_frames);
     $display("RESULT ais_frames_cut_by_data %0d", ais_cut_frames);
     $display("RESULT stall_cycles %0d", stall_cycles);
-    $display("RESULT reads_refused_late %0d", reads_refused);
+    $display("RESULT reads_refused %0d", reads_refused);
+    if (busy_runs != 0) $display("RESULT busy_runs %0d", busy_runs);
+    report_shares();
     $display("RESULT underflow_events %0d", underflows);
     if (last_refusals_asked != 0) begin
       $display("RESULT last_word_reads_refused %0d of %0d", last_refusals_made,

@@ -1,4 +1,4 @@
-PACE_CASES := ppm flex odu3 stress reslot burst full highrate underflow transient restart zero readd early stale drain refused full-seed2 pairs
+PACE_CASES := ppm flex odu3 stress reslot burst full highrate underflow transient restart zero readd early stale drain refused full-seed2 pairs busy-runs
 TESTS += $(addprefix test-pace-,$(PACE_CASES))
 SIM_BUILDS += sim-pace
 
