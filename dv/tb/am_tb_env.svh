@@ -146,7 +146,7 @@ class am_tb_env;
     real rate;
     stream = new(ctx);
     if (nominal == 0) nominal = am_tb_line_code::cm_nominal(kind);
-    rate = nominal / 65536.0 * LINE_RATE / (MF_FRAMES * OTU_BEATS) * (1.0 + ppm * 1.0e-6);
+    rate = am_tb_client::rate_for(nominal, ppm, LINE_RATE);
     clients[ctx] = new(stream, rate);
     active[ctx] = 1;
     ingress.add(clients[ctx]);

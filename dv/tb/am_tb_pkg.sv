@@ -7,6 +7,7 @@ package am_tb_pkg;
   `include "am_tb_scoreboard.svh"
   `include "am_tb_monitor.svh"
   `include "am_tb_framer.svh"
+  `include "am_tb_far_end.svh"
   `include "am_tb_ohm.svh"
   `include "am_tb_axil.svh"
   `include "am_tb_pace_meter.svh"

@@ -18,6 +18,11 @@ class am_tb_client;
     running = 0;
   endfunction
 
+  // Words per cycle of a client at an offset from its nominal Cm (UQ16.16)
+  static function real rate_for(bit [31:0] nominal, real ppm, real beats_per_cycle);
+    return nominal / 65536.0 * beats_per_cycle / (MF_FRAMES * OTU_BEATS) * (1.0 + ppm * 1.0e-6);
+  endfunction
+
   function void tick();
     if (!running) return;
     credit += words_per_cycle;

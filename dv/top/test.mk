@@ -230,6 +230,21 @@ TESTS += test-top-pace-load
 test-top-pace-load:
 	@SEED=239 scripts/vsim top-pace-load $(TOP_SIM) -- +TEST=pace_load
 
+# Pacing against a far-end line generator on both lines, whose Cm follows each client's true
+# rate exactly, so that this chip's mapper plays no part. The second draws the slots at random.
+PACE_EXACT_TESTS := test-top-pace-exact test-top-pace-exact-shuffle
+
+TESTS += $(PACE_EXACT_TESTS)
+
+test-top-pace-exact:
+	@SEED=281 scripts/vsim top-pace-exact $(TOP_SIM) -- +TEST=pace_exact
+
+test-top-pace-exact-shuffle:
+	@SEED=283 scripts/vsim top-pace-exact-shuffle $(TOP_SIM) -- +TEST=pace_exact_shuffle
+
+.PHONY: $(PACE_EXACT_TESTS)
+$(PACE_EXACT_TESTS): sim-top
+
 # Frame overhead errors, short failures of the selected port, loss of multiframe and a far-end
 # restart with a matching MFAS
 FAULT_TESTS := test-top-oh-errors test-top-short-fail test-top-oom-lom test-top-restart-match
@@ -251,7 +266,7 @@ test-top-restart-match:
 .PHONY: $(FAULT_TESTS)
 
 # Every other top-level test runs the one top build, so the pool starts it only once that is built
-$(filter-out test-top-tb-selftest test-top-facing% %-c8,$(filter test-top-%,$(TESTS))): sim-top
+$(filter-out test-top-tb-selftest test-top-facing% %-c8 test-top-pace-exact-c8%,$(filter test-top-%,$(TESTS))): sim-top
 test-top-facing test-top-facing-s2 test-top-facing-s3: sim-top-facing
 
 # The same bench at the 8 contexts of the layout and netlist builds
@@ -270,6 +285,30 @@ sim-top-c8:
 
 test-top-odu0-p0-c8: sim-top-c8
 	@SEED=3 scripts/vsim top-odu0-p0-c8 $(TOP_C8_SIM) -- +TEST=odu0 +PORT=0
+
+# The exact far end with every context of this build in use, on 72 slots in runs from slot 0 and
+# drawn at random on three seeds
+PACE_EXACT_C8_TESTS := test-top-pace-exact-c8 test-top-pace-exact-c8-shuffle
+PACE_EXACT_C8_TESTS += test-top-pace-exact-c8-shuffle-s2 test-top-pace-exact-c8-shuffle-s3
+
+TESTS += $(PACE_EXACT_C8_TESTS)
+
+$(PACE_EXACT_C8_TESTS): export VSIM_OPT_FAST := -Og
+
+.PHONY: $(PACE_EXACT_C8_TESTS)
+$(PACE_EXACT_C8_TESTS): sim-top-c8
+
+test-top-pace-exact-c8:
+	@SEED=293 scripts/vsim top-pace-exact-c8 $(TOP_C8_SIM) -- +TEST=pace_exact_c8
+
+test-top-pace-exact-c8-shuffle:
+	@SEED=307 scripts/vsim top-pace-exact-c8-shuffle $(TOP_C8_SIM) -- +TEST=pace_exact_c8_shuffle
+
+test-top-pace-exact-c8-shuffle-s2:
+	@SEED=311 scripts/vsim top-pace-exact-c8-shuffle-s2 $(TOP_C8_SIM) -- +TEST=pace_exact_c8_shuffle
+
+test-top-pace-exact-c8-shuffle-s3:
+	@SEED=313 scripts/vsim top-pace-exact-c8-shuffle-s3 $(TOP_C8_SIM) -- +TEST=pace_exact_c8_shuffle
 
 # Maintenance signals by command and ODU-AIS after the ingress idle time
 MAINT_TESTS := test-top-maint-direct test-top-maint-sub test-top-egr-maint test-top-ais-idle
