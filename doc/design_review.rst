@@ -236,7 +236,7 @@ Code review of the egress pacer
      - A transient case that starts contexts above their target fill and steps
        their rate, compared with the model's fill and phase error at every
        frame.
-     - test-pace-transient, and mutant M45 through test-pace-full
+     - test-pace-transient, and mutant M45 through test-pace-highrate
 
 Review of the JC rule
 ---------------------
@@ -748,8 +748,8 @@ CM_NOMINAL, and one port in frame loss across the flip.
        all-ones words and no restart.
      - major
      - A management rule. Before it rewrites the old bank, software waits
-       until every carrier shows the new bank in TX_BANK of CARRIER_STATUS
-       as well as on each port where it is locked.
+       until every carrier of the new bank shows the new bank in TX_BANK of
+       CARRIER_STATUS as well as on each port where it is locked.
      - none. The rule is in the specification and the interface, and no
        test covers it.
    * - C3
@@ -793,3 +793,130 @@ CM_NOMINAL, and one port in frame loss across the flip.
        an ODU3. The stale JC of an ODU3 made an ODU2 remains, hidden by the
        restart as above.
      - partly by the aligned flip, and no test covers it
+
+Review of reads sent whatever the buffer has staged
+---------------------------------------------------
+
+The change under review removes the busy flags between the egress buffer and
+the pacer. The last scheduler stage sends its candidate, or else the
+alternative, when the context lags by at least one whole word and sends
+ODU-AIS or has a word. The egress buffer refuses a read only when the bank
+under the head holds two or more staged writes on arrival. The change aims at
+the ODU3 of E2.
+
+The review was worked on an earlier form of the change, in which the flags
+stayed and only a context two whole words behind was read against a set flag.
+The model of the review already sent every read blind to the flags, as an
+upper bound on the refusals. That is the rule now in the design, so the model
+figures below stand for it. We worked the change through the requirements and
+the specification without reading its RTL, and ran every test-pace case,
+``test-tbuf-egress-queue-full`` and the formal job ``tbuf_queue_egress`` on
+the tree that carried the earlier form. No top-level test was run for this
+review.
+
+The queue and throughput figures below come from a Python model of the egress
+writes that is not committed. Both ports walk the slot order of the ODU4
+multiframe at 97% valid beats, and every context writes its own ring in the
+page and bank layout of the buffer at its Cm, from a random port and a random
+fill. A reader reads in 90% of cycles, and an accepted read holds the
+retirement of the cycle after its arrival, as in the queue model of the
+buffer bench. We ran 80 ODU0 and a mix of an ODU3, a 20-slot ODUflex, an ODU2,
+an ODU2e, an ODU1 and eleven ODU0, two seeds each, for 10^6 cycles per run.
+
+We worked these cases through without finding a fault:
+
+* Pacer throughput at full load (ρ = 0.908, so 9.2% of cycles are spare). With
+  every read sent blind to the flags, the model refused 0.42% to 0.53% of
+  reads, far below the spare cycles. A refused read returns its lag, and
+  whether the next read is refused depends on the writes and not on the lag,
+  so refusals do not feed back. One bank held two or more staged writes for
+  at most 7 cycles in a row, which bounds the cycles that one urgent context
+  can waste in a row where the old rule sent the alternative. The catch-up after a stall
+  loses about 0.5% of its cycles to refusals, where the old rule idled
+  whenever both picks were busy (about 1.4% of cycles with independent
+  banks).
+* Flushes, restarts and ODU-AIS. A context in ODU-AIS or waiting for its
+  target fill sends no read, a refusal after a restart returns no lag, and
+  stale staged writes of a flushed context count toward the two that refuse a
+  read, all as before.
+* A refused read of the last buffered word. The drained check counts every
+  read committed in the two cycles before, whatever refused it.
+  ``test-pace-refused`` and ``test-pace-drain`` passed on that tree.
+* A read often finds the newest word of its own context still staged and
+  takes it by forwarding, where the old rule waited for the flag to clear.
+  The specification gives forwarding for reads of staged words and we found
+  no fault in it. ``test-tbuf-egress-read-busy`` drives that case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - H1
+     - Bank b holds one staged write in every cycle, because one port or the
+       other writes it each cycle, so it shows busy. Two contexts with heads
+       in b are read in cycles t and t+1. Each finds one staged write and is
+       accepted, where the old rule refused both, and each holds the retirement of the cycle after its arrival. Both ports
+       write b in t+1 and t+2, so the queue goes from 1 to 3 entries, and in
+       t+2 it has one free entry and the word of port 1 is refused as an
+       overflow of a context that did nothing. Under the old rule the queue
+       reaches 3 and nothing is lost. One such read needs three double-write
+       cycles to lose a word, and no read needs four. A read that the old
+       rule accepted (bank empty two cycles before, one write since) holds
+       the same retirement, and the same two reads and two double-write
+       cycles lose a word under it too. The change keeps the shortest losing
+       run but drops the condition of an empty bank, and it aims its reads at
+       banks that have been busy. In the model no write was refused under
+       either rule, and both ports wrote one bank in two cycles in a row 0 to
+       85 times per 10^6 cycles and never in three.
+     - minor
+     - None for the change. Neither rule bounds the runs in which both ports
+       write one bank, so isolation on egress rests on those runs being
+       rare, as it did before.
+     - formal job tbuf_queue_egress proves only the depth of 4 that the
+       refusal keeps (pass, unbounded, 7 s), and
+       test-tbuf-egress-queue-full (pass) drives refusals on purpose. No
+       test reads against a set flag while both writers fill the bank, and
+       test-top-isolation-odu0 and test-top-isolation-mix, which would count
+       such a loss, have not been run on the change.
+   * - H2
+     - The specification still gives the old rule. The read handshake says
+       that a read chosen against a set flag will be refused, that the
+       buffer refuses a read whose flag was set and that no read is ever
+       sent against a set flag. The staging queue bounds say that a read
+       seldom keeps a non-empty egress queue from retiring, while an urgent
+       read now does so by design. Stage C and the held candidate give no
+       two-word exception. A model written from the specification therefore
+       refuses the reads that the change relies on, which is what the pacer
+       bench does (H3). The 12% loss of the throughput paragraph belongs to
+       the old refusal rule, and under the new one the model refused about
+       0.5% of blind reads.
+     - major
+     - The specification gives the rule in the stages of the egress pacer,
+       the read handshake with the egress buffer and the staging queue
+       bounds. The busy flags are gone, stage C sends on lag and word count
+       alone, the buffer refuses only a read that finds two staged writes,
+       and an accepted read holds one retirement of its bank.
+     - specification, sections Egress pacer, Read handshake with the egress
+       buffer and Staging queue bounds
+   * - H3
+     - The pacer bench still holds the old rule. am_pace_chk asserts that no
+       read goes out against a set flag, tb_pace refuses every read whose
+       flag was set, and pace_model.py never picks a context whose bank is
+       busy. On this tree 10 of the 19 test-pace cases stop at am_pace_chk
+       with "read of context N against its busy flag" between cycles 1,010
+       and 78,864 (full, full-seed2, pairs, highrate, odu3, burst, stress,
+       reslot, flex and transient). Only flex, transient, full-seed2 and
+       pairs are known failures from before the change. With the assertion
+       relaxed the bench would still refuse the urgent reads, so the aim of
+       the change has not been measured, and test-pace-full, which catches
+       mutant M45, fails on the clean tree.
+     - major
+     - The pacer bench counts staged writes per bank and refuses a read at
+       two, and its model follows the same rule. Mutant M45 is run against
+       test-pace-highrate, which passes on the clean tree.
+     - test-pace-busy-runs and the test-pace cases

@@ -971,11 +971,12 @@ Staging queue bounds:
   cycles: 160 cycles of reads of the blocked bank, two for the writes in flight
   and two retirements. The buffer checker asserts the depth and this stall limit
   (2 per context plus 4) in every test.
-* Egress writers are never held off, because the demapper cannot wait. A pacer
-  read is refused when the bank under its context's head held a staged write in
-  the cycle before the pacer chose it, or holds two when the read arrives (see
-  the read handshake below), so a read seldom keeps a non-empty egress queue
-  from retiring.
+* Egress writers are never held off, because the demapper cannot wait. A
+  pacer read is refused when the bank under its context's head holds two or
+  more staged writes when the read arrives (see the read handshake below). An
+  accepted read therefore finds at most one staged write in its bank, and when
+  it finds one it holds that bank's retirement for one cycle. The depth of 4
+  and the write refusal below allow for that cycle.
 * Without a further rule the egress fill has no bound. Each port writes one
   word a cycle to whichever context the line brings, and the next cell of a
   context can lie in any bank. When the tails of enough contexts on each port
@@ -1194,19 +1195,18 @@ The selection is pipelined over three stages:
   has a word, corrects its priority and word count for the pick committed in
   the same cycle, and forms the maximum of each group of 8 contexts. The
   maxima are formed for a pick of the candidate, of the alternative and for
-  no pick, and the pick selects one, because the busy flags that decide it
-  come too late in the cycle to correct the entries.
+  no pick, and the pick selects one. The pick depends on the lag and word
+  count of the two contexts in stage C, which arrive late in the cycle
+  through wide multiplexers, and there is no time left to correct the entries
+  after it.
 * Stage B corrects the group maxima for the candidate now in stage C,
   and keeps the maximum of the even and of the odd groups.
-* Stage C sends its candidate if the context has a word of credit and a word
-  that the buffer gives now. Otherwise it sends the alternative on the same
-  terms, and otherwise the cycle stays idle rather than send a word that is not
-  there.
+* Stage C sends its candidate if the context lags by at least one whole word
+  and either sends ODU-AIS or has a word. Otherwise stage C sends the
+  alternative on the same terms, and otherwise the cycle stays idle.
 
 Stage A admits a context on its priority, so a fast context reaches stage C
-by the time its credit reaches a word. A candidate that only its busy flag held
-back stays the candidate for the next cycle, and the winner of stage B becomes
-its alternative.
+by the time its credit reaches a word.
 
 A read that misses in the egress buffer (the context was flushed while the read
 was in flight) sends no word, and its place in the output queue is returned.
@@ -1214,11 +1214,8 @@ The head of the output queue is held in a register, so the egress stream
 leaves am_pace from flops.
 
 * The winners of the even and of the odd context groups both reach the last
-  stage. The second one is sent when the egress buffer shows the first one's
-  context as busy, that is with a staged write in the bank under its head. At
-  full ODU4 load both ports keep each bank busy in about 12% of cycles, and a
-  read that is refused after it has used the cycle would make the egress
-  slower than the load (see the read handshake below).
+  stage. The second one is sent when the first one cannot go, for example
+  because its credit has not yet reached a whole word.
 * TREADY low holds the output word. Credits keep growing and the pacer catches
   up afterwards. The words that pile up during a stall are owed, not surplus,
   so the fill term leaves out every whole word of credit beyond 3. Were they
@@ -1302,9 +1299,6 @@ Every signal between them leaves its unit from a flop:
 ==========================  ====  ================================================
 signal (pacer side)         dir   meaning
 ==========================  ====  ================================================
-``tbuf_pace_busy[c]``       in    the bank under the head of context c held a
-                                  staged write in the cycle before, so a read of
-                                  c chosen now will be refused
 ``pace_tbuf_rd_valid``,     out   read request, one cycle after its choice
 ``pace_tbuf_rd_ctx``
 ``tbuf_pace_rd_refused``    in    the request of the cycle before was refused
@@ -1314,35 +1308,26 @@ signal (pacer side)         dir   meaning
                                   read from the second cycle after the request
 ==========================  ====  ================================================
 
-The last scheduler stage checks its candidate and the alternative against the
-busy flags of the cycle, commits the pick (one word off the lag, one slot of
+The last scheduler stage commits its pick (one word off the lag, one slot of
 the output queue, one read pending in the fill view) and registers the
-request. The buffer refuses a request when the flag it showed for that context
-in the cycle of the choice was set, or when the bank under the head holds two
-staged writes on arrival, and it answers in the next cycle. A refused read is
-taken back two cycles after its commit: its word of lag returns to its
-context, it leaves the reads pending, and its output queue slot returns when
-its place in the flight line comes out empty. The context is then picked
-again like any other. The fill view of the cycle of the refusal was formed in
-the cycle before and still counts the read as taken, and it shows the word
-again from the next cycle. A context is therefore taken as drained (for
+request. The buffer refuses a request only when the bank under the head of
+the context holds two or more staged writes when the request arrives, and it
+answers in the next cycle. A refused read is taken back two cycles after its
+commit: its word of lag returns to its context, it leaves the reads pending,
+and its output queue slot returns when its place in the flight line comes out
+empty. The context is then picked again like any other. The fill view of the
+cycle of the refusal was formed in the cycle before and still counts the read
+as taken, and it shows the word again from the next cycle. A context is therefore taken as drained (for
 ODU-AIS or an underflow) only when its fill view is empty, it has no pick in
 the cycle and no read was committed for it in the two cycles before, refused
-or not. No read is ever sent against a set flag, so only the second cause
-refuses one, and that needs two writes to reach the same bank within two
-cycles.
+or not.
 
-We keep the choice against the flags because refusals that come only after
-the commit cost throughput. Each bank is busy in about 12% of cycles at full
-ODU4 load, and its state in one cycle says little about the next. A pacer that
-learns of the refusal after it has used the cycle loses about 12% of its read
-cycles and serves about 0.86 words per cycle against a load of 0.91, so every
-context falls behind its ideal clock without bound. An earlier attempt that
-took the refusal a cycle late missed the pacing target of the full-load test
-by 3,125 words for this reason. Keeping every word of lag and credit does not
-help: with the choice made blind to the flags and every refused read taken
-back, ``test-pace-full`` refused 12.9% of its reads after their commit, sent
-4,732 words fewer and strayed 1,592 words from the ideal clock.
+The pacer does not look at the writes that the buffer has staged. A context
+held back while the bank under its head takes writes could not be sent at all
+during such a run, and an ODU3 at 0.35 words per cycle would fall about two
+words behind and catch up in a burst. A read that meets a single staged write
+is served instead. In the schedule model of the pacer at full load about 1.2%
+of reads are refused, and nothing else in the schedule depends on the writes.
 
 Egress stalls
 ~~~~~~~~~~~~~
