@@ -223,10 +223,10 @@ mapper to the ingress buffer (``gmx_amp_rd`` to ``amp_tbuf_rd_ctx``), and by
      - 39,162
      - 8
      - dc30703
+
 The pacer and the egress buffer meet through a registered read and a
-registered refusal. The unit outputs that still follow
-a unit input in the same cycle are listed in the interface (Paths between
-units).
+registered refusal. The unit outputs that still follow a unit input in the
+same cycle are listed in the interface (Paths between units).
 
 Layout builds
 -------------

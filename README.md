@@ -116,7 +116,7 @@ unless the row names an older commit.
 | FEC: for 9 to 16 errors, the outcome matches the reference decoder | 1,473 codewords with 9 to 16 errors, every byte and the uncorrectable count equal to reedsolo's | `make test-fecd` |
 | Protection: the selector moves within 3 ODU4 frames of defect declaration | All 80 contexts move on a fibre cut or random data in 162 cycles (0.308 frames). PM LCK 189 and PM AIS 49 cycles (1+1), TCM3 AIS 109 and TCM5 LTC 199 cycles (SNC/P), worst 0.38 frames. Carriers on all 80 slots with random commands: worst 162 cycles (0.31 frames) | `make test-top-protection`, `test-top-prot-defect`, `test-top-prot-wide` |
 | Hold-off, WTR and commands | WTR of 30 frames returns to working 14,645 to 16,003 cycles (27.9 to 30.5 frames) after the reads around the last SF clear. A hold-off of 40 frames declares after 20,904 cycles (39.8 frames). Lockout, forced and manual switches against SF and both ports failing agree with the selector model | `make test-top-prot-wtr`, `test-top-prot-holdoff`, `test-top-prot-commands`, `test-top-prot-both` |
-| Pacing: after 200 frames, within ±2 words of an ideal clock at the true rate | Judged at every egress word. Unit bench: ODU0 at +100 and -100 ppm 0.616 words, an ODU3 among 49 ODU0 1.859, all 80 slots with 12% of cycles busy per buffer bank 1.970, and an ODU3, a 20-slot ODUflex, an ODU2, an ODU2e, an ODU1 and ten ODU0 on 79 slots 1.906. Missed by an 80-slot ODUflex alone (2.718), by a 40-slot ODUflex whose rate steps inside the window (2.197), by the ODU3 of the full-load case with another draw of busy banks (2.260) or with busy banks in two-cycle runs (2.405), and at the top level at full load by an ODU3 (see the known issues) | `make test-pace-ppm`, `test-pace-odu3`, `test-pace-full`, `test-pace-highrate`, `test-pace-flex`, `test-pace-transient`, `test-pace-full-seed2`, `test-pace-pairs`, `test-top-pace-load` |
+| Pacing: after 200 frames, within ±2 words of an ideal clock at the true rate | Judged at every egress word. Top level with an exact far end, so that this chip's mapper plays no part: an ODU3, a 20-slot ODUflex at 24 Gbit/s, an ODU2, an ODU2e, an ODU1 at +100 ppm and an ODU0 at -100 ppm within 1.677 words with their slots in runs and 1.605 with random slots, and at 8 contexts on 72 slots within 1.479 to 1.726 words over four draws. Unit bench: ODU0 at +100 and -100 ppm 0.617 words, an ODU3 among 49 ODU0 1.796, an ODU3, a 20-slot ODUflex, an ODU2, an ODU2e, an ODU1 and ten ODU0 on 79 slots 1.782, and runs of staged writes under the ODU3's head 1.834. Missed by the ODU3 of the full-load unit case (2.034, 2.046 with another draw, 2.423 with two writes into a bank in one cycle), by an 80-slot ODUflex alone (2.356), by a 40-slot ODUflex whose rate steps inside the window (2.159), and at the top level at full load behind this chip's own mapper by an ODU3 (2.947, see the known issues) | `make test-top-pace-exact`, `test-top-pace-exact-shuffle`, `test-top-pace-exact-c8`, `test-top-pace-exact-c8-shuffle`, `-s2`, `-s3`, `test-pace-ppm`, `test-pace-odu3`, `test-pace-highrate`, `test-pace-busy-runs`, `test-pace-full`, `test-pace-full-seed2`, `test-pace-pairs`, `test-pace-flex`, `test-pace-transient`, `test-top-pace-load` |
 | Failed context at egress | After a 4,000-cycle LOS on the selected port, and after a lost JC, every buffered word leaves before the ODU-AIS and the first word after it was received after the return. No context turns to ODU-AIS with a word buffered (unit bench, 19 pacer cases), also when the read of its last word is refused | `make test-top-pace-drain`, `test-pace-drain`, `test-pace-refused` |
 | A sub-tributary that leaves or joins its carrier at a table switch | Unit bench: an ODU1 of an ODU3 made direct, and two ODU1 that trade an ODU3 and an ODU2 carrier: 0 reads of the new rings by the old carriers, 0 old-role words on either egress port after the flip, each new role from a frame start with no all-ones word and every start flag in place, and no Cm report or copy failure of the made-direct context from the demux, also with its old carrier lost on port 1. An ODU1 removed and added back returns at a frame start. Top level: two ODU1 made direct and two that trade carriers, with their clients sending through the switch, carry every word of the new role in order on both lines and egress (0 all-ones, 0 old-role words), 9 untouched contexts clean. Two ODU1 that return as sub-tributaries with AIS_IDLE_CYCLES at 65,535 start from word 0 of a frame with no all-ones word | `make test-amp-move-direct`, `test-amp-move-carrier`, `test-amp-made-direct`, `test-amp-moved`, `test-amp-readd`, `test-top-amp-move`, `test-top-amp-restart` |
 | A carrier that changes its own entry at a table switch | An ODU3 carrier on 31 slots made an ODU2 on 8 of them, and an ODU2 made an ODU3, each with an unchanged ODU1 under it: 0 ingress overflows, the ODU1 restarts from word 0 of a frame and carries every later word in order on both lines and at egress over 159,000 cycles (0 lost, 0 all-ones, 0 all-zero words), the carrier's Cm 3,662 to 3,663 (ODU2) or 14,712 to 14,713 (ODU3) in every multiframe of the new bank, and the direct ODU0 beside it loses nothing. Unit bench: the same for kind changes at every ODU3 multiframe phase, a carrier moved to other slots, a carrier whose PARENT field alone changes and an ODU1 re-slotted in its carrier, and a carrier whose only change is CM_NOMINAL keeps its ODU1 running | `make test-top-carrier-change`, `test-top-carrier-change-up`, `test-top-amp-restart`, `test-amp-carrier-kind`, `test-amp-carrier-kind-up`, `test-amp-kind-phase`, `test-amp-kind-phase-12`, `test-amp-carrier-slots`, `test-amp-parent-field`, `test-amp-reslot-restart`, `test-gmx-carrier-change` |
@@ -133,13 +133,13 @@ unless the row names an older commit.
 | Egress TREADY stalls | Stalls of 45 cycles up to the specification's bound (6,169 cycles for five ODU0) move no counter and keep every context within 1.091 words of its ideal clock, judged at every egress word. A 20,000-cycle stall costs each context 1 or 2 overflows and 1 underflow, counted on that context, with 0 byte errors | `make test-top-egress-stall` |
 | ODU4 monitoring | 916 injected bit errors over 150 frames: for SM, PM and every TCM the BIP-8 count, the BEI sent back and the far-end BEI counter all equal the model's 446 | `make test-top-ohm` |
 | Reset under traffic and the first access after it | No ready and no valid from the first edge of reset to the second after release, the first access and ingress word after release taken, 1,348 registers at their reset values, among them port counter 24 (corrected JC) after a corrected JC on each line before every reset | `make test-top-reset-rst_n`, `test-top-reset-access` |
-| Coverage: 90% of lines and branches | Lines 97.8% (2,756 of 2,818) and branches 97.7% (1,848 of 1,892) over the unit benches, every unit at 90% or more, every cover point hit, on de06a0b. Exclusions and reasons are in `dv/coverage/exclusions.txt` | `make coverage` (in `.ci/run`) |
+| Coverage: 90% of lines and branches | Lines 97.8% (2,759 of 2,821) and branches 97.7% (1,850 of 1,894) over the unit benches, every unit at 90% or more, every cover point hit, on cd28302. Exclusions and reasons are in `dv/coverage/exclusions.txt` | `make coverage` (in `.ci/run`) |
 | Formal: buffer isolation and table-switch atomicity at four tributaries and an 8-byte word | At 4 contexts and a 64-bit word, pointer isolation and staging queues of at most 4 entries proved unbounded, order and no loss or duplication to depth 9, pool page isolation to depth 10. Table switch proved unbounded (abc pdr) at 4 contexts and 4 slots | `make formal`, `make formal-gmx_switch` |
-| Mutants: 30 one-line faults, each caught by a test or proved equivalent, at most two waived | 44 rows: 35 killed (M45 now by `test-pace-full`, because `test-pace-transient` misses the pacing target on the clean tree), 8 proved equivalent (M16, M20, M28 and M43 on an older tree, on files unchanged since), 1 waived (M21) | `make mutants`, `make mutants-equiv` |
+| Mutants: 30 one-line faults, each caught by a test or proved equivalent, at most two waived | 44 rows: 35 killed (M45 by `test-pace-highrate`, because `test-pace-transient` and `test-pace-full` miss the pacing target on the clean tree), 8 proved equivalent (M16, M20, M28 and M43 on an older tree, on files unchanged since), 1 waived (M21) | `make mutants`, `make mutants-equiv` |
 | Timing at 450 MHz, whole block | +209.8 ps (TNS 0) at WC before placement over 2,664,795 cells, 358,623 flops and 50 macros, every unit netlist from the RTL of 4aadf65. Worst path from the table bank flag of am_gmx to the lag registers of am_pace | `make synth` |
 | Layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 14 of 31 builds met (amp-tbl-c8, amp-mux-own-c8, amp-dmx-c8 and gmx-c8 on the RTL of 4aadf65, amp-own-c8 and pace-c8 on files unchanged since 54aada4, the other 8 on older RTL), 3 missed in their first run (amp-queue-c8, tbuf-small-egress, looh-engine-c8) and 14 have not been laid out (see Layout on ASAP7) | `make pnr` |
 | Gate level: one top-level test on the netlist, and reset from X | On the netlist of the RTL of 4aadf65 at 8 contexts (`make gls-netlist`): `test-top-odu0-p0` passes with 0 scoreboard errors over 481,403 cycles. Reset from X passes in Icarus, with all 15 control output bits known in the last reset cycle and from the 16th to the 512th cycle after release and no data output bit unknown | `make gls-top`, `make gls-x` |
-| CI run time: half an hour, and within 100 minutes on two cores | `.ci/run` from a fresh clone of de06a0b with CI=true and an empty HOME, limited to two cores with `taskset -c 0,1`: exit 0 in 86.5 minutes (5,190 s), 228 passed, 0 failed, 6 listed known failures, coverage targets met, pool 10,304 CPU seconds. Eight cores were not timed on this tree. An eight-core run of the earlier state f46d795, which lacked test-amp-parent-field and failed lint on a signal name fixed since, took 29 minutes beside other jobs | `.ci/run` |
+| CI run time: half an hour, and within 100 minutes on two cores | `.ci/run` from a fresh clone of cd28302 with CI=true and an empty HOME, limited to two cores with `taskset -c 0,1`: exit 0 in 86.7 minutes (5,203 s), 235 passed, 0 failed, 7 listed known failures, coverage targets met, pool 10,350 CPU seconds. Eight cores were not timed on this tree | `.ci/run` |
 
 ## Layout on ASAP7
 
@@ -208,33 +208,49 @@ looh-tap-rx-c8, looh-own-c8, amp-asm-c8 and tbuf-small.
 
 - The pacing target is missed at full ODU4 load, and two attempts have not
   met it. In `test-top-pace-load` (all 80 slots, judged at every egress word
-  over 60,000 cycles) the ODU3 strays 3.087 words from the ideal clock at its
-  true rate, while every other context stays within 1.739 words. The egress
-  fill of the ODU3 stays at its target, and the drift comes from the mapper's
-  Cm loop, which takes a quarter of the ingress fill error of one sample and
-  acts a multiframe later. It settles over about 8 multiframes, where the
-  target allows 200 frames (2.5 multiframes), and a sample taken in a dip
-  behind ingress backpressure leaves the fill high for several multiframes
+  over 60,000 cycles) the ODU3 strays 2.947 words from the ideal clock at its
+  true rate, while every other context stays within 1.506 words. With an
+  exact Cm from a far end the same kinds of context stay within 1.677 words
+  (`test-top-pace-exact`), so the drift comes from the mapper's Cm loop,
+  which takes a quarter of the ingress fill error of one sample and acts a
+  multiframe later. It settles over about 8 multiframes, where the target
+  allows 200 frames (2.5 multiframes), and a sample taken in a dip behind
+  ingress backpressure leaves the fill high for several multiframes
   (`test-gmx-settle`: the ODU3 4.56 words from its ideal clock on the line).
-  A loop on the mean fill of a multiframe with its drain predicted brought
-  the ODU3 to 2.619 words but took the 20-slot ODUflex to 2.163 and the
-  ODU2e to 2.085, and it was not taken. The floating-point path model
-  (`dv/pace/path_model.py`) puts an ODU3 at ±100 ppm over 2 words with the
-  loop as specified. With a Cm fed forward from the words that arrived in
-  the last multiframe plus 1/64 of the fill error it stays within 2 words in
-  each of 20 random slot draws at +100 and at -100 ppm, but 2 of 20 draws
-  with the ODU3's slots side by side still exceed it. That loop has not been
-  built.
+  The floating-point path model (`dv/pace/path_model.py`) puts an ODU3 at
+  ±100 ppm over 2 words with the loop as specified. With a Cm fed forward
+  from the words that arrived in the last multiframe plus 1/64 of the fill
+  error it stays within 2 words in each of 20 random slot draws at +100 and
+  at -100 ppm, but 2 of 20 draws with the ODU3's slots side by side still
+  exceed it. That loop has not been built.
 - amp-queue-c8 misses WC setup by 157.9 ps (TNS -579.8 ps) in its first run,
   on the pass-through from `query_entry` to `query_reads` under the port
   budget of the SDC (see Layout on ASAP7). A register on the count, or a
   count taken one stage earlier in the mux, would remove the pass-through.
   Neither is built, and no second run has been made.
-- At unit level the ODU3 of the full-load case misses the pacing target when
-  the busy banks are drawn from another seed (2.260 words in
-  `test-pace-full-seed2`) or stay busy for two cycles at the same 12% of
-  cycles (2.405 in `test-pace-pairs`, and 2.413 in the model's own
-  schedule). Seed 1 of `test-pace-full` passes with 1.970.
+- At unit level the ODU3 of the full-load case misses the pacing target by
+  2.034 words in `test-pace-full` and 2.046 in `test-pace-full-seed2`, with
+  each bank busy in 12% of cycles, 1% of reads refused and TREADY low in 2% of
+  cycles, and by 2.423 words in `test-pace-pairs`, where two writes into a
+  bank in one cycle refuse 7.1% of reads. The model's own schedule gives the
+  same figures (2.775 for the pairs). The bench's buffer counts staged writes
+  per bank and holds a bank's retirement for each accepted read.
+- An egress read that meets one staged write holds its bank's retirement for
+  a cycle. Two such reads of one bank in consecutive cycles, followed by both
+  ports writing that bank in the next two cycles, fill its queue and refuse
+  a write, which costs a context that did nothing an overflow (design review
+  H1). The same writes behind two reads that the earlier rule accepted lose
+  the same word. A Python model of both ports' writes at full load, which is
+  not part of the tree, refused no write in 4 runs of a million cycles, and
+  no test drives the case at the top level.
+- The egress buffer judges a read by the head bank of its context at arrival,
+  which does not yet count a read of the same context taken in the cycle
+  before. Such a read can be refused or accepted by the bank of the word
+  before its own. The queue bound still holds, because the write room check
+  keeps it, and no test measures how often it happens.
+- In the exact far-end tests each receive port counts 128 uncorrectable
+  codewords before the judged window, around the time the far end takes over
+  the line. No counter moves in the window, and the cause has not been traced.
 - A sub-tributary that restarts at a table switch, or returns from a direct
   role, counts one egress underflow at its restart (`test-top-carrier-change`,
   `-up` and `test-top-amp-restart`). The count stays on that context, but the
@@ -306,7 +322,7 @@ looh-tap-rx-c8, looh-own-c8, amp-asm-c8 and tbuf-small.
 - The macro hold repair margin raised the hold buffers to 1,755 of the
   about 2,077 that the repair may add in tbuf-bank-c8. A build with more
   macros per cell may reach that limit.
-- CI takes 86.5 minutes on two cores, within the limit but far over the
+- CI takes 86.7 minutes on two cores, within the limit but far over the
   half-hour aim there, because the top-level tests run 20 to 280 CPU seconds
   each and most of them bring the block up on their own. Their one-chip bench
   depends on gcc profile feedback, without which they take about twice as
@@ -319,12 +335,12 @@ looh-tap-rx-c8, looh-own-c8, amp-asm-c8 and tbuf-small.
   mutated copy was not disproved within 900 s. The bank tracking of am_gdm and
   the SRAM counter bank have no proof.
 - The pacing target is missed in the pacer unit bench by the 80-slot ODUflex
-  of `test-pace-flex` (2.718 words at every egress word), which has about
-  0.08 words per cycle to win back the 5.5% of cycles that the case takes
-  away, and by the ODUflex of `test-pace-transient` (2.197), whose rate step
+  of `test-pace-flex` (2.356 words at every egress word), which has about
+  0.08 words per cycle to win back the cycles that TREADY low (2%) and late
+  refusals (0.5%) take away, and by the ODUflex of `test-pace-transient`
+  (2.159), whose rate step
   falls inside the judged window. The NumPy model's own schedule gives the
-  same figures. The high-rate cases pass with little margin (1.906 and 1.970
-  words).
+  same figures. The high-rate case passes with little margin (1.782 words).
 - `test-top-protection` accepts any foreign word in its random-data case,
   because `test-top-prot-random` and `test-top-prot-wide` check that rule.
 - After a far-end restart, a random frame whose MFAS matches by chance (1 in
