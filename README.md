@@ -136,9 +136,9 @@ unless the row names an older commit.
 | Coverage: 90% of lines and branches | Lines 97.8% (2,759 of 2,821) and branches 97.7% (1,850 of 1,894) over the unit benches, every unit at 90% or more, every cover point hit, on cd28302. Exclusions and reasons are in `dv/coverage/exclusions.txt` | `make coverage` (in `.ci/run`) |
 | Formal: buffer isolation and table-switch atomicity at four tributaries and an 8-byte word | At 4 contexts and a 64-bit word, pointer isolation and staging queues of at most 4 entries proved unbounded, order and no loss or duplication to depth 9, pool page isolation to depth 10. Table switch proved unbounded (abc pdr) at 4 contexts and 4 slots | `make formal`, `make formal-gmx_switch` |
 | Mutants: 30 one-line faults, each caught by a test or proved equivalent, at most two waived | 44 rows: 35 killed (M45 by `test-pace-highrate`, because `test-pace-transient` and `test-pace-full` miss the pacing target on the clean tree), 8 proved equivalent (M16, M20, M28 and M43 on an older tree, on files unchanged since), 1 waived (M21) | `make mutants`, `make mutants-equiv` |
-| Timing at 450 MHz, whole block | +209.8 ps (TNS 0) at WC before placement over 2,664,795 cells, 358,623 flops and 50 macros, every unit netlist from the RTL of 4aadf65. Worst path from the table bank flag of am_gmx to the lag registers of am_pace | `make synth` |
-| Layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 14 of 31 builds met (amp-tbl-c8, amp-mux-own-c8, amp-dmx-c8 and gmx-c8 on the RTL of 4aadf65, amp-own-c8 and pace-c8 on files unchanged since 54aada4, the other 8 on older RTL), 3 missed in their first run (amp-queue-c8, tbuf-small-egress, looh-engine-c8) and 14 have not been laid out (see Layout on ASAP7) | `make pnr` |
-| Gate level: one top-level test on the netlist, and reset from X | On the netlist of the RTL of 4aadf65 at 8 contexts (`make gls-netlist`): `test-top-odu0-p0` passes with 0 scoreboard errors over 481,403 cycles. Reset from X passes in Icarus, with all 15 control output bits known in the last reset cycle and from the 16th to the 512th cycle after release and no data output bit unknown | `make gls-top`, `make gls-x` |
+| Timing at 450 MHz, whole block | +209.7 ps (TNS 0) at WC before placement over 2,663,161 cells, 358,463 flops and 50 macros, every unit netlist from the RTL of db40dcf (am_pace, am_tbuf and am_top synthesized from it, the other units from files unchanged since their own commits) | `make synth` |
+| Layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | 15 of 31 builds met (pace-c8 and tbuf-small-egress on the RTL of db40dcf, amp-tbl-c8, amp-mux-own-c8, amp-dmx-c8 and gmx-c8 on files unchanged since 4aadf65, amp-own-c8 on files unchanged since 54aada4, the other 8 on older RTL), 2 missed in their first run (amp-queue-c8, looh-engine-c8) and 14 have not been laid out (see Layout on ASAP7) | `make pnr` |
+| Gate level: one top-level test on the netlist, and reset from X | On the netlist of the RTL of db40dcf at 8 contexts (`make gls-netlist`): `test-top-odu0-p0` passes with 0 scoreboard errors over 481,403 cycles. Reset from X in Icarus was not run on this netlist; it last passed on the netlist of 4aadf65, with all 15 control output bits known | `make gls-top`, `make gls-x` |
 | CI run time: half an hour, and within 100 minutes on two cores | `.ci/run` from a fresh clone of cd28302 with CI=true and an empty HOME, limited to two cores with `taskset -c 0,1`: exit 0 in 86.7 minutes (5,203 s), 235 passed, 0 failed, 7 listed known failures, coverage targets met, pool 10,350 CPU seconds. Eight cores were not timed on this tree | `.ci/run` |
 
 ## Layout on ASAP7
@@ -173,23 +173,23 @@ uncertainty than the SDC gives, and signed off with the SDC's own 50 ps.
 | amp-tbl-c8 | table copy of am_amp | 17,012 | 0 | 44.3% | 609.7 / 39.0 | 1,052.9 / 29.6 | 0 | 0 | 21 min | 7.4 GB | 4aadf65 | `make pnr-amp-tbl-c8` |
 | amp-own-c8 | am_amp logic around its table, mux and demuxes | 3,212 | 0 | 42.7% | 856.0 / 20.2 | 1,228.5 / 23.8 | 0 | 0 | 6 min | 3.4 GB | 54aada4 | `make pnr-amp-own-c8` |
 | amp-mux-own-c8 | AMP mux logic around its queues and word assembly | 9,984 | 0 | 43.7% | 241.6 / 36.9 | 563.0 / 23.1 | 0 | 0 | 10 min | 4.8 GB | 4aadf65 | `make pnr-amp-mux-own-c8` |
-| pace-c8 | am_pace at 8 contexts | 38,755 | 0 | 42.2% | 200.7 / 35.3 | 915.6 / 18.0 | 0 | 0 | 39 min | 12.7 GB | 54aada4 | `make pnr-pace-c8` |
+| pace-c8 | am_pace at 8 contexts | 39,365 | 0 | 42.0% | 485.3 / 42.1 | 1,049.8 / 16.6 | 0 | 0 | 44 min | 12.8 GB | db40dcf | `make pnr-pace-c8` |
 | gmx-c8 | am_gmx at 8 contexts | 39,328 | 0 | 42.8% | 283.6 / 57.1 | 921.8 / 19.5 | 0 | 0 | 30 min | 12.9 GB | 4aadf65 | `make pnr-gmx-c8` |
 | amp-queue-c8 (missed) | carrier word queues of the AMP mux | 40,186 | 0 | 41.2% | **-157.9** (TNS -579.8) / 47.4 | 342.3 / 20.2 | 0 | 0 | 46 min | 14.4 GB | 54aada4 | `make pnr-amp-queue-c8` |
 | amp-dmx-c8 | one AMP demux | 42,472 | 0 | 43.3% | 314.3 / 33.0 | 608.7 / 23.2 | 0 | 0 | 39 min | 14.3 GB | 4aadf65 | `make pnr-amp-dmx-c8` |
 | tbuf-bank-c8 | one of 8 ingress banks, with its RAM macro | 10,975 | 1 | 41.8% | 69.1 / 40.9 | 454.0 / 21.0 | 0 | 0 | 28 min | 5.0 GB | aba39b0 | `make pnr-tbuf-bank-c8` |
 | tbuf-bank-egress-c8 | one of 8 egress banks, with its RAM macro | 12,795 | 1 | 41.8% | 10.1 / 58.5 | 402.2 / 22.7 | 0 | 0 | 38 min | 5.9 GB | aba39b0 | `make pnr-tbuf-bank-egress-c8` |
-| tbuf-small-egress (missed) | whole egress am_tbuf at a reduced size | 36,587 | 0 | 41.1% | **-37.3** (TNS -5,913.9) / 41.0 | 1,048.0 / 20.9 | 0 | 0 | 69 min | 11.6 GB | aba39b0 | `make pnr-tbuf-small-egress` |
+| tbuf-small-egress | whole egress am_tbuf at a reduced size | 36,304 | 0 | 41.3% | 57.5 / 39.0 | 1,025.7 / 21.7 | 0 | 0 | 51 min | 12.9 GB | db40dcf | `make pnr-tbuf-small-egress` |
 
-The rows of aba39b0 ran on the flow of c63fddf, except tbuf-bank-c8 (c70baf6)
-and tbuf-small-egress (aba39b0, before its setup repair margin). Since the
-RTL commits of the older rows, am_snc and am_lrx have changed, and the package
-has gained the FEC row flag, so the snc and lrx rows are not of this RTL. The
-files of am_fecd_chien and am_ltx_scr have not changed since. am_tbuf has
-changed since the tbuf rows. The rows of 4aadf65 and 54aada4 ran on the flow
-of this tree. The files of am_pace, am_amp_queue and the own logic of am_amp
-(amp-own-c8) are the same at 4aadf65 as at 54aada4, so those rows are of the
-current RTL.
+The rows of aba39b0 ran on the flow of c63fddf, except tbuf-bank-c8
+(c70baf6). Since the RTL commits of the older rows, am_snc and am_lrx have
+changed, and the package has gained the FEC row flag, so the snc and lrx rows
+are not of this RTL. The files of am_fecd_chien and am_ltx_scr have not
+changed since. am_tbuf has changed since the tbuf-bank rows. The rows of
+db40dcf, 4aadf65 and 54aada4 ran on the flow of this tree. The files of
+am_amp_queue and the own logic of am_amp (amp-own-c8) are the same at
+4aadf65 as at 54aada4, and the files of every row of 4aadf65 are the same at
+db40dcf, so those rows are of the current RTL.
 
 amp-queue-c8 misses WC setup on one path that runs from an input port to an
 output port (`query_entry` to `query_reads`), the count of reads already
@@ -206,6 +206,9 @@ looh-tap-rx-c8, looh-own-c8, amp-asm-c8 and tbuf-small.
 
 ## Known issues
 
+- `make gls-x` (reset from X in Icarus) has not been run on the netlist of
+  db40dcf, so the reset check of the gate-level sign-off is unmet for the
+  current RTL. It needs about 16 GB and runs alone.
 - The pacing target is missed at full ODU4 load, and two attempts have not
   met it. In `test-top-pace-load` (all 80 slots, judged at every egress word
   over 60,000 cycles) the ODU3 strays 2.947 words from the ideal clock at its
@@ -294,18 +297,9 @@ looh-tap-rx-c8, looh-own-c8, amp-asm-c8 and tbuf-small.
   run). The block does not detect it, and no test covers it. A ready bit per bank, cleared by any table
   write and checked by the receive ports, would close it.
 - `make pnr` is incomplete. 14 of the 31 builds have not been laid out, and
-  the snc, lrx and tbuf layouts are of RTL that has changed since. Builds of
+  the snc, lrx and tbuf-bank layouts are of RTL that has changed since. Builds of
   about 40,000 cells need 12 to 14 GB each in detailed routing, so on this
   machine one runs at a time beside a smaller one.
-- `tbuf-small-egress` misses WC setup by 37.3 ps (TNS -5,913.9 ps) in its
-  first run. Every failing path starts at the read context register of
-  am_tbuf and runs through the read bypass compare and the head and tail
-  steps into the staging queues, and the routed wires took 46 to 82 ps from
-  the estimate that the repair after the clock tree worked on. The build now
-  repairs setup to 100 ps past zero (syn/pnr.mk), which the global route
-  estimate puts at about +22 ps routed, and has not run again. Computing the
-  bypass selects one cycle early from the next read context would remove the
-  compare from the path without changing any cycle, and is not done.
 - `looh-engine-c8` stops in global route with 656 overflowing edges in its
   first run (457 of them on M6), while the whole build uses 15.6% of the
   routing resources. The overflow is local, most likely in the channels
